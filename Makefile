@@ -1,0 +1,50 @@
+# =============================================================================
+# Makefile : Toliman-BP build, lint, elaboration and test targets
+# =============================================================================
+
+PYTHON      ?= python3
+BUILD       ?= build
+TOP_F       := rtl/tol_top.f
+WAIVERS     := rtl/lint/waivers.vlt
+SMALL_PARAMS := -GN_MAX=8 -GM_MAX=8 -GW_MAX=3 -GG_MAX=4 -GK_MAX=4 -GNCP=1 -GMSG_WORDS=64
+
+.PHONY: all lint elab test model mutants clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator -Wall and slang on the full-size and the small build
+# -----------------------------------------------------------------------------
+lint:
+	verilator --lint-only -Wall --top-module tol_top $(WAIVERS) -f $(TOP_F)
+	verilator --lint-only -Wall --top-module tol_top $(SMALL_PARAMS) $(WAIVERS) -f $(TOP_F)
+	slang --top tol_top -f $(TOP_F) -Weverything --error-limit 50
+	slang --top tol_top -f $(TOP_F) -Weverything --error-limit 50 $(subst -G,-G ,$(SMALL_PARAMS))
+
+# -----------------------------------------------------------------------------
+# Elaboration: Yosys reads the whole design
+# -----------------------------------------------------------------------------
+elab:
+	mkdir -p $(BUILD)/elab
+	bash syn/elab.sh $(BUILD)/elab
+
+# -----------------------------------------------------------------------------
+# Tests: unit and top-level, fixed seeds
+# -----------------------------------------------------------------------------
+test:
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests
+
+# -----------------------------------------------------------------------------
+# Protocol models, outside CI
+# -----------------------------------------------------------------------------
+model:
+	bash dv/protocol/run_models.sh
+
+# -----------------------------------------------------------------------------
+# Mutants: deliberate test bugs, each on a copy of rtl/
+# -----------------------------------------------------------------------------
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py
+
+clean:
+	rm -rf $(BUILD)

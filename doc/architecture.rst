@@ -1,0 +1,311 @@
+==================================
+Toliman-BP architecture
+==================================
+
+1 Structure
+===========
+
+``tol_top`` holds the front end (``tol_ingest``, ``tol_gkp_llr``,
+``tol_window``), two engines (``tol_bp_engine``, one per Pauli type),
+``tol_commit`` and ``tol_csr``. Each engine is a structural wrapper around
+``tol_graph``, ``tol_msgmem``, ``tol_cnp``, ``tol_vnp``, ``tol_iterctl`` and
+``tol_decimate``. Shared primitives are ``tol_lse``, the RAM wrappers
+``tol_ram_1p`` and ``tol_ram_1r1w``, ``tol_fifo``, ``tol_rr_arbiter`` and
+``tol_crc32``. Types, formats and limits are in ``tol_pkg``.
+
+::
+
+     s_axis 128b                                                     m_axis 64b
+   ───────────► tol_ingest ─► tol_gkp_llr ─► tol_window ──► tol_commit ─────────►
+                    │  items      8 lanes     │ ring   ▲ readout  │ masks
+                    │                         ▼ load   │          │
+                    │                  ┌──────────────────┐       │
+                    │                  │ tol_bp_engine X  │       │
+                    │                  │ tol_bp_engine Z  │       │
+                    │                  └──────────────────┘       │
+   axil 32b ──► tol_csr ── registers, table bus, swap, counters, irq ──► o_irq
+   axi 64b  ──►   │
+
+Every unit is reset by the one synchronous active-low reset. ``i_run`` is
+high while a stream runs (ENABLE, no FLUSH, tables valid); its falling edge
+acts as a flush for every unit behind the port.
+
+2 Front end
+===========
+
+2.1 Item stream
+---------------
+
+``tol_ingest`` turns accepted beats and round events into a stream of items
+(``tol_pkg::ing_item_t``), at most one per cycle, in order. ``tol_gkp_llr``
+replaces the wrapped samples of beat items by LLRs with a fixed latency
+(``LLR_LATENCY``) and passes every other item unchanged. ``tol_window``
+accepts one item every cycle. The item kinds are:
+
+=============  ==============================================================
+Kind           Meaning
+=============  ==============================================================
+ITEM_OPEN      a received round opens in ``slot`` with ``tag``
+ITEM_BEAT      eight samples of the open round, ``typ`` and ``beat`` index,
+               ``noise_copy`` of the round, ``erase`` mask
+ITEM_CLOSE     the open round closes, ``stamp`` is its close stamp
+ITEM_ERASED    an erased round enters ``slot``, closed, ``stamp`` is now
+ITEM_DRAIN     drain point, after the items of every round before it
+=============  ==============================================================
+
+Round slots are allocated by ``tol_ingest`` in round order (slot = round
+number modulo 24). ``tol_window`` reports the oldest round it still holds
+(``o_ring_head``) so that ``tol_ingest`` knows the free slots. Several events
+of one beat (a close, erased rounds, an open and two beats) are queued in the
+ingest FIFO, which drains one item per cycle. The FIFO is deep enough for the
+largest burst (15 erased rounds and two beats) because a confirmed tag is
+always preceded by a cycle in which its held beat produced no item.
+
+2.2 tol_ingest ports
+--------------------
+
+=======================  =====  ==============================================
+Port                     Width  Meaning
+=======================  =====  ==============================================
+i_s_tvalid, i_s_tdata,   1,128, input stream
+i_s_tuser, i_s_tlast     45, 1
+o_s_tready               1      high out of reset
+i_run                    1      stream enabled
+i_gap, i_confirm         4, 4   CFG_INGEST
+i_idle                   16     CFG_INGEST.IDLE
+i_rate_interval          16     CFG_RATE.INTERVAL
+i_rate_burst             4      CFG_RATE.BURST
+i_n, i_m_x, i_m_z        11,11  active geometry
+i_drain_req              1      pulse, CTRL.DRAIN written 1
+i_noise_swap             1      pulse, accepted swap
+o_noise_pending          1      rounds on the old noise copy still open
+o_noise_swap_done        1      pulse, last old-noise round closed
+i_ring_head              16     oldest round held by the ring
+i_cycle                  32     free-running cycle counter
+o_item_valid, o_item     1, -   ing_item_t
+o_fault_inc              -      [FAULT_NUM][5] events this cycle
+o_rounds_inc             1      a round entered the ring
+=======================  =====  ==============================================
+
+2.3 tol_window ports
+--------------------
+
+``tol_window`` keeps the ring (priors, syndrome bits, beat bitmaps and stamps),
+forms detectors with the carry-in, schedules windows, drives the load and
+readout ports of both engines, hands readout words to ``tol_commit`` and keeps
+the drain and swap sequencing.
+
+=========================  =====  =============================================
+Port                       Width  Meaning
+=========================  =====  =============================================
+i_item_valid, i_item       1, -   llr_item_t
+i_run                      1      stream enabled
+i_cfg                      -      dec_cfg_t, active configuration
+i_cycle                    32     cycle counter
+o_ring_head                16     oldest round held
+o_ring_level, o_backlog    5, 5   STATUS fields
+o_busy                     1      a window is loading, decoding or reading out
+o_drain_pending            1      drain requested and not complete
+o_drain_done               1      pulse
+i_swap_pending             1      a swap waits
+o_swap_grant               1      between windows, no window will start
+i_swap_done                1      pulse, swap performed or refused
+o_ldx_valid, i_ldx_ready   1, 1   load beat to engine X (o_ldz_* for Z)
+o_ldx_meas, o_ldx_round    1, 4   measurement beat, round in window
+o_ldx_base                 11     first qubit q or first check j of the beat
+o_ldx_prior                -      [NLANE] llr_t, lane l is q or j = base + l
+o_ldx_det, o_ldx_lane      NLANE  detector bits, lane valid
+o_start                    1      pulse, both engines loaded, decode
+o_length                   4      rounds in the window
+o_deadline                 32     deadline cycle
+o_queue_limit              32     min over queued windows of D_q - q ZERO
+i_done_x, i_done_z         1      pulse, engine finished decoding
+o_rdx_valid, i_rdx_ready   1, 1   readout request to engine X (o_rdz_* for Z)
+o_rdx_meas, o_rdx_round    1, 4
+o_rdx_base                 11     first qubit or first check
+i_rdx_valid, i_rdx_bits    1, -   readout answer, NLANE bits, in request order
+o_release                  1      pulse, readout complete, engines idle
+o_hdr_valid, i_hdr_ready   1, 1   window header to tol_commit
+o_hdr                      -      commit_hdr_t
+o_word_valid, o_word       1, -   readout word to tol_commit, commit_word_t
+=========================  =====  =============================================
+
+Loading writes, for each round, the data priors NLANE qubits per beat and the
+ancilla priors and detectors NLANE physical checks per beat. The two engines
+have their own load and readout ports because their check counts and samples
+differ. Readout reads the
+data decisions of the committed rounds and the measurement flips of the last
+committed round, which are also kept as the next carry-in.
+
+3 Engine
+========
+
+3.1 Pipeline
+------------
+
+The sequencer in ``tol_graph`` walks the layer sequence and issues one slot
+per cycle to ``tol_msgmem``. A slot is 64 lane requests (bank, word address,
+variable index) and a ``slot_info_t``. ``tol_msgmem`` splits a slot with bank
+conflicts into conflict-free subsets with its round-robin arbiter and holds
+``o_slot_ready`` low meanwhile, logs the subsets, reads the banks through the
+read crossbar and reads the message word of the slot. ``tol_vnp`` forms Q for
+every lane that arrives and keeps what the write needs in a per-lane delay
+line. ``tol_cnp`` collects the complete row, computes the new messages, the
+unsatisfied flag and the decimation candidate, and pushes one result per row
+into a result FIFO.
+
+The write phase of a layer starts ``RW_LATENCY`` (40) cycles after the cycle in
+which its last subset was issued. ``tol_msgmem`` replays the logged subsets,
+``tol_vnp`` pops its delay line and the check processor's result, and builds
+the new words, which ``tol_msgmem`` writes through the write crossbar. The
+sequencer pads each layer's read phase so that it never ends earlier than the
+previous read end plus the previous read length, so write phases never
+overlap. A layer that shares variables with a layer whose writes are still in
+flight (same round, or adjacent rounds of one group, including the previous
+iteration) is held until those writes have landed.
+
+The sequencer is the only unit that stalls. Everything behind it has a fixed
+latency and per-lane valid bits.
+
+3.2 Posterior words
+-------------------
+
+A posterior word (``post_word_t``) holds the prior, two posterior copies, the
+best-decision bit, a 2-bit epoch and the detector bit. Data variable (q,t)
+lives in bank (tN + q) mod NBANK at word (tN + q) / NBANK. Measurement variable
+f(j,t) of group g, position k lives in bank 2k + (t mod 2) at word
+DATA_WORDS + g ceil(W_MAX/2) + t/2, with DATA_WORDS = N_MAX W_MAX / NBANK.
+
+The load writes the prior into both copies and epoch ``EPOCH_LOADED``.
+Iteration g of the window writes copy g mod 2 and epoch g mod 4; a restart
+advances g by two so that every word reads as stale. A word read in iteration
+g is
+
+- in the layered schedule: copy g mod 2 when its epoch is g, copy (g-1) mod 2
+  when its epoch is g-1, else the prior,
+- in the flooding schedule: L is copy (g-1) mod 2 when its epoch is g-1 or g,
+  else the prior, and the accumulator is copy g mod 2 when its epoch is g,
+  else the prior.
+
+Because every variable with an edge is written in every iteration, state i
+stays in copy i mod 2 until iteration i+2 overwrites it. When a state becomes
+the best, the first write of every word in the next iteration copies the sign
+of the copy that holds it (or of the prior) into the best-decision bit. The
+readout takes the sign of the prior, of a copy, or the best-decision bit, as
+``tol_iterctl`` selects (``state_src_e``).
+
+3.3 Message memory
+------------------
+
+One 512-bit word holds the 64 messages of a slot, addressed by the slot
+number within the iteration. It is built from one-port RAM at twice the word
+width: a pair of slots is read in one cycle and written in another, with a
+two-word read-ahead buffer and a two-word write buffer. An iteration with an
+odd slot count gets one idle cycle from the sequencer, so reads and writes
+never need more port cycles than there are slots.
+
+3.4 Engine interfaces
+---------------------
+
+The following table lists the signals between the engine units. Arrays are
+over NLANE lanes or NCP check processors.
+
+====================================  =========  ==================================
+Signal                                From, to   Meaning
+====================================  =========  ==================================
+slot_valid, slot_ready                graph,     slot handshake; ready low while
+                                      msgmem     msgmem issues subsets
+slot_lane[NLANE], slot_info           graph      lane_req_t, slot_info_t
+slot_done                             msgmem     pulse, last subset of a slot issued
+rd_valid[NLANE], rd_word[NLANE],      msgmem,    lane data RD_LATENCY after issue,
+rd_msg[NLANE], rd_info,               vnp        R_old, the slot's info, last subset
+rd_subset_last                                   of the slot
+cnp_valid[NLANE], cnp_q[NLANE],       vnp, cnp   q, hard decision, |L| (8 bits,
+cnp_hd[NLANE], cnp_mag[NLANE],                   saturated), lane request
+cnp_lane[NLANE], cnp_info,                       (variable, bank, address), info,
+cnp_subset_last, cnp_det[NCP]                    last subset, detector bits
+res_valid[NCP], res_msg[NCP][10]      cnp, vnp   result FIFO head, R_new at edge
+                                                 2s + p for slot s, lane 2k + p
+res_pop                               vnp, cnp   pop every processor at the end
+                                                 of a layer's write phase
+row_valid[NCP], row_unsat[NCP],       cnp,       per row when computed, with the
+row_cand[NCP], row_info               iterctl,   decimation candidate (cand_t) of
+                                      decimate   an unsatisfied row
+wr_replay[NLANE], wr_info,            msgmem,    lanes of this replay cycle
+wr_subset_last                        vnp
+wr_valid[NLANE], wr_word[NLANE],      vnp,       new words and damped messages,
+wr_msg[NLANE], wr_changed             msgmem,    VNP_WR_LATENCY after the replay
+                                      iterctl    cycle; a hard decision changed
+write_kill                            iterctl,   drop writes of the iteration in
+                                      vnp        flight (flooding convergence)
+iter_start, iter_info                 iterctl,   issue one iteration
+                                      graph
+iter_issued, iter_cycles              graph,     last slot issued, iteration length
+                                      iterctl
+pipe_idle                             graph      no layer in flight
+cmap_rd_en, cmap_rd_word,             msgmem,    check map port, 64 checks a word,
+cmap_group[NLANE], cmap_pos[NLANE]    graph      one cycle latency
+fix_valid, fix_cand, fix_copy,        iterctl,   restart, set the prior of one word
+fix_done                              msgmem     from the sign of a copy
+rd_source                             iterctl,   readout source
+                                      msgmem
+====================================  =========  ==================================
+
+4 Commit and output
+===================
+
+``tol_commit`` takes a header per window and the readout words, xors the data
+decisions of the committed rounds into the net correction, computes the
+logical flips one mask word per cycle for each type, updates the Pauli frame
+and sends the record. It holds one record while the output is stalled and
+accepts the next header only when the record before it has gone.
+
+5 Registers and tables
+======================
+
+``tol_csr`` terminates both AXI ports, keeps the registers and counters,
+computes the CRC of the shadow writes and resolves the copy bit of a table
+address into a physical copy (``active_copy``). It drives one internal table
+bus (``tab_req_t``) to the owners of the tables: the noise table in
+``tol_gkp_llr``, the graph tables in each ``tol_graph``, and the masks in
+``tol_commit``. Each owner has ``ready``, ``rvalid`` and ``rdata`` and answers
+reads in order. The swap is performed when ``tol_window`` grants it: the
+geometry and CRC are checked, the active copy flips, the staged registers are
+latched into ``dec_cfg_t``, and ``tol_ingest`` moves new rounds to the new noise
+copy.
+
+6 Engine ports
+==============
+
+The following table lists the ports of ``tol_bp_engine``. The parameter
+``TYPE`` selects the Pauli type, whose check count and tables it uses.
+
+=============================  =====  ===========================================
+Port                           Width  Meaning
+=============================  =====  ===========================================
+i_run, i_cycle                 1, 32  stream enabled, cycle counter
+i_cfg, i_active_copy           -, 1   dec_cfg_t, physical copy of active tables
+i_tab_valid, i_tab             1, -   table bus (row, cmap, group, layer tables)
+o_tab_ready, o_tab_rvalid,     1,1,64 table bus answer
+o_tab_rdata
+i_shadow_g                     6      staged group count of this type
+o_shadow_ok, o_shadow_slots    1, 10  shadow group table valid, sum of slots
+i_ld_valid, o_ld_ready         1, 1   load beat
+i_ld_meas, i_ld_round,         1,4,11 kind, round, first qubit or check
+i_ld_base
+i_ld_prior, i_ld_det,          -      [NLANE] priors, detector bits, lane valid
+i_ld_lane
+o_idle                         1      ready to load a window
+i_start, i_length              1, 4   decode the loaded window of i_length rounds
+i_deadline, i_queue_limit      32,32  budget inputs
+i_backlog                      5      STATUS.BACKLOG
+o_done                         1      pulse, decoding finished
+o_converged, o_budget_limited  1, 1   results, valid from o_done to i_release
+o_iterations, o_restarts       8, 4
+i_rd_valid, o_rd_ready         1, 1   readout request
+i_rd_meas, i_rd_round,         1,4,11 kind, round, first qubit or check
+i_rd_base
+o_rd_valid, o_rd_bits          1, -   NLANE decision bits, in request order
+i_release                      1      readout complete, back to idle
+o_iter_len                     16     iteration length in use
+=============================  =====  ===========================================

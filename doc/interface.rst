@@ -1,0 +1,1038 @@
+=========================================
+Toliman-BP interface specification
+=========================================
+
+1 Design
+========
+
+Toliman-BP decodes a stream of GKP homodyne samples into committed Pauli-frame
+corrections. Samples enter on a 128-bit AXI4-Stream port, eight per beat, and
+are turned into 10-bit log-likelihood ratios (LLRs). The LLRs of every syndrome
+round are kept in a round ring. When the last round of a window has closed, two
+belief-propagation engines, one per Pauli type, decode the window over the
+spacetime graph of their own code. The first C rounds of the window are
+committed, the window slides by C rounds, and one record per window leaves on a
+64-bit AXI4-Stream port.
+
+The block has one clock (``i_clk``, 384 MHz) and one synchronous active-low
+reset (``i_rst_n``). Registers sit on a 32-bit AXI4-Lite port, code and noise
+tables are written through a 64-bit AXI4 subordinate port, and one level
+interrupt is provided. The instance sizes are parameters of ``tol_top``; the
+full-size values are listed in section 2.2.
+
+Everything seen at the ports is defined here. The register header
+``sw/tol_regs.h`` carries the same register and field numbers for software.
+
+2 Ports and parameters
+======================
+
+2.1 Ports
+---------
+
+The following table lists every port of ``tol_top``. Widths are at the
+full-size parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, every port is synchronous to its rising edge
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_s_tvalid``
+     - in
+     - 1
+     - input stream valid
+   * - ``o_s_tready``
+     - out
+     - 1
+     - input stream ready, low only in reset
+   * - ``i_s_tdata``
+     - in
+     - 128
+     - eight samples, lane i at bits [16i+15:16i]
+   * - ``i_s_tuser``
+     - in
+     - 45
+     - round tag, type, sample index, clip and leak flags (section 4.1)
+   * - ``i_s_tlast``
+     - in
+     - 1
+     - last beat of a round
+   * - ``o_m_tvalid``
+     - out
+     - 1
+     - output record valid
+   * - ``i_m_tready``
+     - in
+     - 1
+     - output record ready
+   * - ``o_m_tdata``
+     - out
+     - 64
+     - record beat (section 7)
+   * - ``o_m_tlast``
+     - out
+     - 1
+     - last beat of a record
+   * - ``i_axil_awaddr``, ``i_axil_awvalid``, ``o_axil_awready``
+     - 
+     - 12
+     - AXI4-Lite write address channel
+   * - ``i_axil_wdata``, ``i_axil_wstrb``, ``i_axil_wvalid``, ``o_axil_wready``
+     - 
+     - 32
+     - AXI4-Lite write data channel
+   * - ``o_axil_bresp``, ``o_axil_bvalid``, ``i_axil_bready``
+     - 
+     - 2
+     - AXI4-Lite write response channel
+   * - ``i_axil_araddr``, ``i_axil_arvalid``, ``o_axil_arready``
+     - 
+     - 12
+     - AXI4-Lite read address channel
+   * - ``o_axil_rdata``, ``o_axil_rresp``, ``o_axil_rvalid``, ``i_axil_rready``
+     - 
+     - 32
+     - AXI4-Lite read data channel
+   * - ``i_axi_awid``, ``i_axi_awaddr``, ``i_axi_awlen``, ``i_axi_awsize``,
+       ``i_axi_awburst``, ``i_axi_awvalid``, ``o_axi_awready``
+     - 
+     - 4, 20, 8, 3, 2
+     - AXI4 write address channel
+   * - ``i_axi_wdata``, ``i_axi_wstrb``, ``i_axi_wlast``, ``i_axi_wvalid``,
+       ``o_axi_wready``
+     - 
+     - 64, 8
+     - AXI4 write data channel
+   * - ``o_axi_bid``, ``o_axi_bresp``, ``o_axi_bvalid``, ``i_axi_bready``
+     - 
+     - 4, 2
+     - AXI4 write response channel
+   * - ``i_axi_arid``, ``i_axi_araddr``, ``i_axi_arlen``, ``i_axi_arsize``,
+       ``i_axi_arburst``, ``i_axi_arvalid``, ``o_axi_arready``
+     - 
+     - 4, 20, 8, 3, 2
+     - AXI4 read address channel
+   * - ``o_axi_rid``, ``o_axi_rdata``, ``o_axi_rresp``, ``o_axi_rlast``,
+       ``o_axi_rvalid``, ``i_axi_rready``
+     - 
+     - 4, 64, 2
+     - AXI4 read data channel
+   * - ``o_irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+AXI4-Lite has no AWPROT or ARPROT and AXI4 has no lock, cache, prot, QoS or
+user signals, because the block ignores them.
+
+2.2 Parameters
+--------------
+
+The following table lists the parameters of ``tol_top``. Proofs and layout use
+a small instance (8 qubits, W_MAX 3, one check processor, two banks).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 68
+
+   * - Parameter
+     - Full size
+     - Meaning
+   * - ``N_MAX``
+     - 1152
+     - data qubits
+   * - ``M_MAX``
+     - 576
+     - checks per type
+   * - ``W_MAX``
+     - 12
+     - rounds per window
+   * - ``G_MAX``
+     - 36
+     - groups per type
+   * - ``K_MAX``
+     - 64
+     - logical masks per type
+   * - ``NCP``
+     - 32
+     - check processors per engine, 2 x NCP lanes and banks
+   * - ``MSG_WORDS``
+     - 1152
+     - message memory slot words per engine
+
+3 Number formats and the LLR
+============================
+
+3.1 Formats
+-----------
+
+The following table gives the number formats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Quantity
+     - Format
+     - Notes
+   * - sample
+     - s16, 12 fraction bits
+     - units of sqrt(pi)
+   * - wrapped sample X
+     - s13, Q1.12
+     - low 13 bits of the sample, range [-1, 1)
+   * - noise entry Cq
+     - u16, Q8.8
+     - c = pi/(2 sigma^2), clamped into [1986, 17872] at write
+   * - prior, posterior, LLR
+     - s10, Q8.2
+     - saturates at +/-511 (+/-127.75)
+   * - message
+     - s8, Q6.2
+     - saturates at +/-127 (+/-31.75)
+
+The values -512 and -128 are never produced, so negation never overflows.
+``sat10`` and ``sat8`` below clamp to these ranges. ``>>`` on a non-negative
+value and ``>>>`` on a signed value both round toward minus infinity.
+
+3.2 Wrap
+--------
+
+A sample is wrapped by keeping its low 13 bits as a signed value, so the
+samples +1 and -1 (codes +4096 and -4096) both become X = -4096. A sample whose
+clip or leak flag is set is an erasure and gets LLR 0.
+
+3.3 LLR
+-------
+
+For a wrapped sample X and noise entry Cq of its sample index, the LLR is
+computed from the five terms, in units of 1/256,
+
+    E_n = -((Cq * (X + 4096 n)^2) >> 24),   n = -2 .. 2
+
+and the two-input log-sum-exp ``lse`` with 8 fraction bits and a correction
+table at 1/32 resolution (section 3.4):
+
+    even = lse(lse(E_-2, E_0), E_2)
+    odd  = lse(E_-1, E_1)
+    LLR  = sat10((even - odd + 32) >>> 6)
+
+Over every 16-bit code and every sigma from 0.15 to 0.45 the result lies within
+0.25 of the float64 value, and saturates with the correct sign where the float
+value is beyond +/-127.75.
+
+3.4 Log-sum-exp
+---------------
+
+``lse`` with F fraction bits and table resolution R bits is
+
+    lse(a, b) = max(a, b) + T(|a - b|)
+    T(d)      = TAB[d >> (F - R)]   if (d >> (F - R)) < 8 * 2^R, else 0
+    TAB[i]    = floor(ln(1 + exp(-(i + 0.5) / 2^R)) * 2^F + 0.5)
+
+The LLR stage uses F = 8, R = 5. The sum-product check update uses F = 4,
+R = 4.
+
+4 Input stream
+==============
+
+4.1 Beat format
+---------------
+
+A beat carries eight consecutive samples of one type of one round. The
+following table gives the tuser fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - tag
+     - round tag, modulo 2^16
+   * - [17:16]
+     - type
+     - 0 X, 1 Z, 2 and 3 malformed
+   * - [28:18]
+     - index
+     - sample index of lane 0, a multiple of 8
+   * - [36:29]
+     - clip
+     - clip flag of lane i at bit 29+i
+   * - [44:37]
+     - leak
+     - leak flag of lane i at bit 37+i
+
+Lane i carries sample index ``index + i`` of its type. Indices 0 to N-1 are the
+data modes (qubit q) and N to N+M-1 the ancillas (check j = index - N), where M
+is the check count of that type. Lanes at or beyond N+M are ignored. A round has
+``ceil((N+M_X)/8) + ceil((N+M_Z)/8)`` beats. ``i_s_tlast`` marks the last beat
+of a round and is optional.
+
+``o_s_tready`` is high in every cycle out of reset, so one beat per cycle is
+accepted and the digitizer is never stopped. A beat is a transfer in a cycle
+with ``i_s_tvalid`` and ``o_s_tready`` high.
+
+4.2 Stream state
+----------------
+
+The block decodes only while CTRL.ENABLE is 1, CTRL.FLUSH is 0 and a valid
+table set is active. In any other cycle every beat is dropped and counted as
+FLUSHED, the ring is empty and no window runs. The first cycle in which all
+three conditions hold starts a new stream. In a stream the block keeps the
+current round tag, whether the current round is open, at most one held beat, a
+resynchronization candidate and a round-token bucket.
+
+4.3 Round-tag rules
+-------------------
+
+Each beat is checked in the order below. GAP is CFG_INGEST.GAP (1 to 15),
+CONFIRM is CFG_INGEST.CONFIRM (1 to 15), and d is the tag of the beat minus the
+current tag, modulo 2^16, read as a signed 16-bit value.
+
+1. A beat whose type is 2 or 3, whose index is not a multiple of 8, or whose
+   index is at or beyond N+M of its type is dropped and counted as MALFORMED. It
+   has no other effect.
+2. The first well-formed beat of a stream opens the first round with its tag.
+3. d = 0. A held beat is dropped and counted as CORRUPT_TAG. If the current
+   round is open, a beat whose (type, index) was already accepted in the round
+   is dropped and counted as DUP_BEAT, and any other beat is accepted. If the
+   current round is closed the beat is dropped and counted as LATE.
+4. -GAP <= d < 0. The beat belongs to a late or repeated round. It is dropped
+   and counted as LATE, and a held beat is dropped and counted as CORRUPT_TAG.
+5. Any other d. If a beat with the same tag is held, the tag is confirmed
+   (rule 6). Otherwise a held beat with another tag is dropped and counted as
+   CORRUPT_TAG and this beat is held.
+6. A confirmed tag with 1 <= d <= GAP advances the stream. The current round
+   closes, d-1 erased rounds are inserted for the skipped tags (each counted as
+   MISSING), and the round of the confirmed tag opens. The held beat and then
+   the confirming beat are accepted into it. Every round created, erased or
+   received, takes one token from the bucket. If the bucket has fewer than d
+   tokens, nothing is created and both beats are dropped and counted as
+   CORRUPT_TAG. An advance clears the resynchronization candidate.
+7. A confirmed tag with |d| > GAP is a resynchronization candidate. If the
+   candidate is empty, or its tag is neither this tag nor this tag minus 1, the
+   candidate becomes (tag, 1). If its tag is this tag minus 1 the candidate
+   becomes (tag, count + 1). If its tag equals this tag it is unchanged. When
+   the count reaches CONFIRM the stream resynchronizes: the current round
+   closes, the round of this tag opens without erased rounds, the held and the
+   confirming beat are accepted into it, RESYNC is counted and the candidate
+   clears. This takes one token, and without one both beats are dropped and
+   counted as CORRUPT_TAG. Below CONFIRM both beats are dropped and counted as
+   CORRUPT_TAG.
+
+A single beat with a corrupted tag is therefore dropped on its own and costs no
+round, a stream whose tag counter restarts or jumps is followed after CONFIRM
+rounds, and a tag that advances on every beat opens no round at all.
+
+The round-token bucket holds up to CFG_RATE.BURST tokens (1 to 15), is full at
+the start of a stream, and gains one token every CFG_RATE.INTERVAL cycles. It
+bounds how fast rounds can be created whatever the tags do.
+
+4.4 Round close
+---------------
+
+The open round closes at the first of these events:
+
+- every beat of both types has been accepted,
+- a beat with ``i_s_tlast`` set has been accepted into it,
+- another round opens (rules 6 and 7),
+- a drain is requested,
+- CFG_INGEST.IDLE cycles pass without a beat accepted into it (0 disables the
+  timeout). A held beat at that point is dropped and counted as CORRUPT_TAG.
+
+Samples of beats that never arrived are erased. The close stamp of a round is
+the cycle in which its last beat was accepted. An erased round has every prior
+0 and every syndrome bit 0, and its stamp is the cycle in which it entered the
+ring.
+
+4.5 Samples and erasures
+------------------------
+
+Every accepted sample with its clip flag set is counted as CLIPPED and every
+one with its leak flag set as LEAK (a sample with both counts in both). Such a
+sample is erased.
+
+4.6 Round ring and overflow
+---------------------------
+
+The ring holds 24 rounds per type. Rounds are numbered r = 0, 1, 2, ... from
+the start of a stream, erased rounds included, and enter the ring in that
+order. The ring holds a round until the window that follows its commit has
+loaded, because that window needs the round's syndrome bits. A round that must
+be created while the ring has no free slot, or while earlier overflowed rounds
+still wait, is overflowed. Its beats are dropped, one OVERFLOW is counted for
+the round, and the round enters the ring as an erased round when a slot frees,
+so the numbering stays contiguous.
+
+STATUS.BACKLOG is the number of closed rounds in the ring after the last round
+of the window in decode.
+
+5 Windows
+=========
+
+5.1 Spacetime graph
+-------------------
+
+A window of L rounds (L = W, or less for the final window of a drain) starts at
+stream round b. For each type, with the code of that type (N data qubits, M
+checks, parity-check matrix H), the variables are:
+
+- a data variable e(q,t), q < N, t < L, with prior ``LLR(x(q, b+t))``,
+- a measurement variable f(j,t), j < M, t < L, with prior
+  ``|LLR(y(j, b+t))|``,
+
+where x is the data sample and y the ancilla sample of that round. The syndrome
+bit is m(j,r) = 1 when the ancilla LLR of check j in round r is negative (0 for
+an erased sample). The detectors are
+
+    d(j,0) = m(j,b) xor m(j,b-1) xor f_carry(j)
+    d(j,t) = m(j,b+t) xor m(j,b+t-1),   t >= 1
+
+with m(j,-1) = 0 and f_carry = 0 for the first window of a stream. Otherwise
+f_carry(j) is the committed f(j, C-1) of the previous window. Check (j,t) joins
+the data variables of row j of H in round t, f(j,t-1) when t >= 1, and f(j,t).
+Its edges are ordered by the row table column order (section 9.2), then
+f(j,t-1), then f(j,t). Variable index, used to break ties, is t N + q for
+e(q,t) and N L + t M + j for f(j,t).
+
+5.2 Window sequence
+-------------------
+
+Ordinary window k covers rounds b_k to b_k + W - 1 with b_0 = 0 and b_(k+1) =
+b_k + C. It starts when its last round has closed, both engines are idle and
+any pending swap has been performed. Its deadline is the close stamp of its
+last round plus CFG_LATENCY.BOUND. Windows start, decode and leave in order,
+and both engines decode the same window.
+
+5.3 Drain
+---------
+
+Writing 1 to CTRL.DRAIN closes the open round and marks the last round created
+before the request as the drain point. Ordinary windows continue while more
+than W rounds up to the drain point remain uncommitted. The remaining R <= W
+rounds are then decoded as one final window of length R that commits all of
+them (C = R in its record). If R = 0 no final window runs. The final window's
+deadline is CFG_LATENCY.BOUND after the later of the drain request and the
+last record beat of the window before it. Beats accepted after the request
+belong to rounds after the drain point, and the window after the final window
+starts at the next round with the final window's carry-in. The drain completes
+when the final window's record has left (or at once when R = 0), which clears
+STATUS.DRAIN_PENDING and sets IRQ bit DRAIN.
+
+6 Decoding
+==========
+
+6.1 Messages and updates
+------------------------
+
+Every edge e of check (j,t) keeps a message R_e (s8) from the previous
+iteration of the current run, taken as 0 in the first iteration of a run. When
+the check is processed, for every edge:
+
+    Q_e  = sat10(L_e - R_e)
+    q_e  = sat8(Q_e)
+    hd_e = 1 when L_e < 0
+
+where L_e is the posterior of the edge's variable as defined by the schedule.
+The check is unsatisfied when d(j,t) xor (xor of hd_e) = 1. The new message
+Rn_e is computed from the q of the other edges of the check (section 6.2),
+then damped:
+
+    Rd_e = sat8(R_e + (((8 - BETA) * (Rn_e - R_e)) >>> 3))
+
+and Rd_e replaces R_e. A check with a single edge gives Rn = 0.
+
+6.2 Check update
+----------------
+
+Normalized min-sum (CFG_ALGO.SP = 0): the magnitude is
+``(ALPHA * min |q_e'|) >> 4`` over the other edges e', and the output is
+negative when d(j,t) xor (xor over the other edges of (q_e' < 0)) is 1.
+
+Sum-product (CFG_ALGO.SP = 1): each q is scaled to 4 fraction bits (times 4),
+and with ``lse`` at F = 4, R = 4 the box-plus is
+
+    a [+] b = lse(0, a + b) - lse(a, b)
+
+For the edges in order e_0 .. e_(n-1), forward values are F_0 = q_0,
+F_i = F_(i-1) [+] q_i and backward values B_(n-1) = q_(n-1),
+B_i = q_i [+] B_(i+1). The extrinsic value is B_1 for e_0, F_(n-2) for
+e_(n-1) and F_(i-1) [+] B_(i+1) otherwise. It is negated when d(j,t) = 1 and
+then Rn = sat8((value + 2) >>> 2).
+
+6.3 Layered schedule
+--------------------
+
+An iteration processes the layers of the layer sequence in order, skipping
+layers whose round is at or beyond L. L_e is the current posterior, which is
+the prior until the variable is first written in the run, and every update
+writes ``L = sat10(Q_e + Rd_e)``. The rows of one layer have disjoint
+variables, so their order within the layer does not matter. An update changes
+a hard decision when the sign of the written L differs from hd_e.
+
+The iteration converges when no check of the iteration was unsatisfied and no
+update changed a hard decision. The count of unsatisfied checks taken during
+the iteration is credited to the state at its end, except that a count of 0
+from an iteration that changed a hard decision is not credited at all.
+
+6.4 Flooding schedule
+---------------------
+
+L_e is the posterior left by the previous iteration (the prior in the first
+iteration of a run). Each variable accumulates a new posterior, starting from
+its prior and adding every Rd_e of the iteration with ``acc = sat10(acc +
+Rd_e)`` in layer sequence order. At the end of the iteration the accumulated
+values become the posteriors, and a variable with no edge keeps its prior.
+
+The count of unsatisfied checks taken during iteration i is credited to the
+state left by iteration i-1 (for i = 0, the state of the priors of the run).
+That state has converged when the count is 0, and the window then stops after
+iteration i.
+
+6.5 Runs, restarts and the best state
+-------------------------------------
+
+The state of the window is the vector of hard decisions (L < 0). A run starts
+from the priors with every message 0 and ends at convergence, after
+CFG_ITER.CAP iterations, or on oscillation. Oscillation is declared when
+CFG_ITER.OSC is not 0 and the run's smallest count has not decreased for OSC
+consecutive iterations.
+
+The best state is the credited state with the smallest count, the earliest on
+a tie, over every run of the window. A converged state is always best.
+
+A run that ends without convergence is followed by a restart when fewer than
+CFG_ITER.RESTARTS restarts have been made, the budget allows it (section 6.6)
+and a decimation candidate exists. The candidate is the variable with the
+smallest |L_e| over every edge of every unsatisfied check of the run's last
+iteration, the lowest variable index on a tie. The restart sets its prior to
++511 when its hard decision at the end of the run is 1, and to -511 otherwise.
+A prior fixed this way stays fixed for the rest of the window. A run that ends
+on oscillation with no restart possible continues until the cap.
+
+The window stops on convergence, when no further run or iteration may start,
+or when the budget forbids the next iteration. It then commits the best state,
+or the hard decisions of the priors when no state has been credited, and is
+flagged unconverged unless it converged.
+
+6.6 Cycle budget
+----------------
+
+An iteration starts at cycle ``now`` only when
+
+    now + I <= min(D - TAIL, min over queued windows q (D_q - TAIL - q ZERO))
+               - BACKLOG * STEP
+
+where D is the window's deadline, D_q the deadline of the q-th window queued
+behind it (q = 1, 2, ...), I the iteration length, TAIL = CFG_BUDGET.TAIL,
+ZERO = CFG_COST.ZERO, STEP = CFG_BUDGET.STEP and BACKLOG is STATUS.BACKLOG. I
+is the larger of CFG_COST.ITER and the longest iteration measured since the
+last swap (REG ITER_LEN). A restart needs room for 64 cycles more than an
+iteration. A window that cannot run its first iteration commits the hard
+decisions of its priors and is flagged budget-limited, as is a window in which
+the budget stopped an iteration or restart that would otherwise have run.
+
+The iteration length is fixed for a configuration because the schedule does
+not depend on data. An iteration whose slot count is odd takes one idle cycle
+more (section 9.6).
+
+With the default table, W = 12, C = 6, an iteration cap of 24, the default
+CFG_COST and CFG_BUDGET values and a gap limit and burst of at most 15, every
+window's record leaves within 4,608 cycles of its deadline start.
+
+7 Output record
+===============
+
+One record per window leaves in window order. Bits not listed are 0. The
+following table gives the record beat by beat, with NX = ceil(N/64),
+MX = ceil(M_X/64) and MZ = ceil(M_Z/64).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Beat
+     - Content
+   * - 0
+     - [31:0] window number since the stream start, [47:32] tag of the
+       window's first round, [51:48] committed rounds, [55:52] window length,
+       [56] final window of a drain
+   * - 1
+     - [7:0] iterations X, [15:8] iterations Z (every run, saturating at
+       255), [19:16] restarts X, [23:20] restarts Z, [27:24] erased rounds in
+       the window, [28] converged X, [29] converged Z, [30] unconverged X,
+       [31] unconverged Z, [32] budget-limited X, [33] budget-limited Z
+   * - 2 .. 1+NX
+     - X net correction, qubit 64b+i at bit i of beat 2+b
+   * - next NX
+     - Z net correction
+   * - next MX
+     - X boundary measurement flips f(j, C-1), check 64b+i at bit i
+   * - next MZ
+     - Z boundary measurement flips
+   * - next 1
+     - X logical flips, mask k at bit k
+   * - next 1
+     - Z logical flips
+   * - next 1
+     - X logical frame
+   * - last 1
+     - Z logical frame, with ``o_m_tlast``
+
+The net correction of a type is the xor over the committed rounds t < C of the
+committed e(q,t). The logical flip k is the parity of the net correction and
+mask k of that type. The Pauli frame of a type is the xor of every net
+correction since the stream start, and the logical frame bit k is its parity
+with mask k. The boundary flips are the carry-in of the next window.
+
+The record honours ``i_m_tready``. Backpressure delays records and never loses
+one. While the output is stalled, windows wait, the ring fills and rounds
+overflow (section 4.6).
+
+8 Registers
+===========
+
+8.1 Map
+-------
+
+The AXI4-Lite port has 32-bit registers at the byte addresses below. Reads of
+an unmapped address return 0 with DECERR and writes to it are ignored with
+DECERR. Writes to read-only registers are ignored with OKAY. Byte strobes are
+honoured. The following table lists the registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 64
+
+   * - Address
+     - Name
+     - Access
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x544F4C42
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+   * - 0x008
+     - CTRL
+     - RW
+     - [0] ENABLE, [1] FLUSH, [2] DRAIN, [3] SWAP, [4] CRC_CLEAR
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] TABLES_VALID, [1] SWAP_PENDING, [2] SWAP_REFUSED, [5:3] REFUSAL,
+       [6] DRAIN_PENDING, [7] BUSY, [12:8] RING_LEVEL, [20:16] BACKLOG,
+       [21] NOISE_PENDING
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - one bit per fault class (section 10), [15] WINDOW, [16] SWAP_DONE,
+       [17] DRAIN
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - same bits
+   * - 0x018
+     - CRC_EXPECT
+     - RW
+     - CRC-32 the host expects over the shadow writes
+   * - 0x01C
+     - CRC_VALUE
+     - RO
+     - CRC-32 of the shadow writes so far
+   * - 0x020
+     - CODE_N
+     - RW, S
+     - [10:0] N
+   * - 0x024
+     - CODE_X
+     - RW, S
+     - [9:0] M, [21:16] G, [30:24] K of type X
+   * - 0x028
+     - CODE_Z
+     - RW, S
+     - same for type Z
+   * - 0x02C
+     - CFG_WINDOW
+     - RW, S
+     - [3:0] W, [11:8] C
+   * - 0x030
+     - CFG_ALGO
+     - RW, S
+     - [0] SP, [1] FLOODING, [8:4] ALPHA (1 to 16, reset 12), [14:12] BETA
+   * - 0x034
+     - CFG_ITER
+     - RW, S
+     - [7:0] CAP (reset 24), [11:8] RESTARTS, [19:16] OSC
+   * - 0x038
+     - CFG_LATENCY
+     - RW, S
+     - [15:0] BOUND (reset 4608)
+   * - 0x03C
+     - CFG_BUDGET
+     - RW, S
+     - [15:0] STEP (reset 144), [31:16] TAIL (reset 160)
+   * - 0x040
+     - CFG_COST
+     - RW, S
+     - [15:0] ITER (reset 144), [31:16] ZERO (reset 256)
+   * - 0x044
+     - CFG_INGEST
+     - RW
+     - [3:0] GAP (reset 8), [7:4] CONFIRM (reset 3), [23:8] IDLE (reset 256)
+   * - 0x048
+     - CFG_RATE
+     - RW
+     - [15:0] INTERVAL (reset 384), [19:16] BURST (reset 8)
+   * - 0x04C
+     - WINDOWS
+     - RO
+     - records sent since reset
+   * - 0x050
+     - ROUNDS
+     - RO
+     - rounds entered into the ring since reset
+   * - 0x054
+     - LATENCY_MAX
+     - RW
+     - largest window latency since reset, a write clears it
+   * - 0x058
+     - ITER_LEN
+     - RO
+     - [15:0] iteration length in use for X, [31:16] for Z
+   * - 0x100 + 4i
+     - COUNTER_i
+     - RW
+     - saturating count of fault class i, a write clears it
+
+Every field not listed reads 0. Registers marked S are staged: a write changes
+the value read back at once, but the engines use the value latched by the last
+accepted swap (section 9.5). CFG_INGEST and CFG_RATE apply at once. Reset
+values not given are 0.
+
+8.2 Control
+-----------
+
+ENABLE and FLUSH are levels. Writing 1 to DRAIN requests a drain and writing 1
+to SWAP requests a swap. Both read back as pending until done. Writing 1 to
+CRC_CLEAR sets CRC_VALUE back to its initial value and reads 0. A DRAIN written
+while a drain is pending, while FLUSH is 1 or while no stream runs has no
+effect. REFUSAL gives the reason for the last refused swap: 1 CRC mismatch,
+2 invalid geometry, 3 N, M or K changed without a flush.
+
+8.3 Counters and interrupt
+--------------------------
+
+A counter adds the number of events of its cycle and stops at 0xFFFFFFFF. A
+write clears it, and events of the same cycle are counted after the clear, so
+the counter then holds their number. An IRQ_STATUS bit is set by its event and
+cleared by writing 1. When both happen in one cycle the bit stays set.
+``o_irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
+
+A read and a write of one register accepted in the same cycle return the value
+before the write.
+
+9 Tables
+========
+
+9.1 Memory map
+--------------
+
+Tables are written through the AXI4 port. Every table exists in two copies, the
+active copy that the engines read and the shadow copy that the host writes.
+The byte address is decoded as in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Meaning
+   * - [19]
+     - 0 shadow copy, 1 active copy
+   * - [18]
+     - type, 0 X, 1 Z
+   * - [17:15]
+     - table: 0 row table, 1 check map, 2 group table, 3 layer sequence,
+       4 logical masks, 5 noise table
+   * - [14:3]
+     - 64-bit word index
+   * - [2:0]
+     - byte, must be 0 for the first beat of a burst
+
+The following table gives the size of each table in 64-bit words at the full
+size. A word index at or beyond it, and table numbers 6 and 7, are unmapped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Table
+     - Words
+     - Word index
+   * - row table
+     - 2 G_MAX NCP
+     - 2 (g NCP + k) and 2 (g NCP + k) + 1 for group g, position k
+   * - check map
+     - M_MAX / 4
+     - j / 4 for check j
+   * - group table
+     - G_MAX
+     - g
+   * - layer sequence
+     - G_MAX W_MAX / 4
+     - i / 4 for entry i
+   * - logical masks
+     - K_MAX ceil(N_MAX/64)
+     - k ceil(N_MAX/64) + w for mask k, qubits 64w to 64w+63
+   * - noise table
+     - (N_MAX + M_MAX) / 4
+     - s / 4 for sample index s
+
+9.2 Word formats
+----------------
+
+The following table gives the content of each word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Table
+     - Content
+   * - row table, word 0
+     - [9:0] physical check of the row (0x3FF for an unused position),
+       column i at [26+11i:16+11i] for i = 0 .. 3
+   * - row table, word 1
+     - column i at [26+11(i-4):16+11(i-4)] for i = 4 .. 7
+   * - check map
+     - entry j at [16(j%4)+15:16(j%4)], position at [4:0], group at [13:8]
+   * - group table
+     - [5:0] row count (1 to NCP), [10:8] slots per row (2 to 5)
+   * - layer sequence
+     - entry i at [16(i%4)+15:16(i%4)], round at [3:0], group at [13:8]
+   * - logical masks
+     - qubit 64w+b of mask k at bit b
+   * - noise table
+     - entry s at [16(s%4)+15:16(s%4)], Cq in Q8.8
+
+A column value of 0x7FF marks an unused lane. Columns 2s and 2s+1 of a row
+are its edges on data slot s. The group of position k of row table group g is
+processed by check processor k, and every group has ``slots - 1`` data slots
+and one measurement slot. The layer sequence holds G W entries for the W of
+CFG_WINDOW.
+
+9.3 Writes, reads and responses
+-------------------------------
+
+Bursts must be INCR with AxSIZE = 3. Every other burst is answered with
+SLVERR and writes nothing. Each beat is decoded on its own address. A write
+beat is answered as follows, and a burst's BRESP is the worst over its beats
+(DECERR above SLVERR above OKAY):
+
+- unmapped address: DECERR, nothing written,
+- active copy: SLVERR, nothing written,
+- shadow copy while a swap is pending: SLVERR, nothing written,
+- otherwise OKAY, and the bytes whose strobe is set are written.
+
+Every beat answered with SLVERR or DECERR counts one TABLE_WRITE. A noise
+entry written outside [1986, 17872] is stored clamped and counts one CLAMPED.
+Reads return the stored data with OKAY from either copy, or 0 with DECERR from
+an unmapped address. A read of the active copy may wait until no window is in
+decode. Bursts of one direction are served one at a time in order, and reads
+and writes are independent, so a read and a write of one word in flight
+together may see either value.
+
+9.4 CRC
+-------
+
+CRC_VALUE is the CRC-32 of IEEE 802.3 (reflected, polynomial 0x04C11DB7,
+initial value and final inversion 0xFFFFFFFF, as zlib.crc32) over every write
+beat answered OKAY since the last swap attempt, CRC_CLEAR or reset. Each beat
+contributes 12 bytes in order: its byte address as 4 bytes, least significant
+first, then its 8 data bytes, byte lane 0 first, with a byte whose strobe is
+clear taken as 0x00.
+
+9.5 Swap
+--------
+
+Writing 1 to CTRL.SWAP makes the swap pending. It is performed between two
+windows, after the record of one window has been handed to the output and
+before the next window loads, or at once when no window runs. At that point
+the swap is refused when any of the following holds:
+
+1. CRC_VALUE differs from CRC_EXPECT (counted as CRC and SWAP_REFUSE),
+2. the staged geometry is invalid: N = 0 or above N_MAX, M above M_MAX, K
+   above K_MAX, G = 0 or above G_MAX, W outside 2 to W_MAX, C outside 1 to
+   W-1, W + C above 23, a group row count outside 1 to NCP or slot count
+   outside 2 to 5, or W times the sum of the slot counts above MSG_WORDS
+   (counted as SWAP_REFUSE),
+3. N, M or K differs from the active value while tables are valid and FLUSH
+   is 0 (counted as SWAP_REFUSE).
+
+A refused swap sets STATUS.SWAP_REFUSED and REFUSAL and ends the pending
+state. An accepted swap makes the shadow copy active and the active copy the
+shadow, sets TABLES_VALID, clears SWAP_REFUSED, and latches every staged
+register, so every window is decoded with one configuration. Both outcomes
+restart the CRC. After an accepted swap the shadow copy holds the tables that
+were active before it, so a host that changes any table must write the
+complete table set again before the next swap.
+
+The noise table swaps at the same point and applies to every round whose
+first beat is accepted after it. Rounds already open keep the old copy. The
+swap completes, SWAP_PENDING clears and IRQ bit SWAP_DONE is set only when the
+last round that reads the old noise copy has closed, and only then does the
+shadow accept writes again. A swap requested in the middle of a window waits
+for the end of that window.
+
+9.6 Compiled tables
+-------------------
+
+A group is a set of at most NCP rows whose data columns are disjoint. The
+table compiler orders each row's columns so that the lanes of every data slot
+hit distinct banks, and orders the layer sequence so that dependent layers
+(same round, or adjacent rounds of one group) are at least
+ceil((40 + S)/S) layers apart for S slots per layer, so the engine never
+waits. A table that breaks these rules is decoded exactly the same, only more
+slowly. The iteration length of the default table is 144 cycles.
+
+10 Faults and counters
+======================
+
+Each fault class has a counter at 0x100 + 4i and IRQ bit i. The following
+table lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 76
+
+   * - i
+     - Class
+     - Counted event and action
+   * - 0
+     - CLIPPED
+     - accepted sample with its clip flag, erased
+   * - 1
+     - LEAK
+     - accepted sample with its leak flag, erased
+   * - 2
+     - MISSING
+     - erased round inserted for a skipped tag
+   * - 3
+     - LATE
+     - beat dropped for a late or repeated round, or a closed round
+   * - 4
+     - DUP_BEAT
+     - beat dropped because its sample index arrived already in the round
+   * - 5
+     - MALFORMED
+     - beat dropped for a bad type or index
+   * - 6
+     - CORRUPT_TAG
+     - beat dropped for an unconfirmed or rate-limited tag
+   * - 7
+     - RESYNC
+     - stream resynchronized to a new tag sequence
+   * - 8
+     - OVERFLOW
+     - round overflowed, its beats dropped, entered later as erased
+   * - 9
+     - CLAMPED
+     - noise entry written out of range, stored clamped
+   * - 10
+     - CRC
+     - swap refused for a CRC mismatch
+   * - 11
+     - SWAP_REFUSE
+     - swap refused for any reason
+   * - 12
+     - UNCONVERGED
+     - window committed with at least one type unconverged
+   * - 13
+     - TABLE_WRITE
+     - table write beat answered SLVERR or DECERR
+   * - 14
+     - FLUSHED
+     - beat dropped because no stream runs (section 4.2)
+
+11 Reset, flush and concurrent requests
+=======================================
+
+11.1 Reset
+----------
+
+The block has one clock domain and one reset. While ``i_rst_n`` is low every
+ready and valid output is low, ``o_irq`` is low, and no port accepts a
+transfer. Reset clears every control state, empties the ring, every FIFO and
+the output, sets every register to its reset value, clears the counters, the
+frame and the CRC, and marks both table copies invalid, because RAM contents
+are not reset. Every port accepts a transfer in the first cycle after reset
+ends.
+
+11.2 Flush
+----------
+
+While FLUSH is 1 (or ENABLE is 0) every beat is dropped and counted as
+FLUSHED, a window in decode is abandoned without a record, the ring empties, a
+pending drain is cancelled and the frame and window number are cleared. A
+record already being sent completes. Tables, registers and counters are kept.
+A swap that changes N, M or K is accepted only while FLUSH is 1. Releasing
+FLUSH starts a new stream (section 4.2).
+
+11.3 Requests that meet
+-----------------------
+
+The following table gives the outcome where two requests meet on one resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - counter write and counter event in one cycle
+     - cleared, then the events counted
+   * - IRQ_STATUS write 1 and the bit's event in one cycle
+     - the bit stays set
+   * - register read and write in one cycle
+     - the read returns the old value
+   * - table write and swap request
+     - beats accepted before the SWAP write are in the shadow and the CRC,
+       later beats get SLVERR until the swap completes
+   * - swap request in the middle of a window
+     - performed after that window, the next window uses the new tables
+   * - drain and flush
+     - the flush cancels the drain, a drain during a flush has no effect
+   * - AXI4 read and write of one word
+     - the order is free
+   * - swap while a drain is pending
+     - performed between two windows of the drain, like any swap
+   * - noise swap while a round is open
+     - the open round keeps the old noise copy
+
+12 Latency
+==========
+
+The latency of a window is measured from its deadline start (the close stamp
+of its last round, or for the final window of a drain the later of the drain
+request and the previous record's last beat) to the cycle in which the last
+beat of its record is accepted. LATENCY_MAX holds the largest latency seen.
+With the output ready, every window meets CFG_LATENCY.BOUND under the
+conditions of section 6.6.

@@ -1,0 +1,66 @@
+# =============================================================================
+# vsim.py : Verilator build and run helpers for the tests
+# =============================================================================
+"""Build a Verilator testbench once per build folder and run it with plusargs."""
+
+import os
+import subprocess
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+BUILD = ROOT / "build"
+RTL = Path(os.environ.get("TOL_RTL_DIR", ROOT / "rtl")).resolve()
+TB = ROOT / "dv" / "tb"
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wall",
+    "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+    "-O2", "--threads", "1",
+]
+
+
+def filelist(name):
+    """Return the source files of rtl/<name>.f, paths relative to the root."""
+    sources = []
+    for line in (RTL / f"{name}.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line and not line.startswith("+") and not line.startswith("-"):
+            path = Path(line)
+            if path.parts and path.parts[0] == "rtl":
+                path = RTL.joinpath(*path.parts[1:])
+            else:
+                path = ROOT / path
+            sources.append(str(path))
+    return sources
+
+
+def build(top, sources, build_name, params=None, defines=None, extra=None):
+    """Verilate top from sources into build/<build_name>; return the binary path."""
+    out = BUILD / os.environ.get("TOL_BUILD_PREFIX", "") / build_name
+    out.mkdir(parents=True, exist_ok=True)
+    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top,
+           "-Mdir", str(out / "obj"), "-o", str(out / top),
+           f"-I{RTL}", f"-I{TB}"]
+    for key, value in (params or {}).items():
+        cmd.append(f"-G{key}={value}")
+    for key, value in (defines or {}).items():
+        cmd.append(f"+define+{key}={value}")
+    cmd += list(extra or [])
+    cmd += [str(s) for s in sources]
+    log = out / "build.log"
+    with open(log, "w") as handle:
+        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT,
+                                cwd=out, env={**os.environ, "CCACHE_DISABLE": "1"})
+    if result.returncode != 0:
+        raise RuntimeError(f"verilator build of {top} failed, see {log}:\n"
+                           + log.read_text()[-4000:])
+    return out / top
+
+
+def run(binary, plusargs=None, timeout=900, cwd=None):
+    """Run a built testbench; return (returncode, output text)."""
+    cmd = [str(binary), "+verilator+seed+1", "+verilator+rand+reset+2"]
+    cmd += [f"+{arg}" for arg in (plusargs or [])]
+    result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, timeout=timeout, cwd=cwd or binary.parent)
+    return result.returncode, result.stdout
