@@ -908,9 +908,11 @@ for the end of that window.
 A group is a set of at most NCP rows whose data columns are disjoint. The
 table compiler orders each row's columns so that the lanes of every data slot
 hit distinct banks, and orders the layer sequence so that dependent layers
-(same round, or adjacent rounds of one group) are at least
-ceil((40 + S)/S) layers apart for S slots per layer, so the engine never
-waits. A table that breaks these rules is decoded exactly the same, only more
+(same round, or adjacent rounds of one group, including a layer and itself in
+the next iteration) are at least ceil((40 + 2S)/S) layers apart for S slots
+per layer (12 for the default table), so the engine never waits. A layer
+waits until the write phase of every dependent layer in flight has ended,
+which is 40 cycles plus its read length after that layer's read phase ends. A table that breaks these rules is decoded exactly the same, only more
 slowly. The iteration length of the default table is 144 cycles.
 
 10 Faults and counters
