@@ -47,7 +47,8 @@ Kind           Meaning
 =============  ==============================================================
 ITEM_OPEN      a received round opens in ``slot`` with ``tag``
 ITEM_BEAT      eight samples of the open round, ``typ`` and ``beat`` index,
-               ``noise_copy`` of the round, ``erase`` mask
+               ``noise_copy`` of the round, ``erase`` mask (clip, leak, or
+               a lane at or beyond N+M)
 ITEM_CLOSE     the open round closes, ``stamp`` is its close stamp
 ITEM_ERASED    an erased round enters ``slot``, closed, ``stamp`` is now
 ITEM_DRAIN     drain point, after the items of every round before it

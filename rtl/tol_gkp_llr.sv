@@ -1,0 +1,585 @@
+// =============================================================================
+// tol_gkp_llr.sv : eight-lane GKP LLR pipeline with noise table
+// =============================================================================
+
+module tol_gkp_llr #(
+    parameter int unsigned SAMPLES_MAX = tol_pkg::SAMPLES_MAX
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_item_valid,
+    input  tol_pkg::ing_item_t                           i_item,
+    output logic                                         o_item_valid,
+    output tol_pkg::llr_item_t                           o_item,
+    input  logic                                         i_tab_valid,
+    input  tol_pkg::tab_req_t                            i_tab,
+    output logic                                         o_tab_ready,
+    output logic                                         o_tab_rvalid,
+    output logic               [tol_pkg::AXI_DATA_W-1:0] o_tab_rdata,
+    output logic               [                    2:0] o_clamp_inc
+);
+
+  // ===========================================================================
+  // Sizes and formats
+  // ===========================================================================
+  localparam int unsigned LANES = 8;
+  localparam int unsigned ENTRIES = 4;  // noise entries per table word
+  localparam int unsigned HALVES = LANES / ENTRIES;
+  localparam int unsigned GROUPS = 4;  // type x copy
+  localparam int unsigned BEATS = (SAMPLES_MAX + LANES - 1) / LANES;
+  localparam int unsigned WORDS = (SAMPLES_MAX + ENTRIES - 1) / ENTRIES;
+  localparam int unsigned ADDR_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam int unsigned ENTRY_W = tol_pkg::NOISE_W;
+  localparam int unsigned WORD_W = ENTRIES * ENTRY_W;
+  localparam int unsigned LSE_LATENCY = 3;  // tol_lse, checked by a_lse_valid
+  localparam int unsigned LLR_LATENCY = 8 + 2 * LSE_LATENCY;
+
+  localparam int unsigned X_W = tol_pkg::XW_W;
+  localparam int unsigned X_FRAC = X_W - 1;
+  localparam int unsigned CQ_W = $clog2(tol_pkg::NOISE_C_MAX + 1);
+  localparam int unsigned PROD_W = CQ_W + X_W;  // c*x
+  localparam int unsigned SPLIT = PROD_W / 2;  // c*x times x in two halves
+  localparam int unsigned HIGH_W = PROD_W - SPLIT;
+  localparam int unsigned CROSS_SHIFT = X_FRAC + 1;  // the 2*n*x term of (x+n)^2
+  localparam int unsigned TAIL_SHIFT = 2 * X_FRAC - CROSS_SHIFT;
+  localparam int unsigned TERM_W = PROD_W + 2;
+  localparam int unsigned ENERGY_W = TERM_W - TAIL_SHIFT;  // Q.8
+  localparam int unsigned PAIR_W = ENERGY_W + 1;
+  localparam int unsigned EVEN_W = ENERGY_W + 2;
+  localparam int unsigned DIFF_W = EVEN_W + 1;
+  localparam int unsigned LLR_SHIFT = 6;  // Q.8 to Q.2
+  localparam int signed LLR_MAX = tol_pkg::LLR_MAX;
+  localparam int signed DIFF_HIGH = (LLR_MAX + 1) * (1 << LLR_SHIFT) - (1 << (LLR_SHIFT - 1));
+  localparam int signed DIFF_LOW = -DIFF_HIGH - 1;
+
+  typedef enum logic [1:0] {
+    WRITE_IDLE,
+    WRITE_READ,
+    WRITE_COMMIT
+  } write_state_e;
+
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [ENERGY_W-1:0] energy_t;
+  typedef logic signed [PAIR_W-1:0] pair_t;
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  if (BEATS > (1 << tol_pkg::BEAT_W) || WORDS > (1 << tol_pkg::TAB_INDEX_W) || BEATS < 2)
+  begin : g_bad_samples
+    $fatal(1, "tol_gkp_llr: SAMPLES_MAX %0d out of range", SAMPLES_MAX);
+  end
+
+  // ===========================================================================
+  // Item pipeline
+  // ===========================================================================
+  logic                [LLR_LATENCY:1] valid_r;
+  tol_pkg::item_head_t [LLR_LATENCY:1] head_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[LLR_LATENCY-1:1], i_item_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r[1] <= i_item.head;
+    for (int unsigned stage = 2; stage <= LLR_LATENCY; stage++) begin
+      head_r[stage] <= head_r[stage-1];
+    end
+  end
+
+  // ===========================================================================
+  // Host request decode
+  // ===========================================================================
+  logic         [       1:0] request_group;
+  logic                      request_half;
+  logic         [ADDR_W-1:0] request_addr;
+  logic                      request_full;
+  logic                      beat_read;
+  logic         [       1:0] beat_group;
+  logic         [ADDR_W-1:0] beat_addr;
+  logic                      port_free;
+  write_state_e              write_state_r;
+  write_state_e              write_state_nxt;
+  logic                      tab_ready;
+  logic                      host_read;
+  logic                      host_write;
+  logic                      rmw_start;
+
+  assign request_group = {i_tab.typ, i_tab.copy};
+  assign request_half  = i_tab.index[0];
+  assign request_addr  = i_tab.index[ADDR_W:1];
+  assign request_full  = &i_tab.wstrb;
+
+  assign beat_read     = valid_r[1] && (head_r[1].kind == tol_pkg::ITEM_BEAT);
+  assign beat_group    = {head_r[1].typ, head_r[1].noise_copy};
+  assign beat_addr     = head_r[1].beat[ADDR_W-1:0];
+
+  // Beats own the read ports. A host read of the group a beat reads in the
+  // same cycle waits, so beat timing never depends on the host.
+  assign port_free     = !(beat_read && (beat_group == request_group));
+
+  always_comb begin
+    tab_ready       = 1'b0;
+    rmw_start       = 1'b0;
+    write_state_nxt = write_state_r;
+    case (write_state_r)
+      WRITE_IDLE: begin
+        if (!i_tab.write) begin
+          tab_ready = port_free;
+        end else if (request_full) begin
+          tab_ready = 1'b1;
+        end else if (i_tab_valid && port_free) begin
+          rmw_start       = 1'b1;
+          write_state_nxt = WRITE_READ;
+        end
+      end
+      WRITE_READ: begin
+        write_state_nxt = WRITE_COMMIT;
+      end
+      WRITE_COMMIT: begin
+        tab_ready       = 1'b1;
+        write_state_nxt = WRITE_IDLE;
+      end
+      default: begin
+        write_state_nxt = WRITE_IDLE;
+      end
+    endcase
+  end
+
+  assign o_tab_ready = tab_ready && i_rst_n;
+  assign host_read   = (i_tab_valid && o_tab_ready && !i_tab.write) || rmw_start;
+  assign host_write  = i_tab_valid && o_tab_ready && i_tab.write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_state_r <= WRITE_IDLE;
+    end else begin
+      write_state_r <= write_state_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Noise table storage
+  // ===========================================================================
+  // One RAM per type, copy and half beat, so a table word is one RAM word and
+  // a beat reads the two halves of its group at the same address.
+  logic [WORD_W-1:0] ram_rd_data[GROUPS][HALVES];
+  logic [WORD_W-1:0] write_data;
+
+  for (genvar group = 0; group < GROUPS; group++) begin : g_group
+    for (genvar half = 0; half < HALVES; half++) begin : g_half
+      logic beat_hit;
+      logic host_hit;
+
+      assign beat_hit = beat_read && (beat_group == 2'(group));
+      assign host_hit = (request_group == 2'(group)) && (request_half == 1'(half));
+
+      tol_ram_1r1w #(
+          .DEPTH(BEATS),
+          .WIDTH(WORD_W)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_rd_en  (beat_hit || (host_read && host_hit)),
+          .i_rd_addr(beat_hit ? beat_addr : request_addr),
+          .o_rd_data(ram_rd_data[group][half]),
+          .i_wr_en  (host_write && host_hit),
+          .i_wr_addr(request_addr),
+          .i_wr_data(write_data)
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Host writes, clamp and merge
+  // ===========================================================================
+  function automatic logic [ENTRY_W-1:0] clamp_entry(input logic [ENTRY_W-1:0] value);
+    if (value < ENTRY_W'(tol_pkg::NOISE_C_MIN)) begin
+      return ENTRY_W'(tol_pkg::NOISE_C_MIN);
+    end else if (value > ENTRY_W'(tol_pkg::NOISE_C_MAX)) begin
+      return ENTRY_W'(tol_pkg::NOISE_C_MAX);
+    end
+    return value;
+  endfunction
+
+  logic [WORD_W-1:0] full_data;
+  logic [       2:0] full_clamps;
+  logic [WORD_W-1:0] stored_word;
+  logic [WORD_W-1:0] merge_data;
+  logic [       2:0] merge_clamps;
+  logic [WORD_W-1:0] merge_r;
+  logic [       2:0] merge_clamps_r;
+
+  assign stored_word = ram_rd_data[request_group][request_half];
+
+  always_comb begin
+    full_clamps  = '0;
+    merge_clamps = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      logic [ENTRY_W-1:0] value;
+      logic [        1:0] strobe;
+
+      value = i_tab.wdata[entry*ENTRY_W+:ENTRY_W];
+      full_data[entry*ENTRY_W+:ENTRY_W] = clamp_entry(value);
+      full_clamps += 3'(clamp_entry(value) != value);
+
+      // A half-strobed entry is clamped as merged, which can rewrite its
+      // unstrobed byte. The stored entry must stay inside the noise range.
+      strobe = i_tab.wstrb[entry*2+:2];
+      value  = stored_word[entry*ENTRY_W+:ENTRY_W];
+      for (int unsigned byte_index = 0; byte_index < 2; byte_index++) begin
+        if (strobe[byte_index]) begin
+          value[byte_index*8+:8] = i_tab.wdata[entry*ENTRY_W+byte_index*8+:8];
+        end
+      end
+      merge_data[entry*ENTRY_W+:ENTRY_W] = (strobe == '0) ? value : clamp_entry(value);
+      merge_clamps += 3'((strobe != '0) && (clamp_entry(value) != value));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_state_r == WRITE_READ) begin
+      merge_r        <= merge_data;
+      merge_clamps_r <= merge_clamps;
+    end
+  end
+
+  assign write_data = (write_state_r == WRITE_COMMIT) ? merge_r : full_data;
+
+  always_comb begin
+    o_clamp_inc = '0;
+    if (host_write) begin
+      o_clamp_inc = (write_state_r == WRITE_COMMIT) ? merge_clamps_r : full_clamps;
+    end
+  end
+
+  // ===========================================================================
+  // Host read responses
+  // ===========================================================================
+  logic              read_wait_r;
+  logic [       1:0] read_group_r;
+  logic              read_half_r;
+  logic              rvalid_r;
+  logic [WORD_W-1:0] rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_wait_r <= 1'b0;
+      rvalid_r    <= 1'b0;
+    end else begin
+      read_wait_r <= host_read && !i_tab.write;
+      rvalid_r    <= read_wait_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_group_r <= request_group;
+    read_half_r  <= request_half;
+    if (read_wait_r) begin
+      rdata_r <= ram_rd_data[read_group_r][read_half_r];
+    end
+  end
+
+  assign o_tab_rvalid = rvalid_r;
+  assign o_tab_rdata  = rdata_r;
+
+  // ===========================================================================
+  // Lanes
+  // ===========================================================================
+  logic lse_valid[LANES][3];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    localparam int unsigned HALF = lane / ENTRIES;
+    localparam int unsigned ENTRY = lane % ENTRIES;
+
+    // Stage 1, 2: sample waits for its noise entry
+    logic signed [X_W-1:0] x1_r;
+    logic signed [X_W-1:0] x2_r;
+    logic [ENTRY_W-1:0] noise;
+
+    always_ff @(posedge i_clk) begin
+      x1_r <= i_item.x[lane];
+      x2_r <= x1_r;
+    end
+
+    assign noise = ram_rd_data[{head_r[2].typ, head_r[2].noise_copy}][HALF][ENTRY*ENTRY_W+:ENTRY_W];
+
+    // Stage 3: c*x
+    logic signed [PROD_W-1:0] product3_r;
+    logic signed [   X_W-1:0] x3_r;
+    logic        [  CQ_W-1:0] cq3_r;
+
+    always_ff @(posedge i_clk) begin
+      product3_r <= $signed({1'b0, noise[CQ_W-1:0]}) * x2_r;
+      x3_r       <= x2_r;
+      cq3_r      <= noise[CQ_W-1:0];
+    end
+
+    // Stage 4: c*x*x in two halves, cross terms n*c*x + 2^11*n^2*c
+    // floor((floor(cX^2 / 2^13) + ncX + 2^11 n^2 c) / 2^11) equals the floor of
+    // c(X + 4096n)^2 / 2^24 exactly, because the terms added after the first
+    // floor are integers.
+    logic signed [HIGH_W+X_W-1:0] high4_r;
+    logic signed [ SPLIT+X_W:0] low4_r;
+    term_t [3:0] cross4_r;
+    logic signed [   TERM_W-1:0] cq_one;
+    logic signed [   TERM_W-1:0] cq_four;
+    logic signed [   TERM_W-1:0] cx_one;
+    logic signed [   TERM_W-1:0] cx_two;
+
+    assign cq_one  = TERM_W'({cq3_r, TAIL_SHIFT'(0)});
+    assign cq_four = TERM_W'({cq3_r, (TAIL_SHIFT + 2)'(0)});
+    assign cx_one  = TERM_W'(product3_r);
+    assign cx_two  = cx_one <<< 1;
+
+    always_ff @(posedge i_clk) begin
+      high4_r     <= $signed(product3_r[PROD_W-1:SPLIT]) * x3_r;
+      low4_r      <= $signed({1'b0, product3_r[SPLIT-1:0]}) * x3_r;
+      cross4_r[0] <= cq_four - cx_two;  // n = -2
+      cross4_r[1] <= cq_one - cx_one;  // n = -1
+      cross4_r[2] <= cq_one + cx_one;  // n = +1
+      cross4_r[3] <= cq_four + cx_two;  // n = +2
+    end
+
+    // Stage 5: c*x^2 / 2^13
+    logic signed [TERM_W-1:0] square5_r;
+    term_t [3:0] cross5_r;
+
+    always_ff @(posedge i_clk) begin
+      square5_r <= (TERM_W'(high4_r) <<< (SPLIT - CROSS_SHIFT)) + TERM_W'(low4_r >>> CROSS_SHIFT);
+      cross5_r  <= cross4_r;
+    end
+
+    // Stage 6: energies E_n - 1
+    // The LSE tree gets ~floor(term / 2^11), which is E_n - 1. The offset is
+    // common to every term and cancels in the even - odd difference.
+    term_t   [4:0] term;
+    energy_t [4:0] energy6_r;
+
+    assign term[0] = square5_r + cross5_r[0];
+    assign term[1] = square5_r + cross5_r[1];
+    assign term[2] = square5_r;
+    assign term[3] = square5_r + cross5_r[2];
+    assign term[4] = square5_r + cross5_r[3];
+
+    always_ff @(posedge i_clk) begin
+      for (int unsigned n = 0; n < 5; n++) begin
+        energy6_r[n] <= ~term[n][TERM_W-1:TAIL_SHIFT];
+      end
+    end
+
+    // Stages 7 to 12: LSE tree
+    logic signed [PAIR_W-1:0] pair_sum;
+    logic signed [PAIR_W-1:0] odd_sum;
+    logic signed [EVEN_W-1:0] even_sum;
+    energy_t [LSE_LATENCY-1:0] far_r;
+    pair_t [LSE_LATENCY-1:0] odd_r;
+
+    tol_lse #(
+        .IN_W    (ENERGY_W),
+        .FRAC    (8),
+        .IDX_FRAC(5)
+    ) u_lse_pair (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid_r[6]),
+        .i_a    (energy6_r[0]),
+        .i_b    (energy6_r[2]),
+        .o_valid(lse_valid[lane][0]),
+        .o_sum  (pair_sum)
+    );
+
+    tol_lse #(
+        .IN_W    (ENERGY_W),
+        .FRAC    (8),
+        .IDX_FRAC(5)
+    ) u_lse_odd (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid_r[6]),
+        .i_a    (energy6_r[1]),
+        .i_b    (energy6_r[3]),
+        .o_valid(lse_valid[lane][1]),
+        .o_sum  (odd_sum)
+    );
+
+    always_ff @(posedge i_clk) begin
+      far_r[0] <= energy6_r[4];
+      odd_r[0] <= odd_sum;
+      for (int unsigned stage = 1; stage < LSE_LATENCY; stage++) begin
+        far_r[stage] <= far_r[stage-1];
+        odd_r[stage] <= odd_r[stage-1];
+      end
+    end
+
+    tol_lse #(
+        .IN_W    (PAIR_W),
+        .FRAC    (8),
+        .IDX_FRAC(5)
+    ) u_lse_even (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(valid_r[6+LSE_LATENCY]),
+        .i_a    (pair_sum),
+        .i_b    (PAIR_W'(far_r[LSE_LATENCY-1])),
+        .o_valid(lse_valid[lane][2]),
+        .o_sum  (even_sum)
+    );
+
+    // Stage 13: even - odd
+    logic signed [DIFF_W-1:0] diff13_r;
+
+    always_ff @(posedge i_clk) begin
+      diff13_r <= DIFF_W'(even_sum) - DIFF_W'(odd_r[LSE_LATENCY-1]);
+    end
+
+    // Stage 14: round, saturate, erase
+    // Saturation compares the Q.8 difference itself so that the rounding
+    // increment and the range check run side by side.
+    tol_pkg::llr_t rounded;
+    tol_pkg::llr_t llr14_r;
+
+    assign rounded = diff13_r[LLR_SHIFT+:tol_pkg::LLR_W] + tol_pkg::llr_t'(diff13_r[LLR_SHIFT-1]);
+
+    always_ff @(posedge i_clk) begin
+      if (head_r[13].kind != tol_pkg::ITEM_BEAT || head_r[13].erase[lane]) begin
+        llr14_r <= '0;
+      end else if (diff13_r >= DIFF_W'(DIFF_HIGH)) begin
+        llr14_r <= tol_pkg::llr_t'(LLR_MAX);
+      end else if (diff13_r <= DIFF_W'(DIFF_LOW)) begin
+        llr14_r <= tol_pkg::llr_t'(-LLR_MAX);
+      end else begin
+        llr14_r <= rounded;
+      end
+    end
+
+    assign o_item.llr[lane] = llr14_r;
+  end
+
+  assign o_item_valid = valid_r[LLR_LATENCY];
+  assign o_item.head  = head_r[LLR_LATENCY];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  property p_item_latency;
+    @(posedge i_clk) disable iff (!i_rst_n) i_item_valid |-> ##LLR_LATENCY o_item_valid;
+  endproperty
+  property p_item_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_item_valid |-> ##LLR_LATENCY !o_item_valid;
+  endproperty
+  // The head history is one 74-bit value per stage, cheap in simulation.
+  // verilator lint_off TICKCOUNT
+  property p_head_through;
+    @(posedge i_clk) disable iff (!i_rst_n) i_item_valid |-> ##LLR_LATENCY(o_item.head == $past(
+        i_item.head, LLR_LATENCY
+    ));
+  endproperty
+  // verilator lint_on TICKCOUNT
+  property p_beat_index;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_item_valid && (i_item.head.kind == tol_pkg::ITEM_BEAT) |-> (32'(i_item.head.beat) < BEATS);
+  endproperty
+  property p_tab_select;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tab_valid |-> (i_tab.sel == tol_pkg::TAB_NOISE);
+  endproperty
+  property p_tab_index;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tab_valid |-> (32'(i_tab.index) < WORDS);
+  endproperty
+  property p_tab_hold;
+    @(posedge i_clk) disable iff (!i_rst_n) i_tab_valid && !o_tab_ready |=> i_tab_valid && $stable(
+        i_tab
+    );
+  endproperty
+  property p_read_response;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_tab_valid && o_tab_ready && !i_tab.write |-> ##2 o_tab_rvalid;
+  endproperty
+  property p_read_only_response;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !(i_tab_valid && o_tab_ready && !i_tab.write) |-> ##2 !o_tab_rvalid;
+  endproperty
+  property p_clamp_on_write;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_clamp_inc != '0) |-> host_write;
+  endproperty
+  property p_clamp_count;
+    @(posedge i_clk) disable iff (!i_rst_n) o_clamp_inc <= 3'(ENTRIES);
+  endproperty
+  property p_rmw_sequence;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (write_state_r == WRITE_READ) |=> (write_state_r == WRITE_COMMIT);
+  endproperty
+  property p_one_reader;
+    @(posedge i_clk) disable iff (!i_rst_n) !(beat_read && host_read && !port_free);
+  endproperty
+  property p_write_not_beat;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !(host_write && beat_read && (beat_group == request_group) && (beat_addr == request_addr));
+  endproperty
+  a_item_latency :
+  assert property (p_item_latency);
+  a_item_idle :
+  assert property (p_item_idle);
+  a_head_through :
+  assert property (p_head_through);
+  a_beat_index :
+  assert property (p_beat_index);
+  a_tab_select :
+  assert property (p_tab_select);
+  a_tab_index :
+  assert property (p_tab_index);
+  a_tab_hold :
+  assert property (p_tab_hold);
+  a_read_response :
+  assert property (p_read_response);
+  a_read_only_response :
+  assert property (p_read_only_response);
+  a_clamp_on_write :
+  assert property (p_clamp_on_write);
+  a_clamp_count :
+  assert property (p_clamp_count);
+  a_rmw_sequence :
+  assert property (p_rmw_sequence);
+  a_one_reader :
+  assert property (p_one_reader);
+  a_write_not_beat :
+  assert property (p_write_not_beat);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_check
+    property p_noise_range;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[2] && (head_r[2].kind == tol_pkg::ITEM_BEAT) && !head_r[2].erase[lane]
+        |-> (g_lane[lane].noise >= ENTRY_W'(tol_pkg::NOISE_C_MIN))
+          && (g_lane[lane].noise <= ENTRY_W'(tol_pkg::NOISE_C_MAX));
+    endproperty
+    property p_lse_valid;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (lse_valid[lane][0] == valid_r[6+LSE_LATENCY])
+        && (lse_valid[lane][1] == valid_r[6+LSE_LATENCY])
+        && (lse_valid[lane][2] == valid_r[6+2*LSE_LATENCY]);
+    endproperty
+    property p_llr_range;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        o_item_valid |-> (o_item.llr[lane] != {1'b1, (tol_pkg::LLR_W - 1)'(0)});
+    endproperty
+    property p_llr_zero;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        o_item_valid && ((o_item.head.kind != tol_pkg::ITEM_BEAT) || o_item.head.erase[lane])
+        |-> (o_item.llr[lane] == '0);
+    endproperty
+    a_noise_range :
+    assert property (p_noise_range);
+    a_lse_valid :
+    assert property (p_lse_valid);
+    a_llr_range :
+    assert property (p_llr_range);
+    a_llr_zero :
+    assert property (p_llr_zero);
+  end
+`endif
+
+endmodule
