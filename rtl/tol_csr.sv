@@ -1,0 +1,941 @@
+// =============================================================================
+// tol_csr.sv : registers, counters, interrupt and table swap
+// =============================================================================
+
+module tol_csr #(
+    parameter int unsigned N_MAX     = tol_pkg::N_MAX,
+    parameter int unsigned M_MAX     = tol_pkg::M_MAX,
+    parameter int unsigned W_MAX     = tol_pkg::W_MAX,
+    parameter int unsigned G_MAX     = tol_pkg::G_MAX,
+    parameter int unsigned K_MAX     = tol_pkg::K_MAX,
+    parameter int unsigned NCP       = tol_pkg::NCP,
+    parameter int unsigned MSG_WORDS = tol_pkg::MSG_WORDS_MAX
+) (
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic              [tol_pkg::AXIL_ADDR_W-1:0]      i_axil_awaddr,
+    input  logic                                              i_axil_awvalid,
+    output logic                                              o_axil_awready,
+    input  logic              [tol_pkg::AXIL_DATA_W-1:0]      i_axil_wdata,
+    input  logic              [                     3:0]      i_axil_wstrb,
+    input  logic                                              i_axil_wvalid,
+    output logic                                              o_axil_wready,
+    output logic              [                     1:0]      o_axil_bresp,
+    output logic                                              o_axil_bvalid,
+    input  logic                                              i_axil_bready,
+    input  logic              [tol_pkg::AXIL_ADDR_W-1:0]      i_axil_araddr,
+    input  logic                                              i_axil_arvalid,
+    output logic                                              o_axil_arready,
+    output logic              [tol_pkg::AXIL_DATA_W-1:0]      o_axil_rdata,
+    output logic              [                     1:0]      o_axil_rresp,
+    output logic                                              o_axil_rvalid,
+    input  logic                                              i_axil_rready,
+    input  logic              [   tol_pkg::AXI_ID_W-1:0]      i_axi_awid,
+    input  logic              [ tol_pkg::AXI_ADDR_W-1:0]      i_axi_awaddr,
+    input  logic              [                     7:0]      i_axi_awlen,
+    input  logic              [                     2:0]      i_axi_awsize,
+    input  logic              [                     1:0]      i_axi_awburst,
+    input  logic                                              i_axi_awvalid,
+    output logic                                              o_axi_awready,
+    input  logic              [ tol_pkg::AXI_DATA_W-1:0]      i_axi_wdata,
+    input  logic              [                     7:0]      i_axi_wstrb,
+    input  logic                                              i_axi_wlast,
+    input  logic                                              i_axi_wvalid,
+    output logic                                              o_axi_wready,
+    output logic              [   tol_pkg::AXI_ID_W-1:0]      o_axi_bid,
+    output logic              [                     1:0]      o_axi_bresp,
+    output logic                                              o_axi_bvalid,
+    input  logic                                              i_axi_bready,
+    input  logic              [   tol_pkg::AXI_ID_W-1:0]      i_axi_arid,
+    input  logic              [ tol_pkg::AXI_ADDR_W-1:0]      i_axi_araddr,
+    input  logic              [                     7:0]      i_axi_arlen,
+    input  logic              [                     2:0]      i_axi_arsize,
+    input  logic              [                     1:0]      i_axi_arburst,
+    input  logic                                              i_axi_arvalid,
+    output logic                                              o_axi_arready,
+    output logic              [   tol_pkg::AXI_ID_W-1:0]      o_axi_rid,
+    output logic              [ tol_pkg::AXI_DATA_W-1:0]      o_axi_rdata,
+    output logic              [                     1:0]      o_axi_rresp,
+    output logic                                              o_axi_rlast,
+    output logic                                              o_axi_rvalid,
+    input  logic                                              i_axi_rready,
+    output logic                                              o_irq,
+    output logic                                              o_run,
+    output tol_pkg::dec_cfg_t                                 o_cfg,
+    output logic                                              o_active_copy,
+    output logic              [                     3:0]      o_gap,
+    output logic              [                     3:0]      o_confirm,
+    output logic              [                    15:0]      o_idle,
+    output logic              [                    15:0]      o_rate_interval,
+    output logic              [                     3:0]      o_rate_burst,
+    output logic                                              o_drain_req,
+    input  logic                                              i_drain_pending,
+    input  logic                                              i_drain_done,
+    input  logic                                              i_busy,
+    input  logic              [                     4:0]      i_ring_level,
+    input  logic              [                     4:0]      i_backlog,
+    output logic                                              o_swap_pending,
+    input  logic                                              i_swap_grant,
+    output logic                                              o_swap_done,
+    output logic                                              o_noise_swap,
+    input  logic                                              i_noise_pending,
+    input  logic                                              i_noise_swap_done,
+    input  logic                                              i_mask_busy,
+    output logic              [    tol_pkg::GROUP_W-1:0]      o_shadow_g_x,
+    output logic              [    tol_pkg::GROUP_W-1:0]      o_shadow_g_z,
+    input  logic                                              i_shadow_ok_x,
+    input  logic                                              i_shadow_ok_z,
+    input  logic              [                     9:0]      i_shadow_slots_x,
+    input  logic              [                     9:0]      i_shadow_slots_z,
+    input  logic              [                    15:0]      i_iter_len_x,
+    input  logic              [                    15:0]      i_iter_len_z,
+    input  logic              [  tol_pkg::FAULT_NUM-1:0][4:0] i_fault_inc,
+    input  logic              [                     2:0]      i_clamp_inc,
+    input  logic                                              i_rounds_inc,
+    input  logic                                              i_record_done,
+    input  logic                                              i_unconverged,
+    input  logic                                              i_latency_valid,
+    input  logic              [                    31:0]      i_latency,
+    output tol_pkg::tab_req_t                                 o_tab,
+    output logic                                              o_tab_noise_valid,
+    input  logic                                              i_tab_noise_ready,
+    input  logic                                              i_tab_noise_rvalid,
+    input  logic              [ tol_pkg::AXI_DATA_W-1:0]      i_tab_noise_rdata,
+    output logic                                              o_tab_x_valid,
+    input  logic                                              i_tab_x_ready,
+    input  logic                                              i_tab_x_rvalid,
+    input  logic              [ tol_pkg::AXI_DATA_W-1:0]      i_tab_x_rdata,
+    output logic                                              o_tab_z_valid,
+    input  logic                                              i_tab_z_ready,
+    input  logic                                              i_tab_z_rvalid,
+    input  logic              [ tol_pkg::AXI_DATA_W-1:0]      i_tab_z_rdata,
+    output logic                                              o_tab_mask_valid,
+    input  logic                                              i_tab_mask_ready,
+    input  logic                                              i_tab_mask_rvalid,
+    input  logic              [ tol_pkg::AXI_DATA_W-1:0]      i_tab_mask_rdata
+);
+
+  import tol_pkg::*;
+
+  // ===========================================================================
+  // Register indices and reset values
+  // ===========================================================================
+  localparam int unsigned INDEX_W = AXIL_ADDR_W - 2;
+  localparam int unsigned COUNT_INC_W = 5;
+  localparam int unsigned RING_LIMIT = RING_ROUNDS - 1;
+
+  localparam logic [INDEX_W-1:0] IDX_ID = INDEX_W'(REG_ID >> 2);
+  localparam logic [INDEX_W-1:0] IDX_VERSION = INDEX_W'(REG_VERSION >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CTRL = INDEX_W'(REG_CTRL >> 2);
+  localparam logic [INDEX_W-1:0] IDX_STATUS = INDEX_W'(REG_STATUS >> 2);
+  localparam logic [INDEX_W-1:0] IDX_IRQ_STATUS = INDEX_W'(REG_IRQ_STATUS >> 2);
+  localparam logic [INDEX_W-1:0] IDX_IRQ_ENABLE = INDEX_W'(REG_IRQ_ENABLE >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CRC_EXPECT = INDEX_W'(REG_CRC_EXPECT >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CRC_VALUE = INDEX_W'(REG_CRC_VALUE >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CODE_N = INDEX_W'(REG_CODE_N >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CODE_X = INDEX_W'(REG_CODE_X >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CODE_Z = INDEX_W'(REG_CODE_Z >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CFG_WINDOW = INDEX_W'(REG_CFG_WINDOW >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CFG_ALGO = INDEX_W'(REG_CFG_ALGO >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CFG_ITER = INDEX_W'(REG_CFG_ITER >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CFG_LATENCY = INDEX_W'(REG_CFG_LATENCY >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CFG_BUDGET = INDEX_W'(REG_CFG_BUDGET >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CFG_COST = INDEX_W'(REG_CFG_COST >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CFG_INGEST = INDEX_W'(REG_CFG_INGEST >> 2);
+  localparam logic [INDEX_W-1:0] IDX_CFG_RATE = INDEX_W'(REG_CFG_RATE >> 2);
+  localparam logic [INDEX_W-1:0] IDX_WINDOWS = INDEX_W'(REG_WINDOWS >> 2);
+  localparam logic [INDEX_W-1:0] IDX_ROUNDS = INDEX_W'(REG_ROUNDS >> 2);
+  localparam logic [INDEX_W-1:0] IDX_LATENCY_MAX = INDEX_W'(REG_LATENCY_MAX >> 2);
+  localparam logic [INDEX_W-1:0] IDX_ITER_LEN = INDEX_W'(REG_ITER_LEN >> 2);
+  localparam logic [INDEX_W-1:0] IDX_COUNTER0 = INDEX_W'(REG_COUNTER0 >> 2);
+
+  localparam logic [4:0] ALPHA_RESET = 5'd12;
+  localparam logic [7:0] CAP_RESET = 8'd24;
+  localparam logic [15:0] BOUND_RESET = 16'd4608;
+  localparam logic [15:0] STEP_RESET = 16'd144;
+  localparam logic [15:0] TAIL_RESET = 16'd160;
+  localparam logic [15:0] COST_ITER_RESET = 16'd144;
+  localparam logic [15:0] ZERO_RESET = 16'd256;
+  localparam logic [3:0] GAP_RESET = 4'd8;
+  localparam logic [3:0] CONFIRM_RESET = 4'd3;
+  localparam logic [15:0] IDLE_RESET = 16'd256;
+  localparam logic [15:0] INTERVAL_RESET = 16'd384;
+  localparam logic [3:0] BURST_RESET = 4'd8;
+
+  localparam logic [2:0] REFUSE_NONE = 3'd0;
+  localparam logic [2:0] REFUSE_CRC = 3'd1;
+  localparam logic [2:0] REFUSE_GEOMETRY = 3'd2;
+  localparam logic [2:0] REFUSE_CHANGE = 3'd3;
+
+  localparam dec_cfg_t CFG_RESET = '{
+      n: '0,
+      m_x: '0,
+      m_z: '0,
+      k_x: '0,
+      k_z: '0,
+      g_x: '0,
+      g_z: '0,
+      w: '0,
+      c: '0,
+      sum_product: 1'b0,
+      flooding: 1'b0,
+      alpha: ALPHA_RESET,
+      beta: '0,
+      iter_cap: CAP_RESET,
+      restarts: '0,
+      osc_window: '0,
+      latency_bound: BOUND_RESET,
+      backlog_step: STEP_RESET,
+      iter_cycles: COST_ITER_RESET,
+      zero_cost: ZERO_RESET,
+      tail_cost: TAIL_RESET
+  };
+
+  typedef enum logic [2:0] {
+    SWAP_IDLE,
+    SWAP_WAIT,
+    SWAP_CHECK,
+    SWAP_DECIDE,
+    SWAP_NOISE
+  } swap_state_e;
+
+  function automatic logic [31:0] merge_bytes(input logic [31:0] old_value, input logic [31:0] data,
+                                              input logic [3:0] strb);
+    logic [31:0] value;
+    for (int unsigned lane = 0; lane < 4; lane++) begin
+      value[8*lane+:8] = strb[lane] ? data[8*lane+:8] : old_value[8*lane+:8];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] byte_mask(input logic [3:0] strb);
+    logic [31:0] mask;
+    for (int unsigned lane = 0; lane < 4; lane++) begin
+      mask[8*lane+:8] = {8{strb[lane]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic counter_index(input logic [INDEX_W-1:0] index);
+    return (index >= IDX_COUNTER0) && (32'(index - IDX_COUNTER0) < FAULT_NUM);
+  endfunction
+
+  function automatic logic register_mapped(input logic [INDEX_W-1:0] index);
+    return (index <= IDX_ITER_LEN) || counter_index(index);
+  endfunction
+
+  // ===========================================================================
+  // Register state
+  // ===========================================================================
+  logic                              ctrl_enable_r;
+  logic                              ctrl_flush_r;
+  logic        [  IRQ_NUM-1:0]       irq_status;
+  logic        [  IRQ_NUM-1:0]       irq_enable_r;
+  logic        [         31:0]       crc_expect_r;
+  logic        [  QUBIT_W-1:0]       code_n_r;
+  logic        [          1:0][ 9:0] code_m_r;
+  logic        [          1:0][ 5:0] code_g_r;
+  logic        [          1:0][ 6:0] code_k_r;
+  logic        [  ROUND_W-1:0]       window_w_r;
+  logic        [  ROUND_W-1:0]       window_c_r;
+  logic                              algo_sp_r;
+  logic                              algo_flooding_r;
+  logic        [          4:0]       algo_alpha_r;
+  logic        [          2:0]       algo_beta_r;
+  logic        [   ITER_W-1:0]       iter_cap_r;
+  logic        [RESTART_W-1:0]       iter_restarts_r;
+  logic        [          3:0]       iter_osc_r;
+  logic        [         15:0]       latency_bound_r;
+  logic        [         15:0]       budget_step_r;
+  logic        [         15:0]       budget_tail_r;
+  logic        [         15:0]       cost_iter_r;
+  logic        [         15:0]       cost_zero_r;
+  logic        [          3:0]       ingest_gap_r;
+  logic        [          3:0]       ingest_confirm_r;
+  logic        [         15:0]       ingest_idle_r;
+  logic        [         15:0]       rate_interval_r;
+  logic        [          3:0]       rate_burst_r;
+  logic        [         31:0]       windows;
+  logic        [         31:0]       rounds;
+  logic        [         31:0]       latency_max;
+  logic        [FAULT_NUM-1:0][31:0] fault_count;
+  logic                              tables_valid_r;
+  logic                              swap_refused_r;
+  logic        [          2:0]       refusal_r;
+  logic                              drain_local_r;
+  logic                              active_copy_r;
+  dec_cfg_t                          cfg_r;
+  dec_cfg_t                          staged_cfg;
+  dec_cfg_t                          candidate_cfg_r;
+  swap_state_e                       swap_state_r;
+  swap_state_e                       swap_state_nxt;
+  logic        [          2:0]       check_reason_r;
+  logic        [          2:0]       check_reason;
+  logic                              swap_done_r;
+  logic                              noise_swap_r;
+  logic                              drain_req_r;
+  logic        [         31:0]       crc_value;
+  logic                              crc_clear;
+  logic                              write_idle;
+  logic                              write_fault;
+  logic                              drain_pending;
+  logic                              swap_pending;
+
+  assign drain_pending = drain_local_r || i_drain_pending;
+  assign swap_pending  = (swap_state_r != SWAP_IDLE);
+
+  // ===========================================================================
+  // AXI4-Lite write
+  // ===========================================================================
+  // A write takes effect in the cycle in which its later half (address or
+  // data) is accepted, so an event or a read of the same cycle sees the
+  // register as it was before the write.
+  logic                   aw_held_r;
+  logic [    INDEX_W-1:0] aw_index_r;
+  logic                   aw_aligned_r;
+  logic                   w_held_r;
+  logic [AXIL_DATA_W-1:0] w_data_r;
+  logic [            3:0] w_strb_r;
+  logic                   b_valid_r;
+  logic [            1:0] b_resp_r;
+  logic                   aw_fire;
+  logic                   w_fire;
+  logic                   reg_write;
+  logic [    INDEX_W-1:0] write_index;
+  logic                   write_aligned;
+  logic [AXIL_DATA_W-1:0] write_data;
+  logic [            3:0] write_strb;
+  logic [           31:0] write_bits;
+
+  assign o_axil_awready = i_rst_n && !aw_held_r && !b_valid_r;
+  assign o_axil_wready  = i_rst_n && !w_held_r && !b_valid_r;
+  assign aw_fire        = i_axil_awvalid && o_axil_awready;
+  assign w_fire         = i_axil_wvalid && o_axil_wready;
+  assign reg_write      = (aw_held_r || aw_fire) && (w_held_r || w_fire);
+  assign write_index    = aw_held_r ? aw_index_r : i_axil_awaddr[AXIL_ADDR_W-1:2];
+  assign write_aligned  = aw_held_r ? aw_aligned_r : (i_axil_awaddr[1:0] == 2'd0);
+  assign write_data     = w_held_r ? w_data_r : i_axil_wdata;
+  assign write_strb     = w_held_r ? w_strb_r : i_axil_wstrb;
+  assign write_bits     = write_data & byte_mask(write_strb);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      aw_index_r <= '0;
+      aw_aligned_r <= 1'b0;
+      w_held_r <= 1'b0;
+      w_data_r <= '0;
+      w_strb_r <= '0;
+      b_valid_r <= 1'b0;
+      b_resp_r <= RESP_OKAY;
+    end else begin
+      if (reg_write) begin
+        aw_held_r <= 1'b0;
+        w_held_r  <= 1'b0;
+        b_valid_r <= 1'b1;
+        b_resp_r  <= (write_aligned && register_mapped(write_index)) ? RESP_OKAY : RESP_DECERR;
+      end else begin
+        if (aw_fire) begin
+          aw_held_r <= 1'b1;
+          aw_index_r <= i_axil_awaddr[AXIL_ADDR_W-1:2];
+          aw_aligned_r <= (i_axil_awaddr[1:0] == 2'd0);
+        end
+        if (w_fire) begin
+          w_held_r <= 1'b1;
+          w_data_r <= i_axil_wdata;
+          w_strb_r <= i_axil_wstrb;
+        end
+        if (i_axil_bready) begin
+          b_valid_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign o_axil_bvalid = i_rst_n && b_valid_r;
+  assign o_axil_bresp  = b_resp_r;
+
+  function automatic logic hit(input logic [INDEX_W-1:0] index);
+    return reg_write && write_aligned && (write_index == index);
+  endfunction
+
+  // ===========================================================================
+  // Read view
+  // ===========================================================================
+  logic [31:0] view_ctrl;
+  logic [31:0] view_status;
+  logic [31:0] view_code_n;
+  logic [1:0][31:0] view_code;
+  logic [31:0] view_window;
+  logic [31:0] view_algo;
+  logic [31:0] view_iter;
+  logic [31:0] view_latency;
+  logic [31:0] view_budget;
+  logic [31:0] view_cost;
+  logic [31:0] view_ingest;
+  logic [31:0] view_rate;
+
+  always_comb begin
+    view_ctrl = '0;
+    view_ctrl[CTRL_ENABLE] = ctrl_enable_r;
+    view_ctrl[CTRL_FLUSH] = ctrl_flush_r;
+    view_ctrl[CTRL_DRAIN] = drain_pending;
+    view_ctrl[CTRL_SWAP] = swap_pending;
+
+    view_status = '0;
+    view_status[0] = tables_valid_r;
+    view_status[1] = swap_pending;
+    view_status[2] = swap_refused_r;
+    view_status[5:3] = refusal_r;
+    view_status[6] = drain_pending;
+    view_status[7] = i_busy;
+    view_status[12:8] = i_ring_level;
+    view_status[20:16] = i_backlog;
+    view_status[21] = i_noise_pending;
+
+    view_code_n = 32'(code_n_r);
+    for (int unsigned typ = 0; typ < 2; typ++) begin
+      view_code[typ] = '0;
+      view_code[typ][9:0] = code_m_r[typ];
+      view_code[typ][21:16] = code_g_r[typ];
+      view_code[typ][30:24] = code_k_r[typ];
+    end
+    view_window = {20'd0, window_c_r, 4'd0, window_w_r};
+    view_algo = {17'd0, algo_beta_r, 3'd0, algo_alpha_r, 2'd0, algo_flooding_r, algo_sp_r};
+    view_iter = {12'd0, iter_osc_r, 4'd0, iter_restarts_r, iter_cap_r};
+    view_latency = {16'd0, latency_bound_r};
+    view_budget = {budget_tail_r, budget_step_r};
+    view_cost = {cost_zero_r, cost_iter_r};
+    view_ingest = {8'd0, ingest_idle_r, ingest_confirm_r, ingest_gap_r};
+    view_rate = {12'd0, rate_burst_r, rate_interval_r};
+  end
+
+  function automatic logic [31:0] read_view(input logic [INDEX_W-1:0] index);
+    if (counter_index(index)) begin
+      return fault_count[4'(index-IDX_COUNTER0)];
+    end
+    case (index)
+      IDX_ID:          return ID_VALUE;
+      IDX_VERSION:     return VERSION_VALUE;
+      IDX_CTRL:        return view_ctrl;
+      IDX_STATUS:      return view_status;
+      IDX_IRQ_STATUS:  return 32'(irq_status);
+      IDX_IRQ_ENABLE:  return 32'(irq_enable_r);
+      IDX_CRC_EXPECT:  return crc_expect_r;
+      IDX_CRC_VALUE:   return crc_value;
+      IDX_CODE_N:      return view_code_n;
+      IDX_CODE_X:      return view_code[0];
+      IDX_CODE_Z:      return view_code[1];
+      IDX_CFG_WINDOW:  return view_window;
+      IDX_CFG_ALGO:    return view_algo;
+      IDX_CFG_ITER:    return view_iter;
+      IDX_CFG_LATENCY: return view_latency;
+      IDX_CFG_BUDGET:  return view_budget;
+      IDX_CFG_COST:    return view_cost;
+      IDX_CFG_INGEST:  return view_ingest;
+      IDX_CFG_RATE:    return view_rate;
+      IDX_WINDOWS:     return windows;
+      IDX_ROUNDS:      return rounds;
+      IDX_LATENCY_MAX: return latency_max;
+      IDX_ITER_LEN:    return {i_iter_len_z, i_iter_len_x};
+      default:         return '0;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // AXI4-Lite read
+  // ===========================================================================
+  logic                   r_valid_r;
+  logic [AXIL_DATA_W-1:0] r_data_r;
+  logic [            1:0] r_resp_r;
+  logic [    INDEX_W-1:0] read_index;
+  logic                   read_aligned;
+  logic                   ar_fire;
+
+  assign o_axil_arready = i_rst_n && !r_valid_r;
+  assign ar_fire        = i_axil_arvalid && o_axil_arready;
+  assign read_index     = i_axil_araddr[AXIL_ADDR_W-1:2];
+  assign read_aligned   = (i_axil_araddr[1:0] == 2'd0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+      r_data_r  <= '0;
+      r_resp_r  <= RESP_OKAY;
+    end else if (ar_fire) begin
+      r_valid_r <= 1'b1;
+      r_data_r  <= read_aligned ? read_view(read_index) : '0;
+      r_resp_r  <= (read_aligned && register_mapped(read_index)) ? RESP_OKAY : RESP_DECERR;
+    end else if (i_axil_rready) begin
+      r_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_axil_rvalid = i_rst_n && r_valid_r;
+  assign o_axil_rdata  = r_data_r;
+  assign o_axil_rresp  = r_resp_r;
+
+  // ===========================================================================
+  // Control and configuration registers
+  // ===========================================================================
+  logic [31:0] merged;
+  logic        ctrl_drain_write;
+  logic        ctrl_swap_write;
+  logic        ctrl_crc_clear_write;
+
+  always_comb begin
+    merged = merge_bytes(read_view(write_index), write_data, write_strb);
+  end
+
+  assign ctrl_drain_write     = hit(IDX_CTRL) && write_bits[CTRL_DRAIN];
+  assign ctrl_swap_write      = hit(IDX_CTRL) && write_bits[CTRL_SWAP];
+  assign ctrl_crc_clear_write = hit(IDX_CTRL) && write_bits[CTRL_CRC_CLEAR];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_enable_r    <= 1'b0;
+      ctrl_flush_r     <= 1'b0;
+      irq_enable_r     <= '0;
+      crc_expect_r     <= '0;
+      code_n_r         <= '0;
+      code_m_r         <= '0;
+      code_g_r         <= '0;
+      code_k_r         <= '0;
+      window_w_r       <= '0;
+      window_c_r       <= '0;
+      algo_sp_r        <= 1'b0;
+      algo_flooding_r  <= 1'b0;
+      algo_alpha_r     <= ALPHA_RESET;
+      algo_beta_r      <= '0;
+      iter_cap_r       <= CAP_RESET;
+      iter_restarts_r  <= '0;
+      iter_osc_r       <= '0;
+      latency_bound_r  <= BOUND_RESET;
+      budget_step_r    <= STEP_RESET;
+      budget_tail_r    <= TAIL_RESET;
+      cost_iter_r      <= COST_ITER_RESET;
+      cost_zero_r      <= ZERO_RESET;
+      ingest_gap_r     <= GAP_RESET;
+      ingest_confirm_r <= CONFIRM_RESET;
+      ingest_idle_r    <= IDLE_RESET;
+      rate_interval_r  <= INTERVAL_RESET;
+      rate_burst_r     <= BURST_RESET;
+    end else begin
+      if (hit(IDX_CTRL)) begin
+        ctrl_enable_r <= merged[CTRL_ENABLE];
+        ctrl_flush_r  <= merged[CTRL_FLUSH];
+      end
+      if (hit(IDX_IRQ_ENABLE)) begin
+        irq_enable_r <= merged[IRQ_NUM-1:0];
+      end
+      if (hit(IDX_CRC_EXPECT)) begin
+        crc_expect_r <= merged;
+      end
+      if (hit(IDX_CODE_N)) begin
+        code_n_r <= merged[QUBIT_W-1:0];
+      end
+      for (int unsigned typ = 0; typ < 2; typ++) begin
+        if (hit(typ == 0 ? IDX_CODE_X : IDX_CODE_Z)) begin
+          code_m_r[typ] <= merged[9:0];
+          code_g_r[typ] <= merged[21:16];
+          code_k_r[typ] <= merged[30:24];
+        end
+      end
+      if (hit(IDX_CFG_WINDOW)) begin
+        window_w_r <= merged[3:0];
+        window_c_r <= merged[11:8];
+      end
+      if (hit(IDX_CFG_ALGO)) begin
+        algo_sp_r       <= merged[0];
+        algo_flooding_r <= merged[1];
+        algo_alpha_r    <= merged[8:4];
+        algo_beta_r     <= merged[14:12];
+      end
+      if (hit(IDX_CFG_ITER)) begin
+        iter_cap_r      <= merged[7:0];
+        iter_restarts_r <= merged[11:8];
+        iter_osc_r      <= merged[19:16];
+      end
+      if (hit(IDX_CFG_LATENCY)) begin
+        latency_bound_r <= merged[15:0];
+      end
+      if (hit(IDX_CFG_BUDGET)) begin
+        budget_step_r <= merged[15:0];
+        budget_tail_r <= merged[31:16];
+      end
+      if (hit(IDX_CFG_COST)) begin
+        cost_iter_r <= merged[15:0];
+        cost_zero_r <= merged[31:16];
+      end
+      if (hit(IDX_CFG_INGEST)) begin
+        ingest_gap_r     <= merged[3:0];
+        ingest_confirm_r <= merged[7:4];
+        ingest_idle_r    <= merged[23:8];
+      end
+      if (hit(IDX_CFG_RATE)) begin
+        rate_interval_r <= merged[15:0];
+        rate_burst_r    <= merged[19:16];
+      end
+    end
+  end
+
+  always_comb begin
+    staged_cfg.n             = code_n_r;
+    staged_cfg.m_x           = (CHECK_W + 1)'(code_m_r[0]);
+    staged_cfg.m_z           = (CHECK_W + 1)'(code_m_r[1]);
+    staged_cfg.k_x           = code_k_r[0];
+    staged_cfg.k_z           = code_k_r[1];
+    staged_cfg.g_x           = code_g_r[0];
+    staged_cfg.g_z           = code_g_r[1];
+    staged_cfg.w             = window_w_r;
+    staged_cfg.c             = window_c_r;
+    staged_cfg.sum_product   = algo_sp_r;
+    staged_cfg.flooding      = algo_flooding_r;
+    staged_cfg.alpha         = algo_alpha_r;
+    staged_cfg.beta          = algo_beta_r;
+    staged_cfg.iter_cap      = iter_cap_r;
+    staged_cfg.restarts      = iter_restarts_r;
+    staged_cfg.osc_window    = iter_osc_r;
+    staged_cfg.latency_bound = latency_bound_r;
+    staged_cfg.backlog_step  = budget_step_r;
+    staged_cfg.iter_cycles   = cost_iter_r;
+    staged_cfg.zero_cost     = cost_zero_r;
+    staged_cfg.tail_cost     = budget_tail_r;
+  end
+
+  // ===========================================================================
+  // Drain request
+  // ===========================================================================
+  // The window reports its drain as pending only once the drain point has
+  // travelled through the front end, so the request is remembered here until
+  // then to ignore a second DRAIN written in between.
+  // the stream must run before and after the write that requests the drain
+  logic drain_accept;
+
+  assign drain_accept = ctrl_drain_write && o_run && merged[CTRL_ENABLE] && !merged[CTRL_FLUSH]
+      && !drain_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drain_req_r   <= 1'b0;
+      drain_local_r <= 1'b0;
+    end else begin
+      drain_req_r <= drain_accept;
+      if (!o_run || i_drain_done) begin
+        drain_local_r <= 1'b0;
+      end else if (drain_accept) begin
+        drain_local_r <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Swap
+  // ===========================================================================
+  // The swap is checked one cycle after the grant, on a copy of the staged
+  // registers, so a register write during the check cannot split the
+  // configuration that was checked from the one that is latched.
+  logic        geometry_bad;
+  logic        change_bad;
+  logic        crc_bad;
+  logic [13:0] slot_words_x;
+  logic [13:0] slot_words_z;
+  logic        swap_accept;
+  logic        swap_refuse;
+
+  assign slot_words_x = 14'(window_w_r) * 14'(i_shadow_slots_x);
+  assign slot_words_z = 14'(window_w_r) * 14'(i_shadow_slots_z);
+
+  always_comb begin
+    geometry_bad = (code_n_r == '0) || (32'(code_n_r) > N_MAX)
+        || (32'(code_m_r[0]) > M_MAX) || (32'(code_m_r[1]) > M_MAX)
+        || (32'(code_k_r[0]) > K_MAX) || (32'(code_k_r[1]) > K_MAX)
+        || (code_g_r[0] == '0) || (32'(code_g_r[0]) > G_MAX)
+        || (code_g_r[1] == '0) || (32'(code_g_r[1]) > G_MAX)
+        || (window_w_r < 4'd2) || (32'(window_w_r) > W_MAX)
+        || (window_c_r == '0) || (window_c_r >= window_w_r)
+        || ((32'(window_w_r) + 32'(window_c_r)) > RING_LIMIT)
+        || !i_shadow_ok_x || !i_shadow_ok_z
+        || (32'(slot_words_x) > MSG_WORDS) || (32'(slot_words_z) > MSG_WORDS);
+    change_bad = tables_valid_r && !ctrl_flush_r
+        && ((code_n_r != cfg_r.n) || (staged_cfg.m_x != cfg_r.m_x) || (staged_cfg.m_z != cfg_r.m_z)
+        || (code_k_r[0] != cfg_r.k_x) || (code_k_r[1] != cfg_r.k_z));
+    crc_bad = (crc_value != crc_expect_r);
+    if (crc_bad) begin
+      check_reason = REFUSE_CRC;
+    end else if (geometry_bad) begin
+      check_reason = REFUSE_GEOMETRY;
+    end else if (change_bad) begin
+      check_reason = REFUSE_CHANGE;
+    end else begin
+      check_reason = REFUSE_NONE;
+    end
+  end
+
+  assign swap_accept = (swap_state_r == SWAP_DECIDE) && (check_reason_r == REFUSE_NONE);
+
+  // The shadow stays locked until tol_commit has finished reading the masks of
+  // the copy that the swap made the shadow, because the host may rewrite that
+  // copy as soon as the swap completes.
+  logic noise_done_r;
+  logic swap_complete;
+
+  assign swap_complete = (swap_state_r == SWAP_NOISE) && (noise_done_r || i_noise_swap_done)
+      && !i_mask_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_done_r <= 1'b0;
+    end else if (swap_state_r != SWAP_NOISE) begin
+      noise_done_r <= 1'b0;
+    end else if (i_noise_swap_done) begin
+      noise_done_r <= 1'b1;
+    end
+  end
+  assign swap_refuse = (swap_state_r == SWAP_DECIDE) && (check_reason_r != REFUSE_NONE);
+
+  always_comb begin
+    swap_state_nxt = swap_state_r;
+    case (swap_state_r)
+      SWAP_IDLE: begin
+        if (ctrl_swap_write) begin
+          swap_state_nxt = SWAP_WAIT;
+        end
+      end
+      SWAP_WAIT: begin
+        if (i_swap_grant && write_idle) begin
+          swap_state_nxt = SWAP_CHECK;
+        end
+      end
+      SWAP_CHECK: swap_state_nxt = SWAP_DECIDE;
+      SWAP_DECIDE: swap_state_nxt = swap_accept ? SWAP_NOISE : SWAP_IDLE;
+      SWAP_NOISE: begin
+        if (swap_complete) begin
+          swap_state_nxt = SWAP_IDLE;
+        end
+      end
+      default: swap_state_nxt = SWAP_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      swap_state_r    <= SWAP_IDLE;
+      check_reason_r  <= REFUSE_NONE;
+      candidate_cfg_r <= '0;
+      swap_done_r     <= 1'b0;
+      noise_swap_r    <= 1'b0;
+    end else begin
+      swap_state_r <= swap_state_nxt;
+      swap_done_r  <= (swap_state_r == SWAP_DECIDE);
+      noise_swap_r <= swap_accept;
+      if (swap_state_r == SWAP_CHECK) begin
+        check_reason_r  <= check_reason;
+        candidate_cfg_r <= staged_cfg;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_copy_r  <= 1'b0;
+      tables_valid_r <= 1'b0;
+      swap_refused_r <= 1'b0;
+      refusal_r      <= REFUSE_NONE;
+      cfg_r          <= CFG_RESET;
+    end else if (swap_accept) begin
+      active_copy_r  <= !active_copy_r;
+      tables_valid_r <= 1'b1;
+      swap_refused_r <= 1'b0;
+      cfg_r          <= candidate_cfg_r;
+    end else if (swap_refuse) begin
+      swap_refused_r <= 1'b1;
+      refusal_r      <= check_reason_r;
+    end
+  end
+
+  assign crc_clear = ctrl_crc_clear_write || (swap_state_r == SWAP_DECIDE);
+
+  // ===========================================================================
+  // Table port
+  // ===========================================================================
+  logic [3:0]                 tab_valid;
+  logic [3:0]                 tab_ready;
+  logic [3:0]                 tab_rvalid;
+  logic [3:0][AXI_DATA_W-1:0] tab_rdata;
+
+  assign tab_ready = {i_tab_mask_ready, i_tab_z_ready, i_tab_x_ready, i_tab_noise_ready};
+  assign tab_rvalid = {i_tab_mask_rvalid, i_tab_z_rvalid, i_tab_x_rvalid, i_tab_noise_rvalid};
+  assign tab_rdata = {i_tab_mask_rdata, i_tab_z_rdata, i_tab_x_rdata, i_tab_noise_rdata};
+  assign o_tab_noise_valid = tab_valid[0];
+  assign o_tab_x_valid = tab_valid[1];
+  assign o_tab_z_valid = tab_valid[2];
+  assign o_tab_mask_valid = tab_valid[3];
+
+  tol_csr_table #(
+      .N_MAX     (N_MAX),
+      .M_MAX     (M_MAX),
+      .W_MAX     (W_MAX),
+      .G_MAX     (G_MAX),
+      .K_MAX     (K_MAX),
+      .NCP       (NCP),
+      .TAB_OWNERS(4)
+  ) u_table (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_axi_awid   (i_axi_awid),
+      .i_axi_awaddr (i_axi_awaddr),
+      .i_axi_awlen  (i_axi_awlen),
+      .i_axi_awsize (i_axi_awsize),
+      .i_axi_awburst(i_axi_awburst),
+      .i_axi_awvalid(i_axi_awvalid),
+      .o_axi_awready(o_axi_awready),
+      .i_axi_wdata  (i_axi_wdata),
+      .i_axi_wstrb  (i_axi_wstrb),
+      .i_axi_wlast  (i_axi_wlast),
+      .i_axi_wvalid (i_axi_wvalid),
+      .o_axi_wready (o_axi_wready),
+      .o_axi_bid    (o_axi_bid),
+      .o_axi_bresp  (o_axi_bresp),
+      .o_axi_bvalid (o_axi_bvalid),
+      .i_axi_bready (i_axi_bready),
+      .i_axi_arid   (i_axi_arid),
+      .i_axi_araddr (i_axi_araddr),
+      .i_axi_arlen  (i_axi_arlen),
+      .i_axi_arsize (i_axi_arsize),
+      .i_axi_arburst(i_axi_arburst),
+      .i_axi_arvalid(i_axi_arvalid),
+      .o_axi_arready(o_axi_arready),
+      .o_axi_rid    (o_axi_rid),
+      .o_axi_rdata  (o_axi_rdata),
+      .o_axi_rresp  (o_axi_rresp),
+      .o_axi_rlast  (o_axi_rlast),
+      .o_axi_rvalid (o_axi_rvalid),
+      .i_axi_rready (i_axi_rready),
+      .i_active_copy(active_copy_r),
+      .i_shadow_lock(swap_pending),
+      .i_crc_clear  (crc_clear),
+      .o_crc        (crc_value),
+      .o_write_idle (write_idle),
+      .o_write_fault(write_fault),
+      .o_tab        (o_tab),
+      .o_tab_valid  (tab_valid),
+      .i_tab_ready  (tab_ready),
+      .i_tab_rvalid (tab_rvalid),
+      .i_tab_rdata  (tab_rdata)
+  );
+
+  // ===========================================================================
+  // Counters and interrupt status
+  // ===========================================================================
+  // Each class has one source. The stream classes come from tol_ingest, which
+  // leaves the other classes of its vector at zero.
+  logic [FAULT_NUM-1:0][COUNT_INC_W-1:0] count_inc;
+  logic [FAULT_NUM-1:0]                  count_clear;
+  logic [  IRQ_NUM-1:0]                  irq_clear;
+
+  always_comb begin
+    count_inc = i_fault_inc;
+    count_inc[FAULT_CLAMPED] = COUNT_INC_W'(i_clamp_inc);
+    count_inc[FAULT_CRC] = COUNT_INC_W'(swap_refuse && (check_reason_r == REFUSE_CRC));
+    count_inc[FAULT_SWAP_REFUSE] = COUNT_INC_W'(swap_refuse);
+    count_inc[FAULT_UNCONVERGED] = COUNT_INC_W'(i_unconverged);
+    count_inc[FAULT_TABLE_WRITE] = COUNT_INC_W'(write_fault);
+    for (int unsigned class_index = 0; class_index < FAULT_NUM; class_index++) begin
+      count_clear[class_index] = hit(IDX_COUNTER0 + INDEX_W'(class_index)) && (write_strb != '0);
+    end
+    irq_clear = hit(IDX_IRQ_STATUS) ? write_bits[IRQ_NUM-1:0] : '0;
+  end
+
+  tol_csr_counters #(
+      .INC_W(COUNT_INC_W)
+  ) u_counters (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_count_inc    (count_inc),
+      .i_count_clear  (count_clear),
+      .o_count        (fault_count),
+      .i_record_done  (i_record_done),
+      .i_rounds_inc   (i_rounds_inc),
+      .i_latency_valid(i_latency_valid),
+      .i_latency      (i_latency),
+      .i_latency_clear(hit(IDX_LATENCY_MAX) && (write_strb != '0)),
+      .o_windows      (windows),
+      .o_rounds       (rounds),
+      .o_latency_max  (latency_max),
+      .i_swap_done    (swap_complete),
+      .i_drain_done   (i_drain_done),
+      .i_irq_clear    (irq_clear),
+      .o_irq_status   (irq_status)
+  );
+
+  assign o_irq = i_rst_n && ((irq_status & irq_enable_r) != '0);
+
+  // ===========================================================================
+  // Outputs to the units
+  // ===========================================================================
+  assign o_run = ctrl_enable_r && !ctrl_flush_r && tables_valid_r;
+  assign o_cfg = cfg_r;
+  assign o_active_copy = active_copy_r;
+  assign o_gap = ingest_gap_r;
+  assign o_confirm = ingest_confirm_r;
+  assign o_idle = ingest_idle_r;
+  assign o_rate_interval = rate_interval_r;
+  assign o_rate_burst = rate_burst_r;
+  assign o_drain_req = drain_req_r;
+  assign o_swap_pending  = (swap_state_r == SWAP_WAIT) || (swap_state_r == SWAP_CHECK)
+      || (swap_state_r == SWAP_DECIDE);
+  assign o_swap_done = swap_done_r;
+  assign o_noise_swap = noise_swap_r;
+  assign o_shadow_g_x = code_g_r[0];
+  assign o_shadow_g_z = code_g_r[1];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  property p_b_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_axil_bvalid && !i_axil_bready) |=> (o_axil_bvalid && $stable(
+        o_axil_bresp
+    ));
+  endproperty
+  property p_r_hold;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_axil_rvalid && !i_axil_rready) |=> (o_axil_rvalid && $stable(
+        o_axil_rdata
+    ));
+  endproperty
+  property p_swap_done_once;
+    @(posedge i_clk) disable iff (!i_rst_n) o_swap_done |=> !o_swap_done;
+  endproperty
+  property p_grant_needs_request;
+    @(posedge i_clk) disable iff (!i_rst_n) (swap_state_r == SWAP_CHECK) |-> $past(
+        i_swap_grant && o_swap_pending
+    );
+  endproperty
+  property p_noise_done_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) i_noise_swap_done |-> (swap_state_r == SWAP_NOISE);
+  endproperty
+  property p_copy_flips_on_accept;
+    @(posedge i_clk) disable iff (!i_rst_n) (active_copy_r != $past(
+        active_copy_r
+    )) |-> $past(
+        swap_accept
+    );
+  endproperty
+  a_b_hold :
+  assert property (p_b_hold);
+  a_r_hold :
+  assert property (p_r_hold);
+  a_swap_done_once :
+  assert property (p_swap_done_once);
+  a_grant_needs_request :
+  assert property (p_grant_needs_request);
+  a_noise_done_expected :
+  assert property (p_noise_done_expected);
+  a_copy_flips_on_accept :
+  assert property (p_copy_flips_on_accept);
+`endif
+
+endmodule

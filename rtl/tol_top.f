@@ -1,0 +1,37 @@
+// =============================================================================
+// tol_top.f : Toliman-BP source list, package first
+// =============================================================================
+rtl/tol_pkg.sv
+rtl/tol_fifo.sv
+rtl/tol_crc32.sv
+rtl/tol_ram_1r1w.sv
+rtl/tol_ram_1p.sv
+rtl/tol_rr_arbiter.sv
+rtl/tol_lse_table.sv
+rtl/tol_lse.sv
+rtl/tol_csr_counters.sv
+rtl/tol_csr_table.sv
+rtl/tol_csr.sv
+rtl/tol_ingest.sv
+rtl/tol_gkp_llr.sv
+rtl/tol_window_ring.sv
+rtl/tol_window_rounds.sv
+rtl/tol_window_queue.sv
+rtl/tol_window_readout.sv
+rtl/tol_window.sv
+rtl/tol_graph_tables.sv
+rtl/tol_graph_seq.sv
+rtl/tol_graph.sv
+rtl/tol_msgmem.sv
+rtl/tol_vnp.sv
+rtl/tol_cnp_boxplus.sv
+rtl/tol_cnp_sp.sv
+rtl/tol_cnp_delay.sv
+rtl/tol_cnp_row.sv
+rtl/tol_cnp.sv
+rtl/tol_iterctl_budget.sv
+rtl/tol_iterctl.sv
+rtl/tol_decimate.sv
+rtl/tol_bp_engine.sv
+rtl/tol_commit.sv
+rtl/tol_top.sv
