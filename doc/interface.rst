@@ -518,8 +518,8 @@ a tie, over every run of the window. A converged state is always best.
 A run that ends without convergence is followed by a restart when fewer than
 CFG_ITER.RESTARTS restarts have been made, the budget allows it (section 6.6)
 and a decimation candidate exists. The candidate is the variable with the
-smallest |L_e| over every edge of every unsatisfied check of the run's last
-iteration, the lowest variable index on a tie. The restart sets its prior to
+smallest min(|L_e|, 255) over every edge of every unsatisfied check of the
+run's last iteration, the lowest variable index on a tie. The restart sets its prior to
 +511 when its hard decision at the end of the run is 1, and to -511 otherwise.
 A prior fixed this way stays fixed for the rest of the window. A run that ends
 on oscillation with no restart possible continues until the cap.
@@ -610,8 +610,8 @@ overflow (section 4.6).
 -------
 
 The AXI4-Lite port has 32-bit registers at the byte addresses below. Reads of
-an unmapped address return 0 with DECERR and writes to it are ignored with
-DECERR. Writes to read-only registers are ignored with OKAY. Byte strobes are
+an unmapped or unaligned address return 0 with DECERR and writes to it are
+ignored with DECERR. Writes to read-only registers are ignored with OKAY. Byte strobes are
 honoured. The following table lists the registers.
 
 .. list-table::
@@ -842,8 +842,8 @@ CFG_WINDOW.
 9.3 Writes, reads and responses
 -------------------------------
 
-Bursts must be INCR with AxSIZE = 3. Every other burst is answered with
-SLVERR and writes nothing. Each beat is decoded on its own address. A write
+Bursts must be INCR with AxSIZE = 3 and a first address whose byte field is
+0. Every other burst is answered with SLVERR and writes nothing. Each beat is decoded on its own address. A write
 beat is answered as follows, and a burst's BRESP is the worst over its beats
 (DECERR above SLVERR above OKAY):
 

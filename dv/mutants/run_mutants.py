@@ -6,8 +6,9 @@
 
 Usage: run_mutants.py [UNIT ...]  (default: the units listed in ci_units.txt)
 
-A mutant is killed when its test fails. A mutant whose copy does not build,
-or whose line is no longer in the file, is reported as such and is no kill.
+A mutant is killed when its test fails. A mutant whose file does not
+elaborate in slang, or whose copy does not build, or whose line is no longer
+in the file, is reported as such and is no kill; such a row leaves the table.
 The script exits non-zero when a mutant survives or cannot be applied.
 """
 
@@ -52,6 +53,14 @@ def run(row):
     shutil.copytree(ROOT / "rtl", rtl_copy)
     if not apply(row, rtl_copy):
         return "line gone"
+    elaborate = subprocess.run(
+        ["slang", "--ignore-unknown-modules", "-q",
+         str(rtl_copy / "tol_pkg.sv"), str(rtl_copy / "tol_lse_table.sv"),
+         str(rtl_copy / Path(row["file"]).relative_to("rtl"))],
+        capture_output=True, text=True)
+    (target / "slang.log").write_text(elaborate.stdout + elaborate.stderr)
+    if elaborate.returncode != 0:
+        return "no build"
     env = {**os.environ, "TOL_RTL_DIR": str(rtl_copy),
            "TOL_BUILD_PREFIX": f"mutants/{row['id']}", "TOL_MUTANT": row["id"]}
     result = subprocess.run(
