@@ -30,8 +30,8 @@ OPERATORS = [
     ("ge-to-gt", r"(?<![<>=])>=", ">"),
     ("lt-to-le", r"(?<![<\-])<(?![<=])", "<="),
     ("gt-to-ge", r"(?<![\->])>(?![>=])", ">="),
-    ("plus-to-minus", r"(?<![+])\+(?![+:])", "-"),
-    ("minus-to-plus", r"(?<![\-])-(?![\->:])", "+"),
+    ("plus-to-minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus-to-plus", r"(?<=\s)-(?=\s)", "+"),
     ("one-to-zero", r"1'b1", "1'b0"),
     ("zero-to-one", r"1'b0", "1'b1"),
     ("not-dropped", r"!(?!=)", ""),
@@ -61,6 +61,8 @@ def candidate(text):
             "parameter", "module", "endmodule", "typedef", "import", "`",
             "function", "return", "$", "case", "default")
     if stripped.startswith(skip) or "assert property" in stripped:
+        return False
+    if re.search(r"begin\s*:\s*g_", stripped) or "$fatal" in stripped:
         return False
     return any(re.search(pattern, stripped.split("//")[0])
                for _, pattern, _ in OPERATORS)

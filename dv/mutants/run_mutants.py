@@ -65,7 +65,7 @@ def run(row):
            "TOL_BUILD_PREFIX": f"mutants/{row['id']}", "TOL_MUTANT": row["id"]}
     result = subprocess.run(
         [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider",
-         f"dv/tests/{row['test']}"],
+         *[f"dv/tests/{name}" for name in row["test"].split("+")]],
         cwd=ROOT, env=env, capture_output=True, text=True)
     (target / "pytest.log").write_text(result.stdout + result.stderr)
     if "verilator build of" in result.stdout:
