@@ -160,8 +160,8 @@ which its last subset was issued. ``tol_msgmem`` replays the logged subsets,
 ``tol_vnp`` pops its delay line and the check processor's result, and builds
 the new words, which ``tol_msgmem`` writes through the write crossbar. The
 sequencer pads each layer's read phase so that it never ends earlier than the
-previous read end plus the previous read length, so write phases never
-overlap. A layer that shares variables with a layer whose writes are still in
+previous read end plus the previous layer's unpadded read length, so write
+phases never overlap, and only the unpadded cycles are replayed. A layer that shares variables with a layer whose writes are still in
 flight (same round, or adjacent rounds of one group, including the previous
 iteration) is held until those writes have landed.
 
@@ -201,9 +201,15 @@ readout takes the sign of the prior, of a copy, or the best-decision bit, as
 One 512-bit word holds the 64 messages of a slot, addressed by the slot
 number within the iteration. It is built from one-port RAM at twice the word
 width: a pair of slots is read in one cycle and written in another, with a
-two-word read-ahead buffer and a two-word write buffer. An iteration with an
-odd slot count gets one idle cycle from the sequencer, so reads and writes
-never need more port cycles than there are slots.
+two-word read-ahead buffer and a two-word write buffer. R_old of a slot is
+read at its first subset and R_new written at the replay of its last subset.
+The read-ahead fetches when it is empty and has priority over writes. A pair,
+or the lone last word of an iteration, may be written in the cycle its last
+word arrives, taking that word directly. An iteration with an odd slot count
+gets one idle cycle from the sequencer just before its last slot, inside the
+last layer's read phase, so it is logged and replayed and the lone word takes
+two cycles on both streams. Without the idle cycle, or with it after the
+iteration, the posterior Murphi model finds a write buffer overflow.
 
 3.4 Engine interfaces
 ---------------------

@@ -299,48 +299,63 @@ resynchronization candidate and a round-token bucket.
 4.3 Round-tag rules
 -------------------
 
-Each beat is checked in the order below. GAP is CFG_INGEST.GAP (1 to 15),
-CONFIRM is CFG_INGEST.CONFIRM (1 to 15), and d is the tag of the beat minus the
-current tag, modulo 2^16, read as a signed 16-bit value.
+The digitizer sends the beats of a round in ascending (type, index) order, X
+before Z, and the rules below rely on that order. Each well-formed beat is
+checked in the order below. GAP is CFG_INGEST.GAP (1 to 15), CONFIRM is
+CFG_INGEST.CONFIRM (1 to 15), and d is the tag of the beat minus the current
+tag, modulo 2^16, read as a signed 16-bit value. The position of a beat is
+(type, index) with X before Z.
 
 1. A beat whose type is 2 or 3, whose index is not a multiple of 8, or whose
-   index is at or beyond N+M of its type is dropped and counted as MALFORMED. It
-   has no other effect.
-2. The first well-formed beat of a stream opens the first round with its tag.
-3. d = 0. A held beat is dropped and counted as CORRUPT_TAG. If the current
-   round is open, a beat whose (type, index) was already accepted in the round
-   is dropped and counted as DUP_BEAT, and any other beat is accepted. If the
+   index is at or beyond N+M of its type is dropped and counted as MALFORMED.
+   It has no other effect.
+2. Before the first round of a stream every beat goes to rule 6, and a
+   confirmed tag opens the first round (one token) with no erased rounds.
+3. A beat whose tag equals the resynchronization candidate's tag, or that tag
+   plus 1, goes to rule 6 whatever d is.
+4. d = 0. A held beat is dropped and counted as CORRUPT_TAG. If the current
+   round is open, a beat whose position was already accepted in the round is
+   dropped and counted as DUP_BEAT, and any other beat is accepted. If the
    current round is closed the beat is dropped and counted as LATE.
-4. -GAP <= d < 0. The beat belongs to a late or repeated round. It is dropped
+5. -GAP <= d < 0. The beat belongs to a late or repeated round. It is dropped
    and counted as LATE, and a held beat is dropped and counted as CORRUPT_TAG.
-5. Any other d. If a beat with the same tag is held, the tag is confirmed
-   (rule 6). Otherwise a held beat with another tag is dropped and counted as
-   CORRUPT_TAG and this beat is held.
-6. A confirmed tag with 1 <= d <= GAP advances the stream. The current round
-   closes, d-1 erased rounds are inserted for the skipped tags (each counted as
-   MISSING), and the round of the confirmed tag opens. The held beat and then
-   the confirming beat are accepted into it. Every round created, erased or
-   received, takes one token from the bucket. If the bucket has fewer than d
-   tokens, nothing is created and both beats are dropped and counted as
-   CORRUPT_TAG. An advance clears the resynchronization candidate.
-7. A confirmed tag with |d| > GAP is a resynchronization candidate. If the
-   candidate is empty, or its tag is neither this tag nor this tag minus 1, the
-   candidate becomes (tag, 1). If its tag is this tag minus 1 the candidate
-   becomes (tag, count + 1). If its tag equals this tag it is unchanged. When
-   the count reaches CONFIRM the stream resynchronizes: the current round
-   closes, the round of this tag opens without erased rounds, the held and the
-   confirming beat are accepted into it, RESYNC is counted and the candidate
-   clears. This takes one token, and without one both beats are dropped and
-   counted as CORRUPT_TAG. Below CONFIRM both beats are dropped and counted as
-   CORRUPT_TAG.
+6. Any other beat is held until the next well-formed beat. If a beat with the
+   same tag is held, the tag is confirmed (rules 7 and 8). Otherwise a held
+   beat with another tag is dropped and counted as CORRUPT_TAG and this beat
+   is held. On confirmation the held beat is accepted only when its position
+   is below the confirming beat's, and is otherwise dropped and counted as
+   CORRUPT_TAG, so a corrupted last beat of one round never enters the next.
+7. A confirmed tag with 1 <= d <= GAP advances the stream. The current round
+   closes, d-1 erased rounds are inserted for the skipped tags (each counted
+   as MISSING), and the round of the confirmed tag opens with the confirmed
+   beats. Every round created, erased or received, takes one token from the
+   bucket. If the bucket has fewer than d tokens, nothing changes and both
+   beats are dropped and counted as CORRUPT_TAG. An advance clears the
+   resynchronization candidate.
+8. A confirmed tag with |d| > GAP is a resynchronization candidate. If the
+   candidate is empty, or its tag is neither this tag nor this tag minus 1,
+   the candidate becomes (tag, 1). If its tag is this tag minus 1 the
+   candidate becomes (tag, count + 1). If its tag equals this tag it is
+   unchanged. When the count reaches CONFIRM the stream resynchronizes: the
+   current round closes, CONFIRM-1 erased rounds are inserted for the
+   candidate rounds whose beats were dropped (each counted as MISSING), the
+   round of this tag opens with the confirmed beats, RESYNC is counted and
+   the candidate clears. This takes CONFIRM tokens. Without them, or below
+   CONFIRM, both beats are dropped and counted as CORRUPT_TAG and the
+   candidate keeps its new value.
 
-A single beat with a corrupted tag is therefore dropped on its own and costs no
-round, a stream whose tag counter restarts or jumps is followed after CONFIRM
-rounds, and a tag that advances on every beat opens no round at all.
+A single beat with a corrupted tag therefore costs at most its own samples and
+never moves samples into another round, a stream whose tag counter restarts
+or jumps by more than GAP is followed after CONFIRM rounds with its time base
+kept by erased rounds, and a tag that advances on every beat opens no round
+at all. A jump of at most GAP ahead is taken as missing rounds, and one of at
+most GAP behind as late rounds.
 
 The round-token bucket holds up to CFG_RATE.BURST tokens (1 to 15), is full at
 the start of a stream, and gains one token every CFG_RATE.INTERVAL cycles. It
-bounds how fast rounds can be created whatever the tags do.
+bounds how fast rounds can be created whatever the tags do. Every stream is
+followed only when BURST is at least GAP and CONFIRM, and CONFIRM is at most
+GAP + 1. The reset values meet this.
 
 4.4 Round close
 ---------------
@@ -351,8 +366,9 @@ The open round closes at the first of these events:
 - a beat with ``i_s_tlast`` set has been accepted into it,
 - another round opens (rules 6 and 7),
 - a drain is requested,
-- CFG_INGEST.IDLE cycles pass without a beat accepted into it (0 disables the
-  timeout). A held beat at that point is dropped and counted as CORRUPT_TAG.
+- CFG_INGEST.IDLE cycles pass without a beat accepted or newly held (0
+  disables the timeout). A held beat at that point is dropped and counted as
+  CORRUPT_TAG, also when no round is open.
 
 Samples of beats that never arrived are erased. The close stamp of a round is
 the cycle in which its last beat was accepted. An erased round has every prior
@@ -422,7 +438,8 @@ and both engines decode the same window.
 ---------
 
 Writing 1 to CTRL.DRAIN closes the open round and marks the last round created
-before the request as the drain point. Ordinary windows continue while more
+before the request, including overflowed rounds still waiting for the ring, as
+the drain point. A held beat and the resynchronization candidate are kept. Ordinary windows continue while more
 than W rounds up to the drain point remain uncommitted. The remaining R <= W
 rounds are then decoded as one final window of length R that commits all of
 them (C = R in its record). If R = 0 no final window runs. The final window's

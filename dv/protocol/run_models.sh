@@ -18,6 +18,7 @@ for tool in rumur cc timeout; do
 done
 mkdir -p "$BUILD" || exit 2
 
+passes=0
 failures=0
 
 # check NAME MODEL EXPECT [CONSTANT=VALUE ...]
@@ -81,7 +82,10 @@ check() {
   else
     verdict="FAIL, expected \"$expect\", got \"${found:-no error}\""
   fi
-  case $verdict in PASS*) ;; *) failures=$((failures + 1)) ;; esac
+  case $verdict in
+    PASS*) passes=$((passes + 1)) ;;
+    *) failures=$((failures + 1)) ;;
+  esac
   printf '%-34s %10s states %5d s  %s\n' "$name" "${states:-?}" "$seconds" "$verdict"
 }
 
@@ -101,8 +105,5 @@ check posterior_pipe_no_idle     tol_posterior_pipe.m "message write buffer over
 check posterior_pipe_idle_after  tol_posterior_pipe.m "message write buffer overflow" CONFLICT=false IDLE_RULE=1
 check posterior_pipe_no_through  tol_posterior_pipe.m "message write buffer overflow" CONFLICT=false WRITE_THROUGH=false
 
-if [ "$failures" -ne 0 ]; then
-  echo "run_models: $failures failed"
-  exit 1
-fi
-echo "run_models: all passed"
+echo "models: $passes passed, $failures failed"
+[ "$failures" -eq 0 ]
