@@ -45,22 +45,27 @@ accepts one item every cycle. The item kinds are:
 =============  ==============================================================
 Kind           Meaning
 =============  ==============================================================
-ITEM_OPEN      a received round opens in ``slot`` with ``tag``
-ITEM_BEAT      eight samples of the open round, ``typ`` and ``beat`` index,
+ITEM_BEAT      eight samples of a round, ``typ`` and ``beat`` index, round
+               ``tag`` and ``slot``, acceptance cycle in ``stamp``,
                ``noise_copy`` of the round, ``erase`` mask (clip, leak, or
-               a lane at or beyond N+M)
-ITEM_CLOSE     the open round closes, ``stamp`` is its close stamp
+               a lane at or beyond N+M). The first beat of a round opens it.
+ITEM_CLOSE     the open round closes before all its beats arrived (tlast,
+               idle timeout, drain, or an overflowed next round)
 ITEM_ERASED    an erased round enters ``slot``, closed, ``stamp`` is now
 ITEM_DRAIN     drain point, after the items of every round before it
 =============  ==============================================================
 
-Round slots are allocated by ``tol_ingest`` in round order (slot = round
-number modulo 24). ``tol_window`` reports the oldest round it still holds
-(``o_ring_head``) so that ``tol_ingest`` knows the free slots. Several events
-of one beat (a close, erased rounds, an open and two beats) are queued in the
-ingest FIFO, which drains one item per cycle. The FIFO is deep enough for the
-largest burst (15 erased rounds and two beats) because a confirmed tag is
-always preceded by a cycle in which its held beat produced no item.
+``tol_window`` closes a round on its last beat, or when an ERASED, a DRAIN
+or a beat of another round arrives, so back-to-back rounds need no extra
+items and one beat per cycle is sustained. ``ITEM_OPEN`` is not used. Round
+slots are allocated by ``tol_ingest`` in round order (slot = round number
+modulo 24). ``tol_window`` reports the oldest round it still holds
+(``o_ring_head``) so that ``tol_ingest`` knows the free slots. The events of
+one beat (erased rounds, a close and two beats) are queued in a 32-item queue
+that drains one item per cycle. A tag skip that finds the queue without room
+for its erased rounds is dropped as CORRUPT_TAG, which differs from the
+specification only when long skips repeat faster than the queue drains (a
+listed known issue).
 
 2.2 tol_ingest ports
 --------------------
@@ -121,6 +126,10 @@ o_length                   4      rounds in the window
 o_deadline                 32     deadline cycle
 o_queue_limit              32     min over queued windows of D_q - q ZERO
 i_done_x, i_done_z         1      pulse, engine finished decoding
+i_converged_x/z,           1, 1,  engine results, sampled when both done
+i_budget_limited_x/z,      8, 4   pulses have arrived
+i_iterations_x/z,
+i_restarts_x/z
 o_rdx_valid, i_rdx_ready   1, 1   readout request to engine X (o_rdz_* for Z)
 o_rdx_meas, o_rdx_round    1, 4
 o_rdx_base                 11     first qubit or first check
@@ -161,7 +170,8 @@ which its last subset was issued. ``tol_msgmem`` replays the logged subsets,
 the new words, which ``tol_msgmem`` writes through the write crossbar. The
 sequencer pads each layer's read phase so that it never ends earlier than the
 previous read end plus the previous layer's unpadded read length, so write
-phases never overlap, and only the unpadded cycles are replayed. A layer that shares variables with a layer whose writes are still in
+phases never overlap, and only the unpadded cycles are replayed.
+A layer that shares variables with a layer whose writes are still in
 flight (same round, or adjacent rounds of one group, including the previous
 iteration) is held until those writes have landed.
 

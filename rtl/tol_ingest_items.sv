@@ -1,0 +1,260 @@
+// =============================================================================
+// tol_ingest_items.sv : ingest record queue and item serializer
+// =============================================================================
+
+module tol_ingest_items #(
+    parameter int unsigned ITEM_LIMIT = 32,
+    localparam int unsigned LEVEL_W = $clog2(ITEM_LIMIT + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_push,
+    input logic i_close,
+    input logic [3:0] i_erased,
+    input logic [tol_pkg::SLOT_W-1:0] i_slot,
+    input logic [tol_pkg::TAG_W-1:0] i_tag,
+    input logic [tol_pkg::CYCLE_W-1:0] i_stamp,
+    input logic [1:0] i_beats,
+    input logic i_opens,
+    input logic i_copy,
+    input logic [1:0] i_beat_typ,
+    input logic [1:0][tol_pkg::BEAT_W-1:0] i_beat_index,
+    input logic [1:0][7:0][tol_pkg::XW_W-1:0] i_beat_x,
+    input logic [1:0][7:0] i_beat_erase,
+    input logic i_drain,
+    input logic [tol_pkg::CYCLE_W-1:0] i_drain_stamp,
+    output logic [LEVEL_W-1:0] o_level,
+    output logic o_item_valid,
+    output tol_pkg::ing_item_t o_item,
+    output logic o_rounds_inc
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int unsigned SLOT_W = tol_pkg::SLOT_W;
+  localparam int unsigned TAG_W = tol_pkg::TAG_W;
+  localparam int unsigned ROUNDS = tol_pkg::RING_ROUNDS;
+  localparam int unsigned POS_W = 5;
+
+  typedef struct packed {
+    logic                               close;
+    logic [3:0]                         erased;
+    logic [SLOT_W-1:0]                  slot;
+    logic [TAG_W-1:0]                   tag;
+    logic [tol_pkg::CYCLE_W-1:0]        stamp;
+    logic [1:0]                         beats;
+    logic                               opens;
+    logic                               copy;
+    logic [1:0]                         beat_typ;
+    logic [1:0][tol_pkg::BEAT_W-1:0]    beat_index;
+    logic [1:0][7:0][tol_pkg::XW_W-1:0] beat_x;
+    logic [1:0][7:0]                    beat_erase;
+    logic                               drain;
+    logic [tol_pkg::CYCLE_W-1:0]        drain_stamp;
+  } record_t;
+
+  localparam int unsigned RECORD_W = $bits(record_t);
+
+  // ===========================================================================
+  // Record queue
+  // ===========================================================================
+  // A record holds what one cycle of tol_ingest produced: an explicit close,
+  // erased rounds, up to two beats and a drain point. Every record carries at
+  // least one item, so ITEM_LIMIT records always fit.
+  record_t                record_in;
+  record_t                head;
+  logic    [RECORD_W-1:0] head_data;
+  logic                   head_valid;
+  logic                   head_pop;
+  logic                   queue_ready;
+  logic    [ LEVEL_W-1:0] records;
+  logic    [ LEVEL_W-1:0] level_r;
+  logic    [ LEVEL_W-1:0] push_items;
+
+  always_comb begin
+    record_in.close       = i_close;
+    record_in.erased      = i_erased;
+    record_in.slot        = i_slot;
+    record_in.tag         = i_tag;
+    record_in.stamp       = i_stamp;
+    record_in.beats       = i_beats;
+    record_in.opens       = i_opens;
+    record_in.copy        = i_copy;
+    record_in.beat_typ    = i_beat_typ;
+    record_in.beat_index  = i_beat_index;
+    record_in.beat_x      = i_beat_x;
+    record_in.beat_erase  = i_beat_erase;
+    record_in.drain       = i_drain;
+    record_in.drain_stamp = i_drain_stamp;
+  end
+
+  tol_fifo #(
+      .DEPTH(ITEM_LIMIT),
+      .WIDTH(RECORD_W)
+  ) u_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(i_flush),
+      .i_valid(i_push),
+      .o_ready(queue_ready),
+      .i_data (record_in),
+      .o_valid(head_valid),
+      .i_ready(head_pop),
+      .o_data (head_data),
+      .o_level(records)
+  );
+
+  assign head = record_t'(head_data);
+
+  // ===========================================================================
+  // Serializer
+  // ===========================================================================
+  // One item a cycle in the order close, erased rounds, beats, drain point.
+  logic               [ POS_W-1:0] pos_r;
+  logic               [ POS_W-1:0] close_end;
+  logic               [ POS_W-1:0] erased_end;
+  logic               [ POS_W-1:0] beats_end;
+  logic               [ POS_W-1:0] items_end;
+  logic                            emit;
+  logic                            last_item;
+  logic               [ POS_W-1:0] erased_index;
+  logic                            beat_index;
+  logic               [  SLOT_W:0] slot_sum;
+  logic               [SLOT_W-1:0] erased_slot;
+  logic               [SLOT_W-1:0] beat_slot;
+  tol_pkg::ing_item_t              item_nxt;
+  logic                            opens_nxt;
+
+  function automatic logic [SLOT_W-1:0] slot_wrap(input logic [SLOT_W:0] sum);
+    return (32'(sum) >= ROUNDS) ? SLOT_W'(32'(sum) - ROUNDS) : SLOT_W'(sum);
+  endfunction
+
+  assign close_end    = POS_W'(head.close);
+  assign erased_end   = close_end + POS_W'(head.erased);
+  assign beats_end    = erased_end + POS_W'(head.beats);
+  assign items_end    = beats_end + POS_W'(head.drain);
+  assign emit         = head_valid;
+  assign last_item    = (pos_r + 1'b1 == items_end);
+  assign head_pop     = emit && last_item;
+
+  assign erased_index = pos_r - close_end;
+  assign beat_index   = (pos_r != erased_end);
+  assign slot_sum     = (SLOT_W + 1)'(head.slot) + (SLOT_W + 1)'(erased_index);
+  assign erased_slot  = slot_wrap(slot_sum);
+  assign beat_slot    = slot_wrap((SLOT_W + 1)'(head.slot) + (SLOT_W + 1)'(head.erased));
+
+  always_comb begin
+    item_nxt            = '0;
+    opens_nxt           = 1'b0;
+    item_nxt.head.stamp = head.stamp;
+    item_nxt.head.slot  = head.slot;
+    item_nxt.head.tag   = head.tag;
+    if (pos_r < close_end) begin
+      item_nxt.head.kind = tol_pkg::ITEM_CLOSE;
+    end else if (pos_r < erased_end) begin
+      item_nxt.head.kind = tol_pkg::ITEM_ERASED;
+      item_nxt.head.slot = erased_slot;
+      item_nxt.head.tag  = head.tag + TAG_W'(erased_index);
+      opens_nxt          = 1'b1;
+    end else if (pos_r < beats_end) begin
+      item_nxt.head.kind       = tol_pkg::ITEM_BEAT;
+      item_nxt.head.slot       = beat_slot;
+      item_nxt.head.tag        = head.tag + TAG_W'(head.erased);
+      item_nxt.head.typ        = head.beat_typ[beat_index];
+      item_nxt.head.beat       = head.beat_index[beat_index];
+      item_nxt.head.noise_copy = head.copy;
+      item_nxt.head.erase      = head.beat_erase[beat_index];
+      item_nxt.x               = head.beat_x[beat_index];
+      opens_nxt                = head.opens && !beat_index;
+    end else begin
+      item_nxt.head.kind  = tol_pkg::ITEM_DRAIN;
+      item_nxt.head.stamp = head.drain_stamp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      pos_r <= '0;
+    end else if (emit) begin
+      pos_r <= last_item ? '0 : pos_r + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Output and item count
+  // ===========================================================================
+  logic               item_valid_r;
+  logic               rounds_inc_r;
+  tol_pkg::ing_item_t item_r;
+
+  assign push_items = LEVEL_W'(i_close) + LEVEL_W'(i_erased) + LEVEL_W'(i_beats)
+      + LEVEL_W'(i_drain);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      item_valid_r <= 1'b0;
+      rounds_inc_r <= 1'b0;
+      level_r      <= '0;
+    end else begin
+      item_valid_r <= emit;
+      rounds_inc_r <= emit && opens_nxt;
+      level_r      <= level_r + (i_push ? push_items : '0) - LEVEL_W'(emit);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (emit) begin
+      item_r <= item_nxt;
+    end
+  end
+
+  assign o_level      = level_r;
+  assign o_item_valid = item_valid_r;
+  assign o_item       = item_r;
+  assign o_rounds_inc = rounds_inc_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  property p_push_room;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> queue_ready;
+  endproperty
+  property p_level_bound;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) 32'(level_r) <= ITEM_LIMIT;
+  endproperty
+  property p_records_bound;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) records <= level_r;
+  endproperty
+  property p_record_items;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> (push_items != '0);
+  endproperty
+  property p_close_alone;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_push && i_close |-> (i_erased == '0) && (i_beats == '0) && !i_drain;
+  endproperty
+  property p_beats_range;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> (i_beats != 2'd3);
+  endproperty
+  property p_erased_range;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> (i_erased != 4'd15);
+  endproperty
+  a_push_room :
+  assert property (p_push_room);
+  a_level_bound :
+  assert property (p_level_bound);
+  a_records_bound :
+  assert property (p_records_bound);
+  a_record_items :
+  assert property (p_record_items);
+  a_close_alone :
+  assert property (p_close_alone);
+  a_beats_range :
+  assert property (p_beats_range);
+  a_erased_range :
+  assert property (p_erased_range);
+`endif
+
+endmodule

@@ -1,0 +1,730 @@
+// =============================================================================
+// tol_window.sv : round ring, window scheduling, engine load and readout
+// =============================================================================
+
+module tol_window #(
+    parameter int unsigned N_MAX       = tol_pkg::N_MAX,
+    parameter int unsigned M_MAX       = tol_pkg::M_MAX,
+    parameter int unsigned W_MAX       = tol_pkg::W_MAX,
+    parameter int unsigned NLANE       = tol_pkg::NLANE,
+    parameter int unsigned LLR_LATENCY = 14
+) (
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    input  logic                                           i_item_valid,
+    input  tol_pkg::llr_item_t                             i_item,
+    input  logic                                           i_run,
+    // The engines read the other fields of the configuration.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tol_pkg::dec_cfg_t                              i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  [  tol_pkg::CYCLE_W-1:0] i_cycle,
+    output logic                  [    tol_pkg::SEQ_W-1:0] o_ring_head,
+    output logic                  [                   4:0] o_ring_level,
+    output logic                  [                   4:0] o_backlog,
+    output logic                                           o_busy,
+    output logic                                           o_drain_pending,
+    output logic                                           o_drain_done,
+    input  logic                                           i_swap_pending,
+    output logic                                           o_swap_grant,
+    input  logic                                           i_swap_done,
+    output logic                                           o_ldx_valid,
+    input  logic                                           i_ldx_ready,
+    output logic                                           o_ldx_meas,
+    output logic                  [  tol_pkg::ROUND_W-1:0] o_ldx_round,
+    output logic                  [  tol_pkg::QUBIT_W-1:0] o_ldx_base,
+    output tol_pkg::llr_t         [             NLANE-1:0] o_ldx_prior,
+    output logic                  [             NLANE-1:0] o_ldx_det,
+    output logic                  [             NLANE-1:0] o_ldx_lane,
+    output logic                                           o_ldz_valid,
+    input  logic                                           i_ldz_ready,
+    output logic                                           o_ldz_meas,
+    output logic                  [  tol_pkg::ROUND_W-1:0] o_ldz_round,
+    output logic                  [  tol_pkg::QUBIT_W-1:0] o_ldz_base,
+    output tol_pkg::llr_t         [             NLANE-1:0] o_ldz_prior,
+    output logic                  [             NLANE-1:0] o_ldz_det,
+    output logic                  [             NLANE-1:0] o_ldz_lane,
+    output logic                                           o_start,
+    output logic                  [  tol_pkg::ROUND_W-1:0] o_length,
+    output logic                  [  tol_pkg::CYCLE_W-1:0] o_deadline,
+    output logic                  [  tol_pkg::CYCLE_W-1:0] o_queue_limit,
+    input  logic                                           i_done_x,
+    input  logic                                           i_done_z,
+    input  logic                                           i_converged_x,
+    input  logic                                           i_converged_z,
+    input  logic                                           i_budget_limited_x,
+    input  logic                                           i_budget_limited_z,
+    input  logic                  [   tol_pkg::ITER_W-1:0] i_iterations_x,
+    input  logic                  [   tol_pkg::ITER_W-1:0] i_iterations_z,
+    input  logic                  [tol_pkg::RESTART_W-1:0] i_restarts_x,
+    input  logic                  [tol_pkg::RESTART_W-1:0] i_restarts_z,
+    output logic                                           o_rdx_valid,
+    input  logic                                           i_rdx_ready,
+    output logic                                           o_rdx_meas,
+    output logic                  [  tol_pkg::ROUND_W-1:0] o_rdx_round,
+    output logic                  [  tol_pkg::QUBIT_W-1:0] o_rdx_base,
+    input  logic                                           i_rdx_valid,
+    input  logic                  [             NLANE-1:0] i_rdx_bits,
+    output logic                                           o_rdz_valid,
+    input  logic                                           i_rdz_ready,
+    output logic                                           o_rdz_meas,
+    output logic                  [  tol_pkg::ROUND_W-1:0] o_rdz_round,
+    output logic                  [  tol_pkg::QUBIT_W-1:0] o_rdz_base,
+    input  logic                                           i_rdz_valid,
+    input  logic                  [             NLANE-1:0] i_rdz_bits,
+    output logic                                           o_release,
+    output logic                                           o_hdr_valid,
+    input  logic                                           i_hdr_ready,
+    output tol_pkg::commit_hdr_t                           o_hdr,
+    output logic                                           o_word_valid,
+    output tol_pkg::commit_word_t                          o_word
+);
+
+  // ===========================================================================
+  // Sizes and states
+  // ===========================================================================
+  localparam int unsigned SEQ_W = tol_pkg::SEQ_W;
+  localparam int unsigned SLOT_W = tol_pkg::SLOT_W;
+  localparam int unsigned ROUND_W = tol_pkg::ROUND_W;
+  localparam int unsigned CYCLE_W = tol_pkg::CYCLE_W;
+  localparam int unsigned TAG_W = tol_pkg::TAG_W;
+  localparam int unsigned ROUNDS = tol_pkg::RING_ROUNDS;
+  localparam int unsigned CARRY_W = ((M_MAX + NLANE - 1) / NLANE > 1) ? $clog2(
+      (M_MAX + NLANE - 1) / NLANE
+  ) : 1;
+
+  typedef enum logic [2:0] {
+    WIN_IDLE,
+    WIN_LOAD,
+    WIN_DECODE,
+    WIN_HEADER,
+    WIN_READ_X,
+    WIN_READ_Z
+  } win_state_e;
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  if (W_MAX < 2 || W_MAX >= (1 << ROUND_W) || 2 * W_MAX > ROUNDS) begin : g_bad_window
+    $fatal(1, "tol_window: W_MAX %0d out of range", W_MAX);
+  end
+
+  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
+                                                 input logic [ROUND_W-1:0] rounds);
+    logic [SLOT_W:0] sum;
+    sum = (SLOT_W + 1)'(slot) + (SLOT_W + 1)'(rounds);
+    return (32'(sum) >= ROUNDS) ? SLOT_W'(32'(sum) - ROUNDS) : SLOT_W'(sum);
+  endfunction
+
+  function automatic logic later(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
+    return $signed(a - b) > 0;
+  endfunction
+
+  // ===========================================================================
+  // Rounds in the ring
+  // ===========================================================================
+  logic               beat_x;
+  logic               beat_z;
+  logic               beat_opens;
+  logic               close_round;
+  logic               new_round;
+  logic               is_drain;
+  logic [ SLOT_W-1:0] beat_slot;
+  logic [ SLOT_W-1:0] close_slot;
+  logic [  SEQ_W-1:0] created_r;
+  logic [  SEQ_W-1:0] closed_r;
+  logic [ ROUNDS-1:0] erased_r;
+  logic [CYCLE_W-1:0] stamp_r     [ROUNDS];
+  logic [  TAG_W-1:0] tag_r       [ROUNDS];
+
+  tol_window_rounds #(
+      .N_MAX      (N_MAX),
+      .M_MAX      (M_MAX),
+      .LLR_LATENCY(LLR_LATENCY)
+  ) u_rounds (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_run       (i_run),
+      .i_item_valid(i_item_valid),
+      .i_head      (i_item.head),
+      .i_n         (i_cfg.n),
+      .i_m_x       (i_cfg.m_x),
+      .i_m_z       (i_cfg.m_z),
+      .o_beat_x    (beat_x),
+      .o_beat_z    (beat_z),
+      .o_open      (beat_opens),
+      .o_close     (close_round),
+      .o_new_round (new_round),
+      .o_drain     (is_drain),
+      .o_beat_slot (beat_slot),
+      .o_close_slot(close_slot),
+      .o_created   (created_r),
+      .o_closed    (closed_r),
+      .o_erased    (erased_r),
+      .o_stamp     (stamp_r),
+      .o_tag       (tag_r)
+  );
+
+  // ===========================================================================
+  // Drain point
+  // ===========================================================================
+  logic               drain_valid_r;
+  logic [  SEQ_W-1:0] drain_end_r;
+  logic [CYCLE_W-1:0] drain_start_r;
+  logic [CYCLE_W-1:0] release_cycle_r;
+  logic               released_r;
+  logic               drain_finish;
+  logic               release_pulse;
+
+  // The final window's deadline starts at the later of the drain request and
+  // the release of the window before it. The release is used in place of the
+  // last record beat, which is not known when the final window starts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      drain_valid_r <= 1'b0;
+      released_r    <= 1'b0;
+    end else begin
+      if (is_drain) begin
+        drain_valid_r <= 1'b1;
+      end else if (drain_finish) begin
+        drain_valid_r <= 1'b0;
+      end
+      if (release_pulse) begin
+        released_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (is_drain) begin
+      drain_end_r <= created_r;
+    end
+    if (release_pulse) begin
+      release_cycle_r <= i_cycle;
+    end
+    if (release_pulse && (is_drain || drain_valid_r)) begin
+      drain_start_r <= i_cycle;
+    end else if (is_drain) begin
+      drain_start_r <= (released_r && later(release_cycle_r, i_item.head.stamp)) ? release_cycle_r :
+          i_item.head.stamp;
+    end
+  end
+
+  // ===========================================================================
+  // Window scheduling
+  // ===========================================================================
+  win_state_e               state_r;
+  win_state_e               state_nxt;
+  logic       [  SEQ_W-1:0] base_r;
+  logic       [ SLOT_W-1:0] base_slot_r;
+  logic                     first_r;
+  logic       [       31:0] number_r;
+  logic       [  SEQ_W-1:0] head_r;
+  logic       [  SEQ_W-1:0] end_r;
+  logic       [  SEQ_W-1:0] available;
+  logic       [  SEQ_W-1:0] remaining;
+  logic                     final_case;
+  logic                     hold;
+  logic                     can_start;
+  logic                     start_ordinary;
+  logic                     start_final;
+  logic                     window_start;
+  logic       [ROUND_W-1:0] start_length;
+  logic       [ROUND_W-1:0] start_commit;
+  logic       [ SLOT_W-1:0] last_slot;
+  logic       [CYCLE_W-1:0] start_stamp;
+  logic                     grant_r;
+  logic                     load_busy_x;
+  logic                     load_busy_z;
+  logic                     read_busy_x;
+  logic                     read_busy_z;
+  logic                     loaded;
+  logic                     both_done;
+  logic                     hdr_fire;
+  logic       [  SEQ_W-1:0] window_base_r;
+  logic       [ SLOT_W-1:0] window_slot_r;
+  logic       [ROUND_W-1:0] window_length_r;
+  logic       [ROUND_W-1:0] window_commit_r;
+  logic                     window_final_r;
+  logic       [CYCLE_W-1:0] window_stamp_r;
+  logic       [CYCLE_W-1:0] deadline_r;
+  logic       [ SLOT_W-1:0] walk_slot_r;
+  logic       [ROUND_W-1:0] walk_left_r;
+  logic       [ROUND_W-1:0] erased_count_r;
+  logic                     start_r;
+
+  assign available = closed_r - base_r;
+  assign remaining = drain_end_r - base_r;
+  assign final_case = drain_valid_r && (remaining <= SEQ_W'(i_cfg.w));
+  assign hold = i_swap_pending || grant_r;
+
+  // A drain requested in the cycle after the last beat of a round arrives as
+  // the next item. No window starts in the cycle of a DRAIN item, so a drain
+  // that meets the close of a window's last round still makes a final window.
+  assign can_start = (state_r == WIN_IDLE) && i_run && !hold && !is_drain;
+  assign start_ordinary = can_start && !final_case && (available >= SEQ_W'(i_cfg.w));
+  assign start_final = can_start && final_case && (remaining != '0);
+  assign window_start = start_ordinary || start_final;
+  assign drain_finish   = (can_start && final_case && (remaining == '0))
+      || (release_pulse && window_final_r);
+
+  assign start_length = start_final ? ROUND_W'(remaining) : i_cfg.w;
+  assign start_commit = start_final ? ROUND_W'(remaining) : i_cfg.c;
+  assign last_slot = slot_add(base_slot_r, i_cfg.w - 1'b1);
+  assign start_stamp = start_final ? drain_start_r : stamp_r[last_slot];
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      WIN_IDLE: begin
+        if (window_start) begin
+          state_nxt = WIN_LOAD;
+        end
+      end
+      WIN_LOAD: begin
+        if (loaded) begin
+          state_nxt = WIN_DECODE;
+        end
+      end
+      WIN_DECODE: begin
+        if (both_done) begin
+          state_nxt = WIN_HEADER;
+        end
+      end
+      WIN_HEADER: begin
+        if (hdr_fire) begin
+          state_nxt = WIN_READ_X;
+        end
+      end
+      WIN_READ_X: begin
+        if (!read_busy_x) begin
+          state_nxt = WIN_READ_Z;
+        end
+      end
+      WIN_READ_Z: begin
+        if (!read_busy_z) begin
+          state_nxt = WIN_IDLE;
+        end
+      end
+      default: begin
+        state_nxt = WIN_IDLE;
+      end
+    endcase
+  end
+
+  assign release_pulse = (state_r == WIN_READ_Z) && !read_busy_z;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      state_r     <= WIN_IDLE;
+      base_r      <= '0;
+      base_slot_r <= '0;
+      first_r     <= 1'b1;
+      number_r    <= '0;
+      head_r      <= '0;
+      end_r       <= '0;
+    end else begin
+      state_r <= state_nxt;
+      if (window_start) begin
+        base_r      <= base_r + SEQ_W'(start_commit);
+        base_slot_r <= slot_add(base_slot_r, start_commit);
+        first_r     <= 1'b0;
+        end_r       <= base_r + SEQ_W'(start_length);
+      end
+      if (loaded) begin
+        head_r <= window_base_r;
+      end
+      if (release_pulse) begin
+        number_r <= number_r + 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Window in decode
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (window_start) begin
+      window_base_r   <= base_r;
+      window_slot_r   <= base_slot_r;
+      window_length_r <= start_length;
+      window_commit_r <= start_commit;
+      window_final_r  <= start_final;
+      window_stamp_r  <= start_stamp;
+      deadline_r      <= start_stamp + CYCLE_W'(i_cfg.latency_bound);
+    end
+  end
+
+  // erased rounds of the window, one round a cycle while loading
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      walk_left_r <= '0;
+    end else if (window_start) begin
+      walk_left_r <= start_length;
+    end else if (walk_left_r != '0) begin
+      walk_left_r <= walk_left_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (window_start) begin
+      walk_slot_r    <= base_slot_r;
+      erased_count_r <= '0;
+    end else if (walk_left_r != '0) begin
+      walk_slot_r    <= slot_add(walk_slot_r, ROUND_W'(1));
+      erased_count_r <= erased_count_r + ROUND_W'(erased_r[walk_slot_r]);
+    end
+  end
+
+  assign loaded = (state_r == WIN_LOAD) && !load_busy_x && !load_busy_z && (walk_left_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      start_r <= 1'b0;
+    end else begin
+      start_r <= loaded;
+    end
+  end
+
+  assign o_start    = start_r;
+  assign o_length   = window_length_r;
+  assign o_deadline = deadline_r;
+
+  // ===========================================================================
+  // Engine results and header
+  // ===========================================================================
+  logic                 done_x_r;
+  logic                 done_z_r;
+  logic                 hdr_valid_r;
+  tol_pkg::commit_hdr_t hdr_r;
+
+  assign both_done = (state_r == WIN_DECODE) && (done_x_r || i_done_x) && (done_z_r || i_done_z);
+  assign hdr_fire  = hdr_valid_r && i_hdr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || (state_r != WIN_DECODE)) begin
+      done_x_r <= 1'b0;
+      done_z_r <= 1'b0;
+    end else begin
+      done_x_r <= done_x_r || i_done_x;
+      done_z_r <= done_z_r || i_done_z;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      hdr_valid_r <= 1'b0;
+    end else if (both_done) begin
+      hdr_valid_r <= 1'b1;
+    end else if (hdr_fire) begin
+      hdr_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (both_done) begin
+      hdr_r.window       <= number_r;
+      hdr_r.first_tag    <= tag_r[window_slot_r];
+      hdr_r.committed    <= window_commit_r;
+      hdr_r.length       <= window_length_r;
+      hdr_r.final_window <= window_final_r;
+      hdr_r.erased       <= erased_count_r;
+      hdr_r.start_stamp  <= window_stamp_r;
+      hdr_r.iter_x       <= i_iterations_x;
+      hdr_r.iter_z       <= i_iterations_z;
+      hdr_r.restart_x    <= i_restarts_x;
+      hdr_r.restart_z    <= i_restarts_z;
+      hdr_r.conv_x       <= i_converged_x;
+      hdr_r.conv_z       <= i_converged_z;
+      hdr_r.budget_x     <= i_budget_limited_x;
+      hdr_r.budget_z     <= i_budget_limited_z;
+    end
+  end
+
+  assign o_hdr_valid = hdr_valid_r;
+  assign o_hdr       = hdr_r;
+
+  // ===========================================================================
+  // Ring, load and readout per type
+  // ===========================================================================
+  logic                                read_start_x;
+  logic                                read_start_z;
+  logic                                carry_valid_x;
+  logic                                carry_valid_z;
+  logic                  [CARRY_W-1:0] carry_index_x;
+  logic                  [CARRY_W-1:0] carry_index_z;
+  logic                  [  NLANE-1:0] carry_bits_x;
+  logic                  [  NLANE-1:0] carry_bits_z;
+  logic                                word_valid_x;
+  logic                                word_valid_z;
+  tol_pkg::commit_word_t               word_x;
+  tol_pkg::commit_word_t               word_z;
+
+  assign read_start_x = hdr_fire;
+  assign read_start_z = (state_r == WIN_READ_X) && !read_busy_x;
+
+  tol_window_ring #(
+      .N_MAX(N_MAX),
+      .M_MAX(M_MAX),
+      .NLANE(NLANE)
+  ) u_ring_x (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (i_run),
+      .i_n          (i_cfg.n),
+      .i_m          (i_cfg.m_x),
+      .i_wr_valid   (beat_x),
+      .i_wr_slot    (beat_slot),
+      .i_wr_beat    (i_item.head.beat),
+      .i_wr_llr     (i_item.llr),
+      .i_open       (beat_opens),
+      .i_close      (close_round),
+      .i_close_slot (close_slot),
+      .i_erased     (erased_r),
+      .i_load_start (window_start),
+      .i_load_slot  (base_slot_r),
+      .i_load_length(start_length),
+      .i_load_first (first_r),
+      .o_load_busy  (load_busy_x),
+      .o_ld_valid   (o_ldx_valid),
+      .i_ld_ready   (i_ldx_ready),
+      .o_ld_meas    (o_ldx_meas),
+      .o_ld_round   (o_ldx_round),
+      .o_ld_base    (o_ldx_base),
+      .o_ld_prior   (o_ldx_prior),
+      .o_ld_det     (o_ldx_det),
+      .o_ld_lane    (o_ldx_lane),
+      .i_carry_valid(carry_valid_x),
+      .i_carry_index(carry_index_x),
+      .i_carry_bits (carry_bits_x)
+  );
+
+  tol_window_ring #(
+      .N_MAX(N_MAX),
+      .M_MAX(M_MAX),
+      .NLANE(NLANE)
+  ) u_ring_z (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (i_run),
+      .i_n          (i_cfg.n),
+      .i_m          (i_cfg.m_z),
+      .i_wr_valid   (beat_z),
+      .i_wr_slot    (beat_slot),
+      .i_wr_beat    (i_item.head.beat),
+      .i_wr_llr     (i_item.llr),
+      .i_open       (beat_opens),
+      .i_close      (close_round),
+      .i_close_slot (close_slot),
+      .i_erased     (erased_r),
+      .i_load_start (window_start),
+      .i_load_slot  (base_slot_r),
+      .i_load_length(start_length),
+      .i_load_first (first_r),
+      .o_load_busy  (load_busy_z),
+      .o_ld_valid   (o_ldz_valid),
+      .i_ld_ready   (i_ldz_ready),
+      .o_ld_meas    (o_ldz_meas),
+      .o_ld_round   (o_ldz_round),
+      .o_ld_base    (o_ldz_base),
+      .o_ld_prior   (o_ldz_prior),
+      .o_ld_det     (o_ldz_det),
+      .o_ld_lane    (o_ldz_lane),
+      .i_carry_valid(carry_valid_z),
+      .i_carry_index(carry_index_z),
+      .i_carry_bits (carry_bits_z)
+  );
+
+  tol_window_readout #(
+      .N_MAX(N_MAX),
+      .M_MAX(M_MAX),
+      .NLANE(NLANE),
+      .TYPE (1'b0)
+  ) u_readout_x (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (i_run),
+      .i_start      (read_start_x),
+      .i_commit     (window_commit_r),
+      .i_n          (i_cfg.n),
+      .i_m          (i_cfg.m_x),
+      .o_busy       (read_busy_x),
+      .o_rd_valid   (o_rdx_valid),
+      .i_rd_ready   (i_rdx_ready),
+      .o_rd_meas    (o_rdx_meas),
+      .o_rd_round   (o_rdx_round),
+      .o_rd_base    (o_rdx_base),
+      .i_rd_valid   (i_rdx_valid),
+      .i_rd_bits    (i_rdx_bits),
+      .o_word_valid (word_valid_x),
+      .o_word       (word_x),
+      .o_carry_valid(carry_valid_x),
+      .o_carry_index(carry_index_x),
+      .o_carry_bits (carry_bits_x)
+  );
+
+  tol_window_readout #(
+      .N_MAX(N_MAX),
+      .M_MAX(M_MAX),
+      .NLANE(NLANE),
+      .TYPE (1'b1)
+  ) u_readout_z (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (i_run),
+      .i_start      (read_start_z),
+      .i_commit     (window_commit_r),
+      .i_n          (i_cfg.n),
+      .i_m          (i_cfg.m_z),
+      .o_busy       (read_busy_z),
+      .o_rd_valid   (o_rdz_valid),
+      .i_rd_ready   (i_rdz_ready),
+      .o_rd_meas    (o_rdz_meas),
+      .o_rd_round   (o_rdz_round),
+      .o_rd_base    (o_rdz_base),
+      .i_rd_valid   (i_rdz_valid),
+      .i_rd_bits    (i_rdz_bits),
+      .o_word_valid (word_valid_z),
+      .o_word       (word_z),
+      .o_carry_valid(carry_valid_z),
+      .o_carry_index(carry_index_z),
+      .o_carry_bits (carry_bits_z)
+  );
+
+  assign o_word_valid = word_valid_x || word_valid_z;
+  assign o_word       = word_valid_x ? word_x : word_z;
+  assign o_release    = release_pulse;
+
+  // ===========================================================================
+  // Queue limit
+  // ===========================================================================
+  tol_window_queue u_queue (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (i_run),
+      .i_restart    (window_start),
+      .i_base       (base_r),
+      .i_base_slot  (base_slot_r),
+      .i_closed     (closed_r),
+      .i_stamp      (stamp_r),
+      .i_w          (i_cfg.w),
+      .i_c          (i_cfg.c),
+      .i_bound      (i_cfg.latency_bound),
+      .i_zero_cost  (i_cfg.zero_cost),
+      .i_drain_valid(drain_valid_r),
+      .i_drain_end  (drain_end_r),
+      .o_queue_limit(o_queue_limit)
+  );
+
+  // ===========================================================================
+  // Swap point and status
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_swap_done) begin
+      grant_r <= 1'b0;
+    end else if (i_swap_pending && ((state_r == WIN_IDLE) || !i_run) && !window_start) begin
+      grant_r <= 1'b1;
+    end
+  end
+
+  logic [SEQ_W-1:0] backlog;
+  logic [SEQ_W-1:0] ring_level;
+  logic [SEQ_W-1:0] held;
+  logic [SEQ_W-1:0] base_held;
+  logic [SEQ_W-1:0] window_held;
+
+  assign backlog         = closed_r - end_r;
+  assign ring_level      = closed_r - head_r;
+  assign held            = created_r - head_r;
+  assign base_held       = base_r - head_r;
+  assign window_held     = window_base_r - head_r;
+
+  assign o_swap_grant    = grant_r;
+  assign o_ring_head     = head_r;
+  assign o_ring_level    = 5'(ring_level);
+  assign o_backlog       = backlog[SEQ_W-1] ? '0 : ((backlog[SEQ_W-2:5] != '0) ? '1 : backlog[4:0]);
+  assign o_busy          = (state_r != WIN_IDLE);
+  assign o_drain_pending = drain_valid_r;
+  assign o_drain_done    = drain_finish;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  property p_ring_free;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) new_round |-> (32'(held) < ROUNDS);
+  endproperty
+  property p_one_drain;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) is_drain |-> !drain_valid_r;
+  endproperty
+  property p_window_closed;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      window_start |-> (available >= SEQ_W'(start_length)) && (start_length != '0);
+  endproperty
+  property p_window_fits;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      window_start |-> (32'(start_length) <= W_MAX) && (start_commit <= start_length);
+  endproperty
+  property p_hdr_hold;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      o_hdr_valid && !i_hdr_ready |=> o_hdr_valid && $stable(
+        o_hdr
+    );
+  endproperty
+  property p_done_in_decode;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      i_done_x || i_done_z |-> (state_r == WIN_DECODE);
+  endproperty
+  property p_word_in_readout;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      o_word_valid |-> (state_r == WIN_READ_X) || (state_r == WIN_READ_Z);
+  endproperty
+  property p_one_word;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) !(word_valid_x && word_valid_z);
+  endproperty
+  property p_swap_grant;
+    @(posedge i_clk) disable iff (!i_rst_n) o_swap_grant |-> !o_busy || !i_run;
+  endproperty
+  property p_swap_done;
+    @(posedge i_clk) disable iff (!i_rst_n) i_swap_done |-> o_swap_grant;
+  endproperty
+  property p_window_held;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      window_start && !first_r |-> (base_held != '0) && (32'(base_held) <= ROUNDS);
+  endproperty
+  property p_head_forward;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) loaded |-> (32'(window_held) < ROUNDS);
+  endproperty
+  property p_ring_level;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) 32'(ring_level) <= ROUNDS;
+  endproperty
+  a_ring_free :
+  assert property (p_ring_free);
+  a_one_drain :
+  assert property (p_one_drain);
+  a_window_closed :
+  assert property (p_window_closed);
+  a_window_fits :
+  assert property (p_window_fits);
+  a_hdr_hold :
+  assert property (p_hdr_hold);
+  a_done_in_decode :
+  assert property (p_done_in_decode);
+  a_word_in_readout :
+  assert property (p_word_in_readout);
+  a_one_word :
+  assert property (p_one_word);
+  a_swap_grant :
+  assert property (p_swap_grant);
+  a_swap_done :
+  assert property (p_swap_done);
+  a_window_held :
+  assert property (p_window_held);
+  a_head_forward :
+  assert property (p_head_forward);
+  a_ring_level :
+  assert property (p_ring_level);
+`endif
+
+endmodule

@@ -1,0 +1,649 @@
+// =============================================================================
+// tol_window_ring.sv : round ring and engine load of one type
+// =============================================================================
+
+module tol_window_ring #(
+    parameter int unsigned N_MAX = tol_pkg::N_MAX,
+    parameter int unsigned M_MAX = tol_pkg::M_MAX,
+    parameter int unsigned NLANE = tol_pkg::NLANE,
+    localparam int unsigned CARRY_W = ((M_MAX + NLANE - 1) / NLANE > 1) ? $clog2(
+        (M_MAX + NLANE - 1) / NLANE
+    ) : 1
+) (
+    input  logic                                                         i_clk,
+    input  logic                                                         i_rst_n,
+    input  logic                                                         i_run,
+    input  logic          [    tol_pkg::QUBIT_W-1:0]                     i_n,
+    input  logic          [      tol_pkg::CHECK_W:0]                     i_m,
+    input  logic                                                         i_wr_valid,
+    input  logic          [     tol_pkg::SLOT_W-1:0]                     i_wr_slot,
+    input  logic          [     tol_pkg::BEAT_W-1:0]                     i_wr_beat,
+    input  logic          [                     7:0][tol_pkg::LLR_W-1:0] i_wr_llr,
+    input  logic                                                         i_open,
+    input  logic                                                         i_close,
+    input  logic          [     tol_pkg::SLOT_W-1:0]                     i_close_slot,
+    input  logic          [tol_pkg::RING_ROUNDS-1:0]                     i_erased,
+    input  logic                                                         i_load_start,
+    input  logic          [     tol_pkg::SLOT_W-1:0]                     i_load_slot,
+    input  logic          [    tol_pkg::ROUND_W-1:0]                     i_load_length,
+    input  logic                                                         i_load_first,
+    output logic                                                         o_load_busy,
+    output logic                                                         o_ld_valid,
+    input  logic                                                         i_ld_ready,
+    output logic                                                         o_ld_meas,
+    output logic          [    tol_pkg::ROUND_W-1:0]                     o_ld_round,
+    output logic          [    tol_pkg::QUBIT_W-1:0]                     o_ld_base,
+    output tol_pkg::llr_t [               NLANE-1:0]                     o_ld_prior,
+    output logic          [               NLANE-1:0]                     o_ld_det,
+    output logic          [               NLANE-1:0]                     o_ld_lane,
+    input  logic                                                         i_carry_valid,
+    input  logic          [             CARRY_W-1:0]                     i_carry_index,
+    input  logic          [               NLANE-1:0]                     i_carry_bits
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int unsigned LLR_W = tol_pkg::LLR_W;
+  localparam int unsigned QUBIT_W = tol_pkg::QUBIT_W;
+  localparam int unsigned ROUND_W = tol_pkg::ROUND_W;
+  localparam int unsigned SLOT_W = tol_pkg::SLOT_W;
+  localparam int unsigned ROUNDS = tol_pkg::RING_ROUNDS;
+  localparam int unsigned BEAT_LANES = 8;
+  localparam int unsigned SAMPLES = N_MAX + M_MAX;
+  localparam int unsigned BEATS = (SAMPLES + BEAT_LANES - 1) / BEAT_LANES;
+  localparam int unsigned WORD_LANES = (NLANE > BEAT_LANES) ? NLANE : BEAT_LANES;
+  localparam int unsigned BANKS = WORD_LANES / BEAT_LANES;
+  localparam int unsigned SLOT_WORDS = (BEATS + BANKS - 1) / BANKS;
+  localparam int unsigned DEPTH = ROUNDS * SLOT_WORDS;
+  localparam int unsigned ADDR_W = $clog2(DEPTH);
+  localparam int unsigned WORD_W = $clog2(SLOT_WORDS);
+  localparam int unsigned ROW_W = SLOT_WORDS * BANKS;
+  localparam int unsigned BANK_DATA_W = BEAT_LANES * LLR_W;
+  localparam int unsigned LANE_SHIFT = $clog2(NLANE);
+  localparam int unsigned WORD_SHIFT = $clog2(WORD_LANES);
+  localparam int unsigned BANK_SHIFT = $clog2(BANKS);
+  localparam int unsigned MEAS_BEATS = (M_MAX + NLANE - 1) / NLANE;
+  localparam int unsigned DATA_BEATS = (N_MAX + NLANE - 1) / NLANE;
+  localparam int unsigned INDEX_W = $clog2(
+      ((DATA_BEATS > MEAS_BEATS) ? DATA_BEATS : MEAS_BEATS) + 1
+  );
+  localparam int unsigned SAMPLE_W = $clog2(SAMPLES + NLANE);
+  localparam int unsigned OFFSET_W = (WORD_SHIFT > 0) ? WORD_SHIFT : 1;
+  localparam int unsigned START_W = WORD_SHIFT + 1;
+  localparam int unsigned SPAN = 2 * WORD_LANES;
+  localparam int unsigned PIPE_STAGES = 3;
+  localparam int unsigned FIFO_DEPTH = PIPE_STAGES + 2;
+  localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    logic                        meas;
+    logic [ROUND_W-1:0]          round;
+    logic [QUBIT_W-1:0]          base;
+    logic [NLANE-1:0][LLR_W-1:0] prior;
+    logic [NLANE-1:0]            det;
+    logic [NLANE-1:0]            lane;
+  } load_beat_t;
+
+  localparam int unsigned BEAT_T_W = $bits(load_beat_t);
+
+  typedef logic [BANK_DATA_W-1:0] bank_word_t;
+  typedef logic [SPAN-1:0][LLR_W-1:0] span_t;
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  if ((NLANE & (NLANE - 1)) != 0 || NLANE > 64 || NLANE < 1) begin : g_bad_lanes
+    $fatal(1, "tol_window_ring: NLANE %0d must be a power of two up to 64", NLANE);
+  end
+  if (BEATS > (1 << tol_pkg::BEAT_W) || N_MAX >= (1 << QUBIT_W) || SAMPLES >= (1 << SAMPLE_W))
+  begin : g_bad_samples
+    $fatal(1, "tol_window_ring: N_MAX %0d, M_MAX %0d out of range", N_MAX, M_MAX);
+  end
+
+  // ===========================================================================
+  // Open round beat bitmap
+  // ===========================================================================
+  // A close in the cycle of an opening beat belongs to the round before it,
+  // otherwise the close includes the beat of its own cycle.
+  logic [ROW_W-1:0] open_bits_r;
+  logic [ROW_W-1:0] beat_bits;
+  logic [ROW_W-1:0] close_bits;
+
+  assign beat_bits  = i_wr_valid ? ({{(ROW_W - 1) {1'b0}}, 1'b1} << i_wr_beat) : '0;
+  assign close_bits = i_open ? open_bits_r : (open_bits_r | beat_bits);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_bits_r <= '0;
+    end else if (i_open) begin
+      open_bits_r <= beat_bits;
+    end else begin
+      open_bits_r <= open_bits_r | beat_bits;
+    end
+  end
+
+  // ===========================================================================
+  // Storage
+  // ===========================================================================
+  // Missing beats are never zero-filled. Each closed round stores its beat
+  // bitmap, and the load masks the beats that never arrived.
+  logic                   rd_en;
+  logic [     ADDR_W-1:0] rd_addr;
+  logic [     SLOT_W-1:0] rd_slot;
+  logic [BANK_DATA_W-1:0] bank_rd_data[BANKS];
+  logic [      ROW_W-1:0] row_rd_data;
+  logic [     ADDR_W-1:0] wr_addr;
+  logic [     WORD_W-1:0] wr_word;
+
+  assign wr_word = WORD_W'(i_wr_beat >> BANK_SHIFT);
+  assign wr_addr = ADDR_W'(i_wr_slot) * ADDR_W'(SLOT_WORDS) + ADDR_W'(wr_word);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic bank_hit;
+
+    if (BANKS > 1) begin : g_select
+      assign bank_hit = (32'(i_wr_beat[BANK_SHIFT-1:0]) == $unsigned(bank));
+    end else begin : g_single
+      assign bank_hit = 1'b1;
+    end
+
+    tol_ram_1r1w #(
+        .DEPTH(DEPTH),
+        .WIDTH(BANK_DATA_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rd_en  (rd_en),
+        .i_rd_addr(rd_addr),
+        .o_rd_data(bank_rd_data[bank]),
+        .i_wr_en  (i_wr_valid && bank_hit),
+        .i_wr_addr(wr_addr),
+        .i_wr_data(bank_word_t'(i_wr_llr))
+    );
+  end
+
+  tol_ram_1r1w #(
+      .DEPTH(ROUNDS),
+      .WIDTH(ROW_W)
+  ) u_row_ram (
+      .i_clk    (i_clk),
+      .i_rd_en  (rd_en),
+      .i_rd_addr(rd_slot),
+      .o_rd_data(row_rd_data),
+      .i_wr_en  (i_close),
+      .i_wr_addr(i_close_slot),
+      .i_wr_data(close_bits)
+  );
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+  logic [INDEX_W-1:0] data_beats_r;
+  logic [INDEX_W-1:0] meas_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    data_beats_r <= INDEX_W'((32'(i_n) + NLANE - 1) >> LANE_SHIFT);
+    meas_beats_r <= INDEX_W'((32'(i_m) + NLANE - 1) >> LANE_SHIFT);
+  end
+
+  // ===========================================================================
+  // Sequencer
+  // ===========================================================================
+  // Every window first replays the ancilla beats of round b-1 with the output
+  // suppressed (pre-pass), which leaves m(j, b-1) in the syndrome register and
+  // the word that the first ancilla beat straddles in the previous-word
+  // register.
+  logic                active_r;
+  logic                pre_r;
+  logic                meas_r;
+  logic [ ROUND_W-1:0] round_r;
+  logic [ ROUND_W-1:0] rounds_left_r;
+  logic [  SLOT_W-1:0] slot_r;
+  logic [  ADDR_W-1:0] slot_base_r;
+  logic [ INDEX_W-1:0] index_r;
+  logic [SAMPLE_W-1:0] sample_r;
+  logic                active_nxt;
+  logic                pre_nxt;
+  logic                meas_nxt;
+  logic [ ROUND_W-1:0] round_nxt;
+  logic [ ROUND_W-1:0] rounds_left_nxt;
+  logic [  SLOT_W-1:0] slot_nxt;
+  logic [  ADDR_W-1:0] slot_base_nxt;
+  logic [ INDEX_W-1:0] index_nxt;
+  logic [SAMPLE_W-1:0] sample_nxt;
+  logic                issue;
+  logic                issue_push;
+  logic                credit;
+  logic                data_end;
+  logic                round_end;
+  logic [SAMPLE_W-1:0] sample_last;
+  logic [SAMPLE_W-1:0] word_full;
+  logic [  WORD_W-1:0] word;
+  logic [ QUBIT_W-1:0] base;
+  logic [ QUBIT_W-1:0] remaining;
+  logic [  SLOT_W-1:0] start_slot;
+  logic [ LEVEL_W-1:0] fifo_level;
+  logic [         2:0] inflight;
+
+  function automatic logic [SLOT_W-1:0] slot_next(input logic [SLOT_W-1:0] slot);
+    return (32'(slot) == ROUNDS - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] base_next(input logic [ADDR_W-1:0] slot_base);
+    return (32'(slot_base) == DEPTH - SLOT_WORDS) ? '0 : slot_base + ADDR_W'(SLOT_WORDS);
+  endfunction
+
+  assign start_slot = (i_load_slot == '0) ? SLOT_W'(ROUNDS - 1) : i_load_slot - 1'b1;
+
+  assign data_end = !meas_r && (index_r == data_beats_r - 1'b1);
+  assign round_end = meas_r ? (index_r == meas_beats_r - 1'b1) : (data_end && (meas_beats_r == '0));
+
+  assign sample_last = sample_r + SAMPLE_W'(NLANE - 1);
+  assign word_full = sample_last >> WORD_SHIFT;
+  assign word = (32'(word_full) >= SLOT_WORDS) ? WORD_W'(SLOT_WORDS - 1) : WORD_W'(word_full);
+  assign base = QUBIT_W'(32'(index_r) << LANE_SHIFT);
+  assign remaining = (meas_r ? i_m : i_n) - base;
+
+  assign credit = (32'(fifo_level) + 32'(inflight)) < FIFO_DEPTH;
+  assign issue = active_r && (pre_r || credit) && i_rst_n;
+  assign issue_push = issue && !pre_r;
+  assign rd_en = issue;
+  assign rd_addr = slot_base_r + ADDR_W'(word);
+  assign rd_slot = slot_r;
+
+  always_comb begin
+    active_nxt      = active_r;
+    pre_nxt         = pre_r;
+    meas_nxt        = meas_r;
+    round_nxt       = round_r;
+    rounds_left_nxt = rounds_left_r;
+    slot_nxt        = slot_r;
+    slot_base_nxt   = slot_base_r;
+    index_nxt       = index_r;
+    sample_nxt      = sample_r;
+
+    if (i_load_start) begin
+      active_nxt      = 1'b1;
+      pre_nxt         = !i_load_first && (meas_beats_r != '0);
+      meas_nxt        = 1'b0;
+      round_nxt       = '0;
+      rounds_left_nxt = i_load_length - 1'b1;
+      if (pre_nxt) begin
+        slot_nxt   = start_slot;
+        index_nxt  = data_beats_r - 1'b1;
+        sample_nxt = SAMPLE_W'(32'(index_nxt) << LANE_SHIFT);
+      end else begin
+        slot_nxt   = i_load_slot;
+        index_nxt  = '0;
+        sample_nxt = '0;
+      end
+      slot_base_nxt = ADDR_W'(slot_nxt) * ADDR_W'(SLOT_WORDS);
+    end else if (issue) begin
+      if (round_end) begin
+        meas_nxt   = 1'b0;
+        index_nxt  = '0;
+        sample_nxt = '0;
+        if (pre_r) begin
+          pre_nxt       = 1'b0;
+          slot_nxt      = slot_next(slot_r);
+          slot_base_nxt = base_next(slot_base_r);
+        end else if (rounds_left_r == '0) begin
+          active_nxt = 1'b0;
+        end else begin
+          round_nxt       = round_r + 1'b1;
+          rounds_left_nxt = rounds_left_r - 1'b1;
+          slot_nxt        = slot_next(slot_r);
+          slot_base_nxt   = base_next(slot_base_r);
+        end
+      end else if (data_end) begin
+        meas_nxt   = 1'b1;
+        index_nxt  = '0;
+        sample_nxt = SAMPLE_W'(32'(i_n));
+      end else begin
+        index_nxt  = index_r + 1'b1;
+        sample_nxt = sample_r + SAMPLE_W'(NLANE);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      active_r <= 1'b0;
+      pre_r    <= 1'b0;
+      meas_r   <= 1'b0;
+    end else begin
+      active_r <= active_nxt;
+      pre_r    <= pre_nxt;
+      meas_r   <= meas_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    round_r       <= round_nxt;
+    rounds_left_r <= rounds_left_nxt;
+    slot_r        <= slot_nxt;
+    slot_base_r   <= slot_base_nxt;
+    index_r       <= index_nxt;
+    sample_r      <= sample_nxt;
+  end
+
+  // ===========================================================================
+  // Stage 1: RAM read, erase missing beats
+  // ===========================================================================
+  logic                             p1_valid_r;
+  logic                             p1_push_r;
+  logic                             p1_meas_r;
+  logic                             p1_first_r;
+  logic [   ROUND_W-1:0]            p1_round_r;
+  logic [   CARRY_W-1:0]            p1_index_r;
+  logic [   QUBIT_W-1:0]            p1_base_r;
+  logic [   QUBIT_W-1:0]            p1_remaining_r;
+  logic [  OFFSET_W-1:0]            p1_offset_r;
+  logic                             p1_straddle_r;
+  logic [    WORD_W-1:0]            p1_word_r;
+  logic                             p1_erased_r;
+  logic [     BANKS-1:0]            word_beats;
+  logic [WORD_LANES-1:0][LLR_W-1:0] masked;
+  logic [  OFFSET_W-1:0]            offset;
+
+  if (WORD_SHIFT > 0) begin : g_offset
+    assign offset = sample_r[WORD_SHIFT-1:0];
+  end else begin : g_no_offset
+    assign offset = '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      p1_valid_r <= 1'b0;
+      p1_push_r  <= 1'b0;
+    end else begin
+      p1_valid_r <= issue;
+      p1_push_r  <= issue_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      p1_meas_r      <= meas_r;
+      p1_first_r     <= (round_r == '0) && !pre_r;
+      p1_round_r     <= round_r;
+      p1_index_r     <= meas_r ? CARRY_W'(index_r) : '0;
+      p1_base_r      <= base;
+      p1_remaining_r <= remaining;
+      p1_offset_r    <= offset;
+      p1_straddle_r  <= (32'(offset) + NLANE) > WORD_LANES;
+      p1_word_r      <= word;
+      p1_erased_r    <= i_erased[slot_r];
+    end
+  end
+
+  // An erased round keeps the bitmap of an older round in its slot.
+  assign word_beats = p1_erased_r ? '0 : row_rd_data[32'(p1_word_r)*BANKS+:BANKS];
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      for (int unsigned lane = 0; lane < BEAT_LANES; lane++) begin
+        masked[bank*BEAT_LANES+lane] = word_beats[bank]
+            ? bank_rd_data[bank][lane*LLR_W+:LLR_W] : '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: align lanes across two words
+  // ===========================================================================
+  logic                             p2_valid_r;
+  logic                             p2_push_r;
+  logic                             p2_meas_r;
+  logic                             p2_first_r;
+  logic [   ROUND_W-1:0]            p2_round_r;
+  logic [   CARRY_W-1:0]            p2_index_r;
+  logic [   QUBIT_W-1:0]            p2_base_r;
+  logic [   QUBIT_W-1:0]            p2_remaining_r;
+  logic [  OFFSET_W-1:0]            p2_offset_r;
+  logic                             p2_straddle_r;
+  logic [WORD_LANES-1:0][LLR_W-1:0] p2_word_r;
+  logic [WORD_LANES-1:0][LLR_W-1:0] prev_word_r;
+  logic [   START_W-1:0]            start;
+  logic [     NLANE-1:0][LLR_W-1:0] aligned;
+  logic [     NLANE-1:0]            lane_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      p2_valid_r <= 1'b0;
+      p2_push_r  <= 1'b0;
+    end else begin
+      p2_valid_r <= p1_valid_r;
+      p2_push_r  <= p1_push_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_valid_r) begin
+      p2_meas_r      <= p1_meas_r;
+      p2_first_r     <= p1_first_r;
+      p2_round_r     <= p1_round_r;
+      p2_index_r     <= p1_index_r;
+      p2_base_r      <= p1_base_r;
+      p2_remaining_r <= p1_remaining_r;
+      p2_offset_r    <= p1_offset_r;
+      p2_straddle_r  <= p1_straddle_r;
+      p2_word_r      <= masked;
+    end
+    if (p2_valid_r) begin
+      prev_word_r <= p2_word_r;
+    end
+  end
+
+  // A beat that straddles starts in the previous word, otherwise in the
+  // current one. The shift is a logarithmic lane shifter over both words.
+  assign start = p2_straddle_r ? START_W'(p2_offset_r) : START_W'(32'(p2_offset_r) + WORD_LANES);
+
+  always_comb begin
+    logic [SPAN-1:0][LLR_W-1:0] level;
+    level = span_t'({p2_word_r, prev_word_r});
+    for (int unsigned bit_index = 0; bit_index < START_W; bit_index++) begin
+      if (start[bit_index]) begin
+        level = level >> ((1 << bit_index) * LLR_W);
+      end
+    end
+    aligned = level[NLANE-1:0];
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NLANE; lane++) begin
+      lane_valid[lane] = 32'(p2_remaining_r) > lane;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: priors and detectors
+  // ===========================================================================
+  logic                                p3_valid_r;
+  logic                                p3_push_r;
+  logic                                p3_meas_r;
+  logic                                p3_first_r;
+  logic       [ROUND_W-1:0]            p3_round_r;
+  logic       [CARRY_W-1:0]            p3_index_r;
+  logic       [QUBIT_W-1:0]            p3_base_r;
+  logic       [  NLANE-1:0][LLR_W-1:0] p3_llr_r;
+  logic       [  NLANE-1:0]            p3_lane_r;
+  logic       [  NLANE-1:0]            syndrome_r [MEAS_BEATS];
+  logic       [  NLANE-1:0]            carry_r    [MEAS_BEATS];
+  logic       [  NLANE-1:0]            syndrome;
+  logic       [  NLANE-1:0]            previous;
+  logic       [  NLANE-1:0]            carry_in;
+  load_beat_t                          beat_out;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      p3_valid_r <= 1'b0;
+      p3_push_r  <= 1'b0;
+    end else begin
+      p3_valid_r <= p2_valid_r;
+      p3_push_r  <= p2_push_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p2_valid_r) begin
+      p3_meas_r  <= p2_meas_r;
+      p3_first_r <= p2_first_r;
+      p3_round_r <= p2_round_r;
+      p3_index_r <= p2_index_r;
+      p3_base_r  <= p2_base_r;
+      p3_llr_r   <= aligned;
+      p3_lane_r  <= lane_valid;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NLANE; lane++) begin
+      syndrome[lane] = p3_lane_r[lane] && p3_llr_r[lane][LLR_W-1];
+    end
+  end
+
+  assign previous = syndrome_r[p3_index_r];
+  assign carry_in = p3_first_r ? carry_r[p3_index_r] : '0;
+
+  // syndrome of the previous round
+  always_ff @(posedge i_clk) begin
+    if (i_load_start) begin
+      for (int unsigned index = 0; index < MEAS_BEATS; index++) begin
+        syndrome_r[index] <= '0;
+      end
+    end else if (p3_valid_r && p3_meas_r) begin
+      syndrome_r[p3_index_r] <= syndrome;
+    end
+  end
+
+  // carry-in from the previous readout
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      for (int unsigned index = 0; index < MEAS_BEATS; index++) begin
+        carry_r[index] <= '0;
+      end
+    end else if (i_carry_valid) begin
+      carry_r[i_carry_index] <= i_carry_bits;
+    end
+  end
+
+  always_comb begin
+    beat_out.meas  = p3_meas_r;
+    beat_out.round = p3_round_r;
+    beat_out.base  = p3_base_r;
+    for (int unsigned lane = 0; lane < NLANE; lane++) begin
+      logic [LLR_W-1:0] value;
+      value = p3_llr_r[lane];
+      if (!p3_lane_r[lane]) begin
+        beat_out.prior[lane] = '0;
+      end else if (p3_meas_r && value[LLR_W-1]) begin
+        beat_out.prior[lane] = -value;
+      end else begin
+        beat_out.prior[lane] = value;
+      end
+    end
+    beat_out.det  = p3_meas_r ? (syndrome ^ previous ^ carry_in) & p3_lane_r : '0;
+    beat_out.lane = p3_lane_r;
+  end
+
+  // ===========================================================================
+  // Output FIFO
+  // ===========================================================================
+  // Reads are issued only against free FIFO entries, so the pipeline never
+  // stalls and a full FIFO is never pushed.
+  logic                      fifo_ready;
+  logic       [BEAT_T_W-1:0] fifo_data;
+  load_beat_t                beat_head;
+
+  assign inflight = 3'(p1_push_r) + 3'(p2_push_r) + 3'(p3_push_r);
+
+  tol_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(BEAT_T_W)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_flush(!i_run),
+      .i_valid(p3_push_r),
+      .o_ready(fifo_ready),
+      .i_data (beat_out),
+      .o_valid(o_ld_valid),
+      .i_ready(i_ld_ready),
+      .o_data (fifo_data),
+      .o_level(fifo_level)
+  );
+
+  assign beat_head  = load_beat_t'(fifo_data);
+  assign o_ld_meas  = beat_head.meas;
+  assign o_ld_round = beat_head.round;
+  assign o_ld_base  = beat_head.base;
+  assign o_ld_det   = beat_head.det;
+  assign o_ld_lane  = beat_head.lane;
+  always_comb begin
+    for (int unsigned lane = 0; lane < NLANE; lane++) begin
+      o_ld_prior[lane] = tol_pkg::llr_t'(beat_head.prior[lane]);
+    end
+  end
+
+  assign o_load_busy = active_r || p1_valid_r || p2_valid_r || p3_valid_r || o_ld_valid;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  property p_push_space;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) p3_push_r |-> fifo_ready;
+  endproperty
+  property p_occupancy;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      (32'(fifo_level) + 32'(inflight)) <= FIFO_DEPTH;
+  endproperty
+  property p_ld_hold;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      o_ld_valid && !i_ld_ready |=> o_ld_valid && $stable(
+        fifo_data
+    );
+  endproperty
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_load_start |-> !o_load_busy;
+  endproperty
+  property p_start_length;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      i_load_start |-> (i_load_length != '0) && (data_beats_r != '0);
+  endproperty
+  property p_write_in_round;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_wr_valid |-> (32'(i_wr_beat) < BEATS);
+  endproperty
+  property p_word_range;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      issue && (32'(word_full) >= SLOT_WORDS) |-> meas_r;
+  endproperty
+  property p_carry_index;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      i_carry_valid |-> (32'(i_carry_index) < MEAS_BEATS);
+  endproperty
+  property p_geometry;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) (32'(i_n) <= N_MAX) && (32'(i_m) <= M_MAX);
+  endproperty
+  a_push_space :
+  assert property (p_push_space);
+  a_occupancy :
+  assert property (p_occupancy);
+  a_ld_hold :
+  assert property (p_ld_hold);
+  a_start_idle :
+  assert property (p_start_idle);
+  a_start_length :
+  assert property (p_start_length);
+  a_write_in_round :
+  assert property (p_write_in_round);
+  a_word_range :
+  assert property (p_word_range);
+  a_carry_index :
+  assert property (p_carry_index);
+  a_geometry :
+  assert property (p_geometry);
+`endif
+
+endmodule
