@@ -83,14 +83,27 @@ def main():
     if not rows:
         print("no mutants selected")
         return 1
+    waived = {}
+    waiver_file = HERE / "waivers.tsv"
+    if waiver_file.exists():
+        for line in waiver_file.read_text().splitlines()[1:]:
+            key, _, reason = line.partition("\t")
+            waived[key] = reason
+    if len(waived) > 2:
+        print("more than two waived mutants")
+        return 1
     failures = 0
+    excused = 0
     for row in rows:
         outcome = run(row)
-        print(f"{row['id']}\t{row['unit']}\t{row['operator']}\t{outcome}", flush=True)
-        if outcome != "killed":
+        if outcome == "survived" and row["id"] in waived:
+            outcome = "survived, waived: " + waived[row["id"]]
+            excused += 1
+        elif outcome != "killed":
             failures += 1
-    killed = len(rows) - failures
-    print(f"mutants: {killed} killed, {failures} not killed, of {len(rows)}")
+        print(f"{row['id']}\t{row['unit']}\t{row['operator']}\t{outcome}", flush=True)
+    killed = len(rows) - failures - excused
+    print(f"mutants: {killed} killed, {excused} waived, {failures} not killed, of {len(rows)}")
     return 1 if failures else 0
 
 
