@@ -170,7 +170,8 @@ which its last subset was issued. ``tol_msgmem`` replays the logged subsets,
 the new words, which ``tol_msgmem`` writes through the write crossbar. The
 sequencer pads each layer's read phase so that it never ends earlier than the
 previous read end plus the previous layer's unpadded read length, so write
-phases never overlap, and only the unpadded cycles are replayed.
+phases never overlap, and only the unpadded cycles are replayed. Idle cycles
+between the slots of a layer (the odd-iteration idle cycle) are replayed.
 A layer that shares variables with a layer whose writes are still in
 flight (same round, or adjacent rounds of one group, including the previous
 iteration) is held until those writes have landed.
@@ -221,6 +222,12 @@ last layer's read phase, so it is logged and replayed and the lone word takes
 two cycles on both streams. Without the idle cycle, or with it after the
 iteration, the posterior Murphi model finds a write buffer overflow.
 
+A window of one round (the final window of a short drain) has an iteration
+shorter than the write latency, so a slot pair can be fetched before its new
+messages are written. The read-ahead buffer therefore takes later writes of
+the slots it holds. After an iteration stopped early, the first slot of the
+next run realigns the read-ahead and drops leftover write-buffer words.
+
 3.4 Engine interfaces
 ---------------------
 
@@ -235,8 +242,8 @@ slot_valid, slot_ready                graph,     slot handshake; ready low while
 slot_lane[NLANE], slot_info           graph      lane_req_t, slot_info_t
 slot_done                             msgmem     pulse, last subset of a slot issued
 rd_valid[NLANE], rd_word[NLANE],      msgmem,    lane data RD_LATENCY after issue,
-rd_msg[NLANE], rd_info,               vnp        R_old, the slot's info, last subset
-rd_subset_last                                   of the slot
+rd_msg[NLANE], rd_lane[NLANE],        vnp        R_old, lane request, the slot's
+rd_info, rd_subset_last                          info, last subset of the slot
 cnp_valid[NLANE], cnp_q[NLANE],       vnp, cnp   q, hard decision, |L| (8 bits,
 cnp_hd[NLANE], cnp_mag[NLANE],                   saturated), lane request
 cnp_lane[NLANE], cnp_info,                       (variable, bank, address), info,

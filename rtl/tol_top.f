@@ -23,6 +23,12 @@ rtl/tol_window.sv
 rtl/tol_graph_tables.sv
 rtl/tol_graph_seq.sv
 rtl/tol_graph.sv
+rtl/tol_msgmem_pkg.sv
+rtl/tol_msgmem_arb.sv
+rtl/tol_msgmem_port.sv
+rtl/tol_msgmem_bank.sv
+rtl/tol_msgmem_log.sv
+rtl/tol_msgmem_msg.sv
 rtl/tol_msgmem.sv
 rtl/tol_vnp.sv
 rtl/tol_cnp_boxplus.sv

@@ -1,0 +1,432 @@
+# =============================================================================
+# decoder.py : bit-exact window decoder of one belief-propagation engine
+# =============================================================================
+"""Window decoder of one Pauli type, integer arithmetic of the specification.
+
+The schedule code (layers, runs, restarts, best state) is shared with the
+float64 twin in ``floatmodel``, which only swaps the arithmetic object.
+
+Variables of a window of L rounds are numbered as in the specification:
+``t N + q`` for the data variable e(q, t) and ``N L + t M + j`` for the
+measurement variable f(j, t). Priors and detectors are passed flat in that
+order (detectors as ``t M + j``).
+
+``budget`` stands in for the cycle budget, which a transaction-level model
+cannot evaluate. It is None (the budget never binds), an int (the total
+number of iterations the budget lets the window run) or a callable
+``budget(done, restart) -> bool`` asked before every iteration that is not
+the first of a restarted run, and before every restart, with ``done`` the
+iterations run so far in the window and ``restart`` True for a restart.
+"""
+
+from __future__ import annotations
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from .fixed import LLR_MAX, SP_FRAC, SP_RES, lse_table, sat8, sat10
+
+COLUMN_NONE = 0x7FF
+CHECK_NONE = 0x3FF
+
+
+# =============================================================================
+# Tables and configuration
+# =============================================================================
+
+@dataclass
+class EngineTable:
+    """Decoded tables of one engine as the decoder reads them.
+
+    ``groups[g]`` lists the used positions of group g as (position, check,
+    columns) in position order, columns being the data columns of the data
+    slots in compiled order, unused lanes removed. ``layers`` lists
+    (group, round) in sequence order.
+    """
+
+    n: int
+    m: int
+    groups: list
+    layers: list
+    problems: list = field(default_factory=list)
+
+
+@dataclass
+class DecodeConfig:
+    sum_product: bool = False
+    flooding: bool = False
+    alpha: int = 12
+    beta: int = 0
+    cap: int = 24
+    restarts: int = 0
+    osc: int = 0
+
+
+@dataclass
+class DecodeResult:
+    state: np.ndarray
+    iterations: int = 0
+    restarts: int = 0
+    converged: bool = False
+    budget_limited: bool = False
+    best_count: int | None = None
+    counts: list = field(default_factory=list)
+    runs: list = field(default_factory=list)
+    decimated: list = field(default_factory=list)
+
+
+def engine_table_from_compiled(table):
+    """EngineTable of a compiler Table, for unit tests of the decoder."""
+    groups = []
+    for g, checks in enumerate(table.groups):
+        data_lanes = 2 * (table.slots[g] - 1)
+        rows = []
+        for k, check in enumerate(checks):
+            columns = [c for c in list(table.columns[g][k])[:data_lanes]
+                       if c != COLUMN_NONE]
+            rows.append((k, int(check), tuple(int(c) for c in columns)))
+        groups.append(rows)
+    return EngineTable(n=table.n, m=table.m, groups=groups,
+                       layers=[(int(g), int(t)) for g, t in table.layers])
+
+
+# =============================================================================
+# Check updates
+# =============================================================================
+
+_SP_TAB = lse_table(SP_FRAC, SP_RES)
+_SP_FULL = np.concatenate([_SP_TAB, np.zeros(1, dtype=np.int64)])
+
+
+def _lse_sp(a, b):
+    index = np.minimum(np.abs(a - b) >> (SP_FRAC - SP_RES), len(_SP_TAB))
+    return np.maximum(a, b) + _SP_FULL[index]
+
+
+def box_plus_int(a, b):
+    return _lse_sp(np.zeros_like(a), a + b) - _lse_sp(a, b)
+
+
+def _other_min(magnitude):
+    """Per lane, the smallest magnitude over the other lanes of its row."""
+    ordered = np.sort(magnitude, axis=1)
+    low = ordered[:, :1]
+    return np.where(magnitude == low, ordered[:, 1:2], low)
+
+
+def min_sum_int(q, d, alpha):
+    """Normalized min-sum messages of rows q (rows x degree), detectors d."""
+    q = np.asarray(q, dtype=np.int64)
+    if q.shape[1] < 2:
+        return np.zeros_like(q)
+    negative = q < 0
+    magnitude = (alpha * _other_min(np.abs(q))) >> 4
+    parity = (negative.sum(axis=1) & 1).astype(bool) ^ np.asarray(d, bool)
+    flip = parity[:, None] ^ negative
+    return np.where(flip, -magnitude, magnitude)
+
+
+def _extrinsic(values, plus):
+    degree = values.shape[1]
+    forward = [values[:, 0]]
+    for i in range(1, degree - 1):
+        forward.append(plus(forward[-1], values[:, i]))
+    backward = [None] * degree
+    backward[degree - 1] = values[:, degree - 1]
+    for i in range(degree - 2, 0, -1):
+        backward[i] = plus(values[:, i], backward[i + 1])
+    out = [backward[1]]
+    for i in range(1, degree - 1):
+        out.append(plus(forward[i - 1], backward[i + 1]))
+    out.append(forward[degree - 2])
+    return np.stack(out, axis=1)
+
+
+def sum_product_int(q, d):
+    """Sum-product messages with the F = 4, R = 4 lse box-plus."""
+    q = np.asarray(q, dtype=np.int64)
+    if q.shape[1] < 2:
+        return np.zeros_like(q)
+    value = _extrinsic(4 * q, box_plus_int)
+    value = np.where(np.asarray(d, bool)[:, None], -value, value)
+    return sat8((value + 2) >> 2)
+
+
+def damp_int(old, new, beta):
+    return sat8(old + (((8 - beta) * (new - old)) >> 3))
+
+
+class IntegerArithmetic:
+    """Arithmetic of the specification: s10 posteriors, s8 messages."""
+
+    dtype = np.int64
+    fixed = LLR_MAX
+
+    def __init__(self, config):
+        self.config = config
+
+    def split(self, posterior, message):
+        extrinsic = sat10(posterior - message)
+        return extrinsic, sat8(extrinsic)
+
+    def check(self, q, d):
+        if self.config.sum_product:
+            return sum_product_int(q, d)
+        return min_sum_int(q, d, self.config.alpha)
+
+    def damp(self, old, new):
+        return damp_int(old, new, self.config.beta)
+
+    def write(self, extrinsic, message):
+        return sat10(extrinsic + message)
+
+    def accumulate(self, total, message):
+        return sat10(total + message)
+
+
+# =============================================================================
+# Window graph
+# =============================================================================
+
+@dataclass
+class Block:
+    """Rows of one layer with one degree, processed together."""
+
+    variables: np.ndarray
+    detector_index: np.ndarray
+    layer: int
+    rows: np.ndarray
+
+
+class WindowGraph:
+    """Spacetime graph of one engine for windows of length L."""
+
+    def __init__(self, table, length):
+        self.table = table
+        self.length = length
+        n, m = table.n, table.m
+        self.n, self.m = n, m
+        self.size = n * length + m * length
+        self.problems = list(table.problems)
+        self.layer_keys = []
+        self.blocks = []
+        self.edges = {}
+        sequence = table.layers or []
+        for place, (g, t) in enumerate(sequence):
+            if t >= length:
+                continue
+            if g >= len(table.groups):
+                self.problems.append(f"layer {place} names group {g}")
+                continue
+            self.layer_keys.append((g, t))
+            self.blocks.append(self._layer_blocks(g, t, len(self.blocks)))
+
+    def _row_edges(self, check, columns, t):
+        n, m, length = self.n, self.m, self.length
+        edges = []
+        for q in columns:
+            if q >= n:
+                self.problems.append(f"column {q} at or beyond N")
+                continue
+            edges.append(t * n + q)
+        if t >= 1:
+            edges.append(n * length + (t - 1) * m + check)
+        edges.append(n * length + t * m + check)
+        return edges
+
+    def _layer_blocks(self, g, t, layer):
+        rows = []
+        for position, check, columns in self.table.groups[g]:
+            if check >= self.m:
+                self.problems.append(f"group {g} position {position} "
+                                     f"names check {check}")
+                continue
+            rows.append((position, check, self._row_edges(check, columns, t)))
+        seen = [v for _, _, edges in rows for v in edges]
+        disjoint = len(seen) == len(set(seen))
+        if not disjoint:
+            self.problems.append(f"layer ({g}, {t}) rows share variables")
+        blocks = []
+        if disjoint:
+            by_degree = {}
+            for row in rows:
+                by_degree.setdefault(len(row[2]), []).append(row)
+            parts = [by_degree[key] for key in sorted(by_degree)]
+        else:
+            parts = [[row] for row in rows]
+        for part in parts:
+            blocks.append(Block(
+                variables=np.array([edges for _, _, edges in part],
+                                   dtype=np.int64),
+                detector_index=np.array([t * self.m + check
+                                         for _, check, _ in part],
+                                        dtype=np.int64),
+                layer=layer,
+                rows=np.array([position for position, _, _ in part])))
+        return blocks
+
+
+# =============================================================================
+# Decoder
+# =============================================================================
+
+def _budget_function(budget):
+    if budget is None:
+        return lambda done, restart: True
+    if callable(budget):
+        return budget
+    limit = int(budget)
+    return lambda done, restart: done < limit
+
+
+class _Run:
+    """Posteriors and messages of one run."""
+
+    def __init__(self, graph, prior, arithmetic):
+        self.posterior = prior.copy()
+        self.messages = {}
+        for layer_blocks in graph.blocks:
+            for block in layer_blocks:
+                key = (graph.layer_keys[block.layer], tuple(block.rows))
+                if key not in self.messages:
+                    self.messages[key] = np.zeros(block.variables.shape,
+                                                  dtype=arithmetic.dtype)
+
+
+def _iteration(graph, run, detectors, arithmetic, flooding, prior):
+    """One iteration; returns (count, changed, candidate, state_before)."""
+    count = 0
+    changed = False
+    best_abs = None
+    best_var = None
+    before = run.posterior < 0
+    if flooding:
+        total = prior.copy()
+        source = run.posterior
+    for layer_blocks in graph.blocks:
+        for block in layer_blocks:
+            key = (graph.layer_keys[block.layer], tuple(block.rows))
+            message = run.messages[key]
+            variables = block.variables
+            posterior = source[variables] if flooding \
+                else run.posterior[variables]
+            extrinsic, q = arithmetic.split(posterior, message)
+            hard = posterior < 0
+            d = detectors[block.detector_index]
+            unsatisfied = d ^ (hard.sum(axis=1) & 1).astype(bool)
+            updated = arithmetic.damp(message, arithmetic.check(q, d))
+            run.messages[key] = updated
+            if flooding:
+                total[variables] = arithmetic.accumulate(total[variables],
+                                                         updated)
+            else:
+                written = arithmetic.write(extrinsic, updated)
+                changed |= bool(np.any((written < 0) != hard))
+                run.posterior[variables] = written
+            if np.any(unsatisfied):
+                count += int(unsatisfied.sum())
+                magnitude = np.abs(posterior[unsatisfied])
+                names = variables[unsatisfied]
+                low = magnitude.min()
+                name = int(names[magnitude == low].min())
+                if best_abs is None or low < best_abs \
+                        or (low == best_abs and name < best_var):
+                    best_abs, best_var = low, name
+    if flooding:
+        run.posterior = total
+    return count, changed, best_var, before
+
+
+def decode(graph, prior, detectors, config, arithmetic=None, budget=None):
+    """Decode one window; prior and detectors are flat arrays.
+
+    Returns a DecodeResult whose ``state`` is the committed hard-decision
+    vector over every variable.
+    """
+    arithmetic = arithmetic or IntegerArithmetic(config)
+    prior = np.asarray(prior, dtype=arithmetic.dtype)
+    detectors = np.asarray(detectors, dtype=bool)
+    allowed = _budget_function(budget)
+    flooding = bool(config.flooding)
+    result = DecodeResult(state=prior < 0)
+    best = None
+    fixed = {}
+
+    def restart_allowed(candidate):
+        if result.restarts >= config.restarts or candidate is None:
+            return False
+        if allowed(result.iterations, True):
+            return True
+        result.budget_limited = True
+        return False
+
+    while True:
+        run_prior = prior.copy()
+        for variable, value in fixed.items():
+            run_prior[variable] = value
+        run = _Run(graph, run_prior, arithmetic)
+        first_free = bool(fixed)
+        run_iterations = 0
+        run_low = None
+        stale = 0
+        watch = bool(config.osc)
+        candidate = None
+        counts = []
+        ended = "cap"
+        restart = False
+
+        while run_iterations < config.cap:
+            if not (first_free and run_iterations == 0) \
+                    and not allowed(result.iterations, False):
+                result.budget_limited = True
+                ended = "budget"
+                break
+            count, changed, candidate, before = _iteration(
+                graph, run, detectors, arithmetic, flooding, run_prior)
+            result.iterations += 1
+            run_iterations += 1
+            counts.append(count)
+
+            if flooding:
+                state, credited = before, count
+                converged = count == 0
+            else:
+                state = run.posterior < 0
+                converged = count == 0 and not changed
+                credited = None if (count == 0 and changed) else count
+            if credited is not None and (best is None or credited < best[0]):
+                best = (credited, state.copy())
+            if converged:
+                result.converged = True
+                ended = "converged"
+                break
+
+            if run_low is None or count < run_low:
+                run_low, stale = count, 0
+            else:
+                stale += 1
+            if watch and stale >= config.osc:
+                if restart_allowed(candidate):
+                    ended, restart = "oscillation", True
+                    break
+                # no restart possible, the run goes on to the cap
+                watch = False
+
+        if ended == "cap":
+            restart = restart_allowed(candidate)
+        result.runs.append({"iterations": run_iterations, "end": ended,
+                            "counts": counts, "candidate": candidate})
+        result.counts.extend(counts)
+        if not restart:
+            break
+        value = arithmetic.fixed if run.posterior[candidate] < 0 \
+            else -arithmetic.fixed
+        fixed[candidate] = value
+        result.decimated.append((candidate, value))
+        result.restarts += 1
+
+    if best is not None:
+        result.best_count = best[0]
+        result.state = best[1]
+    return result

@@ -1,0 +1,361 @@
+// =============================================================================
+// tol_vnp.sv : variable lanes of the engine
+// =============================================================================
+
+module tol_vnp #(
+    parameter int unsigned NCP         = tol_pkg::NCP,
+    parameter int unsigned NLANE       = 2 * NCP,
+    parameter int unsigned RES_EDGES   = tol_pkg::RES_EDGES,
+    parameter int unsigned DELAY_DEPTH = tol_pkg::RW_LATENCY + 2 * tol_pkg::SLOTS_ROW_MAX
+) (
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_flush,
+    // only the schedule and damping fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tol_pkg::dec_cfg_t i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // read side, from tol_msgmem
+    input logic                [NLANE-1:0] i_rd_valid,
+    input tol_pkg::post_word_t [NLANE-1:0] i_rd_word,
+    input tol_pkg::msg_t       [NLANE-1:0] i_rd_msg,
+    input tol_pkg::lane_req_t  [NLANE-1:0] i_rd_lane,
+    input tol_pkg::slot_info_t             i_rd_info,
+    input logic                            i_rd_subset_last,
+
+    // to tol_cnp
+    output logic                [NLANE-1:0]      o_cnp_valid,
+    output tol_pkg::msg_t       [NLANE-1:0]      o_cnp_q,
+    output logic                [NLANE-1:0]      o_cnp_hd,
+    output logic                [NLANE-1:0][7:0] o_cnp_mag,
+    output tol_pkg::lane_req_t  [NLANE-1:0]      o_cnp_lane,
+    output tol_pkg::slot_info_t                  o_cnp_info,
+    output logic                                 o_cnp_subset_last,
+    output logic                [  NCP-1:0]      o_cnp_det,
+
+    // result FIFO heads of tol_cnp
+    input  logic          [NCP-1:0]                i_res_valid,
+    input  tol_pkg::msg_t [NCP-1:0][RES_EDGES-1:0] i_res_msg,
+    output logic                                   o_res_pop,
+
+    // write replay, from tol_msgmem and tol_iterctl
+    input logic                [NLANE-1:0] i_wr_replay,
+    // only the slot, epoch and last-slot fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tol_pkg::slot_info_t             i_wr_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                            i_wr_subset_last,
+    input logic                            i_write_kill,
+
+    // new words and messages
+    output logic                [NLANE-1:0] o_wr_valid,
+    output tol_pkg::post_word_t [NLANE-1:0] o_wr_word,
+    output tol_pkg::msg_t       [NLANE-1:0] o_wr_msg,
+    output logic                            o_wr_changed
+);
+
+  // ===========================================================================
+  // Delay line entry
+  // ===========================================================================
+  // The entry keeps only what the new word needs. Copy E mod 2 is replaced by
+  // the new posterior, so the old value of that copy is dropped.
+  typedef struct packed {
+    tol_pkg::llr_t prior;
+    tol_pkg::llr_t other;  // copy (E-1) mod 2
+    logic          det;
+    logic          best;   // best bit of the new word
+    tol_pkg::llr_t base;   // Q (layered) or the accumulator (flooding)
+    tol_pkg::msg_t r_old;
+    logic          hd;
+  } entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(entry_t);
+  localparam int unsigned LEVEL_W = $clog2(DELAY_DEPTH + 1);
+  localparam int unsigned MAG_MAX = 255;
+
+  function automatic tol_pkg::msg_t sat8(input logic signed [11:0] value);
+    return tol_pkg::sat_msg(int'(value));
+  endfunction
+
+  function automatic tol_pkg::llr_t sat10(input logic signed [11:0] value);
+    return tol_pkg::sat_llr(int'(value));
+  endfunction
+
+  // ===========================================================================
+  // Read stage 0: posterior select and Q
+  // ===========================================================================
+  logic                [      1:0] rd_epoch;
+  logic                [      1:0] rd_epoch_prev;
+  logic                [NLANE-1:0] rd_valid_r;
+  tol_pkg::llr_t       [NLANE-1:0] rd_l_r;
+  tol_pkg::llr_t       [NLANE-1:0] rd_q_r;
+  entry_t              [NLANE-1:0] rd_entry_r;
+  tol_pkg::lane_req_t  [NLANE-1:0] rd_lane_r;
+  logic                [NLANE-1:0] rd_det_r;
+  tol_pkg::slot_info_t             rd_info_r;
+  logic                            rd_subset_last_r;
+  tol_pkg::llr_t       [NLANE-1:0] rd_l;
+  tol_pkg::llr_t       [NLANE-1:0] rd_q;
+  entry_t              [NLANE-1:0] rd_entry;
+
+  assign rd_epoch      = i_rd_info.epoch;
+  assign rd_epoch_prev = i_rd_info.epoch - 2'd1;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      tol_pkg::post_word_t word;
+      tol_pkg::llr_t       copy_cur;
+      tol_pkg::llr_t       copy_prev;
+      tol_pkg::llr_t       acc;
+      tol_pkg::msg_t       r_old;
+      logic                at_cur;
+      logic                at_prev;
+      logic                best_sign;
+
+      word      = i_rd_word[l];
+      copy_cur  = rd_epoch[0] ? word.copy1 : word.copy0;
+      copy_prev = rd_epoch[0] ? word.copy0 : word.copy1;
+      at_cur    = (word.epoch == rd_epoch);
+      at_prev   = (word.epoch == rd_epoch_prev);
+      r_old     = i_rd_info.run_first ? tol_pkg::msg_t'(0) : i_rd_msg[l];
+
+      // posterior and accumulator
+      if (i_cfg.flooding) begin
+        rd_l[l] = (at_cur || at_prev) ? copy_prev : word.prior;
+      end else if (at_cur) begin
+        rd_l[l] = copy_cur;
+      end else if (at_prev) begin
+        rd_l[l] = copy_prev;
+      end else begin
+        rd_l[l] = word.prior;
+      end
+      acc = at_cur ? copy_cur : word.prior;
+      rd_q[l] = sat10(12'(signed'(rd_l[l])) - 12'(signed'(r_old)));
+
+      // best state sign
+      unique case (i_rd_info.best_src)
+        tol_pkg::SRC_PRIOR: best_sign = word.prior[tol_pkg::LLR_W-1];
+        tol_pkg::SRC_COPY0: best_sign = word.copy0[tol_pkg::LLR_W-1];
+        tol_pkg::SRC_COPY1: best_sign = word.copy1[tol_pkg::LLR_W-1];
+        tol_pkg::SRC_BEST:  best_sign = word.best;
+      endcase
+
+      rd_entry[l].prior = word.prior;
+      rd_entry[l].other = copy_prev;
+      rd_entry[l].det   = word.det;
+      rd_entry[l].best  = (!at_cur && i_rd_info.copy_best) ? best_sign : word.best;
+      rd_entry[l].base  = i_cfg.flooding ? acc : rd_q[l];
+      rd_entry[l].r_old = r_old;
+      rd_entry[l].hd    = rd_l[l][tol_pkg::LLR_W-1];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rd_valid_r       <= '0;
+      rd_subset_last_r <= 1'b0;
+    end else begin
+      rd_valid_r       <= i_rd_valid;
+      rd_subset_last_r <= i_rd_subset_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_l_r     <= rd_l;
+    rd_q_r     <= rd_q;
+    rd_entry_r <= rd_entry;
+    rd_lane_r  <= i_rd_lane;
+    rd_info_r  <= i_rd_info;
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      rd_det_r[l] <= i_rd_word[l].det;
+    end
+  end
+
+  // ===========================================================================
+  // Read stage 1: q, hard decision and magnitude to tol_cnp
+  // ===========================================================================
+  logic [NLANE-1:0] cnp_valid_r;
+  logic             cnp_subset_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      cnp_valid_r       <= '0;
+      cnp_subset_last_r <= 1'b0;
+    end else begin
+      cnp_valid_r       <= rd_valid_r;
+      cnp_subset_last_r <= rd_subset_last_r;
+    end
+  end
+
+  logic [NLANE-1:0][7:0] rd_mag;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      logic [tol_pkg::LLR_W-1:0] magnitude;
+      magnitude = rd_l_r[l][tol_pkg::LLR_W-1] ? (~rd_l_r[l] + 1'b1) : rd_l_r[l];
+      rd_mag[l] = (32'(magnitude) > MAG_MAX) ? 8'(MAG_MAX) : magnitude[7:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      o_cnp_q[l]  <= sat8(12'(signed'(rd_q_r[l])));
+      o_cnp_hd[l] <= rd_l_r[l][tol_pkg::LLR_W-1];
+    end
+    for (int unsigned k = 0; k < NCP; k++) begin
+      o_cnp_det[k] <= rd_valid_r[2*k+1] && rd_info_r.meas && rd_det_r[2*k+1];
+    end
+    o_cnp_mag  <= rd_mag;
+    o_cnp_lane <= rd_lane_r;
+    o_cnp_info <= rd_info_r;
+  end
+
+  assign o_cnp_valid       = cnp_valid_r;
+  assign o_cnp_subset_last = cnp_subset_last_r;
+
+  // ===========================================================================
+  // Delay lines, one FIFO per lane
+  // ===========================================================================
+  logic   [NLANE-1:0]              line_ready;
+  logic   [NLANE-1:0]              line_valid;
+  entry_t [NLANE-1:0]              line_head;
+  // the push is checked against o_ready, the level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [NLANE-1:0][LEVEL_W-1:0] line_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar l = 0; l < NLANE; l++) begin : g_line
+    tol_fifo #(
+        .DEPTH(DELAY_DEPTH),
+        .WIDTH(ENTRY_W)
+    ) u_line (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_flush(i_flush),
+        .i_valid(rd_valid_r[l]),
+        .o_ready(line_ready[l]),
+        .i_data (rd_entry_r[l]),
+        .o_valid(line_valid[l]),
+        .i_ready(i_wr_replay[l]),
+        .o_data (line_head[l]),
+        .o_level(line_level[l])
+    );
+  end
+
+  // ===========================================================================
+  // Write stage 0: pop, pick R_new
+  // ===========================================================================
+  logic          [NLANE-1:0] wr_valid_r;
+  entry_t        [NLANE-1:0] wr_entry_r;
+  tol_pkg::msg_t [NLANE-1:0] wr_rnew_r;
+  logic          [      1:0] wr_epoch_r;
+  tol_pkg::msg_t [NLANE-1:0] wr_rnew;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      wr_rnew[l] = '0;
+      for (int unsigned e = 0; e < RES_EDGES; e++) begin
+        if (32'(i_wr_info.slot) * 2 + l % 2 == e) begin
+          wr_rnew[l] = i_res_msg[l/2][e];
+        end
+      end
+    end
+  end
+
+  // A killed replay still pops its delay line entries.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      wr_valid_r <= '0;
+    end else begin
+      wr_valid_r <= i_write_kill ? '0 : i_wr_replay;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_entry_r <= line_head;
+    wr_rnew_r  <= wr_rnew;
+    wr_epoch_r <= i_wr_info.epoch;
+  end
+
+  assign o_res_pop = i_wr_subset_last && i_wr_info.last_slot;
+
+  // ===========================================================================
+  // Write stage 1: damping, new posterior and word
+  // ===========================================================================
+  // R + ((8 - beta) (Rn - R) >>> 3) is computed as (beta R + (8 - beta) Rn)
+  // >>> 3, which is the same integer because 8 R is a multiple of 8. This
+  // keeps one add between the products and the shift.
+  logic          [      3:0] keep;
+  logic          [      3:0] take;
+  tol_pkg::msg_t [NLANE-1:0] wr_rd;
+  tol_pkg::llr_t [NLANE-1:0] wr_lnew;
+  logic          [NLANE-1:0] wr_changed;
+
+  assign keep = {1'b0, i_cfg.beta};
+  assign take = 4'd8 - keep;
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      logic signed [11:0] mixed;
+      mixed = 12'(signed'(wr_entry_r[l].r_old)) * signed'({1'b0, keep})
+            + 12'(signed'(wr_rnew_r[l])) * signed'({1'b0, take});
+      wr_rd[l] = sat8(mixed >>> 3);
+      wr_lnew[l] = sat10(12'(signed'(wr_entry_r[l].base)) + 12'(signed'(wr_rd[l])));
+      wr_changed[l] = wr_lnew[l][tol_pkg::LLR_W-1] != wr_entry_r[l].hd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_wr_valid   <= '0;
+      o_wr_changed <= 1'b0;
+    end else begin
+      o_wr_valid   <= wr_valid_r;
+      o_wr_changed <= !i_cfg.flooding && ((wr_valid_r & wr_changed) != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      o_wr_word[l].det   <= wr_entry_r[l].det;
+      o_wr_word[l].epoch <= wr_epoch_r;
+      o_wr_word[l].best  <= wr_entry_r[l].best;
+      o_wr_word[l].copy1 <= wr_epoch_r[0] ? wr_lnew[l] : wr_entry_r[l].other;
+      o_wr_word[l].copy0 <= wr_epoch_r[0] ? wr_entry_r[l].other : wr_lnew[l];
+      o_wr_word[l].prior <= wr_entry_r[l].prior;
+    end
+    o_wr_msg <= wr_rd;
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  for (genvar l = 0; l < NLANE; l++) begin : g_check
+    property p_no_overflow;
+      @(posedge i_clk) disable iff (!i_rst_n || i_flush) rd_valid_r[l] |-> line_ready[l];
+    endproperty
+    property p_no_underflow;
+      @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_wr_replay[l] |-> line_valid[l];
+    endproperty
+    property p_result_ready;
+      @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_wr_replay[l] |-> i_res_valid[l/2];
+    endproperty
+    a_no_overflow :
+    assert property (p_no_overflow);
+    a_no_underflow :
+    assert property (p_no_underflow);
+    a_result_ready :
+    assert property (p_result_ready);
+  end
+
+  property p_edge_in_range;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (i_wr_replay != '0) |-> (32'(i_wr_info.slot) * 2 + 1 < RES_EDGES);
+  endproperty
+  a_edge_in_range :
+  assert property (p_edge_in_range);
+`endif
+
+endmodule
