@@ -352,7 +352,10 @@ at all. A jump of at most GAP ahead is taken as missing rounds, and one of at
 most GAP behind as late rounds.
 
 The round-token bucket holds up to CFG_RATE.BURST tokens (1 to 15), is full at
-the start of a stream, and gains one token every CFG_RATE.INTERVAL cycles. It
+the start of a stream, and gains one token at every cycle s + k INTERVAL (s the
+first cycle of the stream, k = 1, 2, ...), usable by a beat of that cycle.
+The interval count runs while the bucket is full. INTERVAL 0 stops the
+refill. It
 bounds how fast rounds can be created whatever the tags do. Every stream is
 followed only when BURST is at least GAP and CONFIRM, and CONFIRM is at most
 GAP + 1. The reset values meet this.
@@ -366,8 +369,9 @@ The open round closes at the first of these events:
 - a beat with ``i_s_tlast`` set has been accepted into it,
 - another round opens (rules 6 and 7),
 - a drain is requested,
-- CFG_INGEST.IDLE cycles pass without a beat accepted or newly held (0
-  disables the timeout). A held beat at that point is dropped and counted as
+- CFG_INGEST.IDLE cycles pass without a beat accepted or newly held, that
+  is at the end of cycle c + IDLE for the last such beat in cycle c (0
+  disables the timeout). Dropped beats do not restart the count. A held beat at that point is dropped and counted as
   CORRUPT_TAG, also when no round is open.
 
 Samples of beats that never arrived are erased. The close stamp of a round is
@@ -591,7 +595,7 @@ MX = ceil(M_X/64) and MZ = ceil(M_Z/64).
    * - 1
      - [7:0] iterations X, [15:8] iterations Z (every run, saturating at
        255), [19:16] restarts X, [23:20] restarts Z, [27:24] erased rounds in
-       the window, [28] converged X, [29] converged Z, [30] unconverged X,
+       the window (inserted for skipped tags or overflowed), [28] converged X, [29] converged Z, [30] unconverged X,
        [31] unconverged Z, [32] budget-limited X, [33] budget-limited Z
    * - 2 .. 1+NX
      - X net correction, qubit 64b+i at bit i of beat 2+b
