@@ -13,13 +13,13 @@ SMALL_PARAMS := -GN_MAX=8 -GM_MAX=8 -GW_MAX=3 -GG_MAX=4 -GK_MAX=4 -GNCP=1 -GMSG_
 all: lint elab test
 
 # -----------------------------------------------------------------------------
-# Lint: Verilator -Wall and slang on the full-size and the small build
+# Lint: Verilator -Wall and slang (default warnings as errors), both builds
 # -----------------------------------------------------------------------------
 lint:
 	verilator --lint-only -Wall --top-module tol_top $(WAIVERS) -f $(TOP_F)
 	verilator --lint-only -Wall --top-module tol_top $(SMALL_PARAMS) $(WAIVERS) -f $(TOP_F)
-	slang --top tol_top -f $(TOP_F) -Weverything --error-limit 50
-	slang --top tol_top -f $(TOP_F) -Weverything --error-limit 50 $(subst -G,-G ,$(SMALL_PARAMS))
+	slang --top tol_top -f $(TOP_F) -Werror --error-limit 50
+	slang --top tol_top -f $(TOP_F) -Werror --error-limit 50 $(subst -G,-G ,$(SMALL_PARAMS))
 
 # -----------------------------------------------------------------------------
 # Elaboration: Yosys reads the whole design

@@ -63,7 +63,7 @@ modulo 24). ``tol_window`` reports the oldest round it still holds
 (``o_ring_head``) so that ``tol_ingest`` knows the free slots. The events of
 one beat (erased rounds, a close and two beats) are queued in a 32-item queue
 that drains one item per cycle. A tag skip that finds the queue without room
-for its erased rounds is dropped as CORRUPT_TAG, which differs from the
+for its erased rounds, and likewise a resynchronization, is dropped as CORRUPT_TAG, which differs from the
 specification only when long skips repeat faster than the queue drains (a
 listed known issue).
 

@@ -332,7 +332,8 @@ tag, modulo 2^16, read as a signed 16-bit value. The position of a beat is
    bucket. If the bucket has fewer than d tokens, nothing changes and both
    beats are dropped and counted as CORRUPT_TAG. An advance clears the
    resynchronization candidate.
-8. A confirmed tag with |d| > GAP is a resynchronization candidate. If the
+8. Any other confirmed tag (|d| > GAP, or a tag sent here by rule 3) is a
+   resynchronization candidate. If the
    candidate is empty, or its tag is neither this tag nor this tag minus 1,
    the candidate becomes (tag, 1). If its tag is this tag minus 1 the
    candidate becomes (tag, count + 1). If its tag equals this tag it is
@@ -367,7 +368,7 @@ The open round closes at the first of these events:
 
 - every beat of both types has been accepted,
 - a beat with ``i_s_tlast`` set has been accepted into it,
-- another round opens (rules 6 and 7),
+- another round opens (rules 7 and 8),
 - a drain is requested,
 - CFG_INGEST.IDLE cycles pass without a beat accepted or newly held, that
   is at the end of cycle c + IDLE for the last such beat in cycle c (0

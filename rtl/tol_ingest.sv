@@ -53,9 +53,9 @@ module tol_ingest #(
 
   // The largest record is 14 erased rounds, two beats and a drain point. A
   // round is created only while the queue has room for it and for two more
-  // drain points, which rate-limits skipped tags only when the queue cannot
-  // drain, that is when rounds longer than CFG_RATE.INTERVAL arrive back to
-  // back with tags skipped again and again.
+  // drain points. This rate-limits skips and resyncs beyond the token bucket
+  // only when the queue cannot drain, that is when rounds longer than
+  // CFG_RATE.INTERVAL arrive back to back with tags skipped again and again.
   localparam int unsigned ITEM_LIMIT = 32;
   localparam int unsigned DRAIN_RESERVE = 2;
   localparam int unsigned LEVEL_W = $clog2(ITEM_LIMIT + 1);
@@ -184,35 +184,47 @@ module tol_ingest #(
   // ===========================================================================
   // Round-tag rules
   // ===========================================================================
+  // Before the first round, and for a beat on the candidate's tag or the tag
+  // after it, only the held-beat pair rule applies, whatever the distance.
   logic [    TAG_W-1:0]           delta;
   logic [    TAG_W-1:0]           back;
-  logic                           first;
+  logic                           cand_hit;
+  logic                           paired;
   logic                           same;
   logic                           late;
   logic                           confirm;
   logic                           hold;
+  logic                           first;
   logic                           near;
   logic                           far;
+  logic [          3:0]           confirm_min;
   logic [          3:0]           far_count;
   logic                           far_reached;
+  logic                           wanted;
   logic [          3:0]           tokens_avail;
   logic [          3:0]           tokens_need;
   logic [          3:0]           erased_req;
+  logic [    TAG_W-1:0]           erased_tag;
   logic                           room;
   logic                           create;
   logic                           confirm_fail;
+  logic                           held_below;
 
   assign delta = in_tag_r - tag_r;
   assign back = tag_r - in_tag_r;
+  assign cand_hit = cand_valid_r && ((in_tag_r == cand_tag_r) || (in_tag_r == cand_tag_r + 1'b1));
+  assign paired = !started_r || cand_hit;
 
-  assign first = good && !started_r;
-  assign same = good && started_r && (delta == '0);
-  assign late = good && started_r && (back != '0) && (back <= TAG_W'(i_gap));
-  assign confirm = good && started_r && (delta != '0) && !late && held_valid_r
-      && (held_tag_r == in_tag_r);
-  assign hold = good && started_r && (delta != '0) && !late && !confirm;
-  assign near = confirm && (delta <= TAG_W'(i_gap));
-  assign far = confirm && !near;
+  assign same = good && !paired && (delta == '0);
+  assign late = good && !paired && (back != '0) && (back <= TAG_W'(i_gap));
+  assign confirm = good && !same && !late && held_valid_r && (held_tag_r == in_tag_r);
+  assign hold = good && !same && !late && !confirm;
+  assign first = confirm && !started_r;
+  assign near = confirm && started_r && (delta != '0) && (delta <= TAG_W'(i_gap));
+  assign far = confirm && started_r && !near;
+
+  // CONFIRM 0 is outside the register range and is taken as 1.
+  assign confirm_min = (i_confirm == '0) ? 4'd1 : i_confirm;
 
   always_comb begin
     if (cand_valid_r && (cand_tag_r == in_tag_r)) begin
@@ -224,10 +236,25 @@ module tol_ingest #(
     end
   end
 
-  assign far_reached  = far_count >= i_confirm;
+  assign far_reached  = far_count >= confirm_min;
+  assign wanted       = first || near || (far && far_reached);
   assign tokens_avail = (tokens_r > i_rate_burst) ? i_rate_burst : tokens_r;
-  assign tokens_need  = near ? delta[3:0] : 4'd1;
-  assign erased_req   = near ? delta[3:0] - 1'b1 : 4'd0;
+
+  always_comb begin
+    if (near) begin
+      tokens_need = delta[3:0];
+      erased_req  = delta[3:0] - 1'b1;
+    end else if (far) begin
+      tokens_need = confirm_min;
+      erased_req  = confirm_min - 1'b1;
+    end else begin
+      tokens_need = 4'd1;
+      erased_req  = 4'd0;
+    end
+  end
+
+  assign erased_tag = in_tag_r - TAG_W'(erased_req);
+  assign held_below = {held_type_r, held_beat_r} < {in_type_r[0], in_beat};
 
   // ===========================================================================
   // Round creation and ring slots
@@ -247,8 +274,7 @@ module tol_ingest #(
   endfunction
 
   assign room = (32'(level) + 32'(erased_req) + 2 + DRAIN_RESERVE) <= ITEM_LIMIT;
-  assign create = first || ((near || (far && far_reached)) && (tokens_avail >= tokens_need)
-      && room);
+  assign create = wanted && (tokens_avail >= tokens_need) && room;
   assign confirm_fail = confirm && !create;
 
   always_comb begin
@@ -272,11 +298,10 @@ module tol_ingest #(
   // ===========================================================================
   // Accepted beats
   // ===========================================================================
-  // The held beat is accepted before the beat that confirmed it. Both count
-  // towards the round and its bitmap even in an overflowed round, whose
-  // beats are then dropped.
+  // A held beat is accepted, ahead of the beat that confirmed it, only from a
+  // lower position. Both count towards the round and its bitmap even in an
+  // overflowed round, whose beats are then dropped.
   logic               seen_in;
-  logic               pair_dup;
   logic               accept_held;
   logic               accept_in;
   logic               dup;
@@ -289,10 +314,9 @@ module tol_ingest #(
   logic               closes;
 
   assign seen_in      = seen_r[in_type_r[0]][in_seen];
-  assign pair_dup     = (held_type_r == in_type_r[0]) && (held_beat_r == in_beat);
-  assign accept_held  = create && confirm;
-  assign accept_in    = (same && open_r && !seen_in) || (create && !(confirm && pair_dup));
-  assign dup          = (same && open_r && seen_in) || (create && confirm && pair_dup);
+  assign accept_held  = create && held_below;
+  assign accept_in    = (same && open_r && !seen_in) || create;
+  assign dup          = same && open_r && seen_in;
   assign round_ring   = create ? new_enters : open_ring_r;
   assign round_slot   = create ? new_slot : open_slot_r;
   assign round_copy   = create ? noise_copy_r : open_copy_r;
@@ -311,7 +335,11 @@ module tol_ingest #(
   logic                 drain_take;
   logic                 open_beat;
   logic                 open_drain;
+  logic                 restart;
+  logic                 held_after;
+  logic                 waiting;
   logic                 timeout;
+  logic                 timeout_close;
   logic                 open_end;
   logic [PENDING_W-1:0] pending_add;
   logic                 entry;
@@ -322,8 +350,13 @@ module tol_ingest #(
   assign drain_take = i_drain_req && run_r && !drain_wait_r;
   assign open_beat = (create || open_r) && !closes;
   assign open_drain = open_beat && !drain_take;
-  assign timeout    = open_drain && !(accept_held || accept_in) && (i_idle != '0)
-      && (idle_r + 1'b1 >= i_idle);
+
+  // idle timer
+  assign restart = accept_held || accept_in || hold;
+  assign held_after = hold || (held_valid_r && !good);
+  assign waiting = open_drain || held_after;
+  assign timeout = waiting && !restart && (i_idle != '0) && (idle_r + 1'b1 >= i_idle);
+  assign timeout_close = timeout && open_drain;
   assign open_end = open_drain && !timeout;
 
   assign pending_add = PENDING_W'(overflow_rounds);
@@ -358,7 +391,7 @@ module tol_ingest #(
       || drain_now;
   assign old_close = create && open_r && open_ring_r && !implied;
   assign cur_close = round_ring && (create || open_r) && !drain_now
-      && ((tlast_close && !complete) || (open_beat && drain_take) || timeout);
+      && ((tlast_close && !complete) || (open_beat && drain_take) || timeout_close);
   assign close_set = old_close || cur_close;
   assign close_slot = cur_close ? round_slot : open_slot_r;
   assign close_stamp = (cur_close && (accept_held || accept_in)) ? in_cycle_r : last_stamp_r;
@@ -415,8 +448,8 @@ module tol_ingest #(
 
       // held beat
       if (hold) begin
-        held_valid_r <= !timeout;
-      end else if (same || late || confirm || timeout) begin
+        held_valid_r <= 1'b1;
+      end else if (good || timeout) begin
         held_valid_r <= 1'b0;
       end
 
@@ -437,15 +470,14 @@ module tol_ingest #(
       end
       tokens_r <= tokens_next(
           tokens_avail,
-          first,
           create,
           tokens_need,
           (i_rate_interval != '0) && (phase_r + 1'b1 >= i_rate_interval),
           i_rate_burst
       );
 
-      // idle timeout
-      if (!open_end || accept_held || accept_in) begin
+      // idle timer
+      if (restart || !waiting || timeout) begin
         idle_r <= '0;
       end else begin
         idle_r <= idle_r + 1'b1;
@@ -466,13 +498,11 @@ module tol_ingest #(
     end
   end
 
-  function automatic logic [3:0] tokens_next(input logic [3:0] avail, input logic first_round,
-                                             input logic created, input logic [3:0] need,
-                                             input logic refill, input logic [3:0] burst);
+  function automatic logic [3:0] tokens_next(input logic [3:0] avail, input logic created,
+                                             input logic [3:0] need, input logic refill,
+                                             input logic [3:0] burst);
     logic [3:0] left;
-    if (first_round) begin
-      left = (avail == '0) ? '0 : avail - 1'b1;
-    end else if (created) begin
+    if (created) begin
       left = avail - need;
     end else begin
       left = avail;
@@ -511,7 +541,7 @@ module tol_ingest #(
     if (new_enters) begin
       entered_tag_r <= in_tag_r;
     end else if (erased_enter != '0) begin
-      entered_tag_r <= tag_r + TAG_W'(erased_enter);
+      entered_tag_r <= erased_tag + TAG_W'(erased_enter) - 1'b1;
     end else if (entry) begin
       entered_tag_r <= entered_tag_r + 1'b1;
     end
@@ -606,7 +636,7 @@ module tol_ingest #(
   always_comb begin
     record_erased = erased_enter;
     record_slot   = create ? slot_r : open_slot_r;
-    record_tag    = (erased_enter != '0) ? tag_r + 1'b1 : (create ? in_tag_r : tag_r);
+    record_tag    = (erased_enter != '0) ? erased_tag : (create ? in_tag_r : tag_r);
     record_stamp  = in_cycle_r;
     if (close_push) begin
       record_slot  = close_slot_r;
@@ -684,7 +714,7 @@ module tol_ingest #(
     fault_nxt[tol_pkg::FAULT_DUP_BEAT] = 5'(dup);
     fault_nxt[tol_pkg::FAULT_MALFORMED] = 5'(malformed);
     fault_nxt[tol_pkg::FAULT_CORRUPT_TAG] = 5'(held_dropped) + (confirm_fail ? 5'd2 : 5'd0)
-        + 5'(timeout && (held_valid_r || hold) && !same && !late && !confirm);
+        + 5'(create && !held_below) + 5'(timeout && held_after);
     fault_nxt[tol_pkg::FAULT_RESYNC] = 5'(far && create);
     fault_nxt[tol_pkg::FAULT_OVERFLOW] = overflow_rounds;
     fault_nxt[tol_pkg::FAULT_FLUSHED] = 5'(flushed);
@@ -709,12 +739,12 @@ module tol_ingest #(
   endproperty
   property p_one_case;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {first, same, late, confirm, hold, malformed, flushed}
+        {same, late, confirm, hold, malformed, flushed}
     );
   endproperty
   property p_good_beat_case;
     @(posedge i_clk) disable iff (!i_rst_n) good |-> $onehot(
-        {first, same, late, confirm, hold}
+        {same, late, confirm, hold}
     );
   endproperty
   property p_free_slots;
@@ -729,11 +759,10 @@ module tol_ingest #(
   endproperty
   property p_room;
     @(posedge i_clk) disable iff (!i_rst_n || !run_r)
-      create && !first |-> (32'(level) + 32'(erased_enter) + 2) <= ITEM_LIMIT;
+      create |-> (32'(level) + 32'(erased_enter) + 2) <= ITEM_LIMIT;
   endproperty
   property p_tokens;
-    @(posedge i_clk) disable iff (!i_rst_n || !run_r)
-      create && !first |-> tokens_avail >= tokens_need;
+    @(posedge i_clk) disable iff (!i_rst_n || !run_r) create |-> tokens_avail >= tokens_need;
   endproperty
   property p_drain_order;
     @(posedge i_clk) disable iff (!i_rst_n || !run_r)
@@ -742,6 +771,12 @@ module tol_ingest #(
   property p_count_range;
     @(posedge i_clk) disable iff (!i_rst_n || !run_r)
       (accept_held || accept_in) |-> (accepted_nxt <= round_beats_r);
+  endproperty
+  property p_candidate_in_stream;
+    @(posedge i_clk) disable iff (!i_rst_n || !run_r) cand_valid_r |-> started_r;
+  endproperty
+  property p_open_in_stream;
+    @(posedge i_clk) disable iff (!i_rst_n || !run_r) open_r |-> started_r;
   endproperty
   a_tready :
   assert property (p_tready);
@@ -763,6 +798,10 @@ module tol_ingest #(
   assert property (p_drain_order);
   a_count_range :
   assert property (p_count_range);
+  a_candidate_in_stream :
+  assert property (p_candidate_in_stream);
+  a_open_in_stream :
+  assert property (p_open_in_stream);
 `endif
 
 endmodule

@@ -15,10 +15,10 @@ module tb_ingest #(
   //   1 count                                                             idle
   //   2                                                                   end
   // An idle line keeps run and head and drives no beat, drain or swap.
-  localparam int OP_CYCLE = 0;
-  localparam int OP_IDLE = 1;
-  localparam int OP_END = 2;
-  localparam int FIELDS = 20;
+  localparam int unsigned OP_CYCLE = 0;
+  localparam int unsigned OP_IDLE = 1;
+  localparam int unsigned OP_END = 2;
+  localparam int unsigned FIELDS = 20;
   localparam int unsigned CYCLE_W = tol_pkg::CYCLE_W;
   localparam int unsigned FAULTS = tol_pkg::FAULT_NUM;
 
@@ -92,11 +92,11 @@ module tb_ingest #(
   // ===========================================================================
   // Plusargs and log
   // ===========================================================================
-  int          log_fd;
-  int          stim_fd;
-  string       stim_name;
-  string       log_name;
-  int unsigned value;
+  int           log_fd;
+  int           stim_fd;
+  string        stim_name;
+  string        log_name;
+  logic  [15:0] value;
 
   initial begin
     if (!$value$plusargs("STIM=%s", stim_name)) stim_name = "stim.txt";
@@ -114,8 +114,8 @@ module tb_ingest #(
     if ($value$plusargs("MZ=%d", value)) m_z = (tol_pkg::CHECK_W + 1)'(value);
     if ($value$plusargs("GAP=%d", value)) gap = 4'(value);
     if ($value$plusargs("CONFIRM=%d", value)) confirm = 4'(value);
-    if ($value$plusargs("IDLE=%d", value)) idle = 16'(value);
-    if ($value$plusargs("INTERVAL=%d", value)) rate_interval = 16'(value);
+    if ($value$plusargs("IDLE=%d", value)) idle = value;
+    if ($value$plusargs("INTERVAL=%d", value)) rate_interval = value;
     if ($value$plusargs("BURST=%d", value)) rate_burst = 4'(value);
     log_fd = $fopen(log_name, "w");
   end
@@ -132,13 +132,21 @@ module tb_ingest #(
   // Output log
   // ===========================================================================
   int unsigned not_ready;
+  logic        noise_pending_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      not_ready <= 0;
+      not_ready       <= 0;
+      noise_pending_r <= 1'b0;
     end else begin
       if (!s_tready) begin
         not_ready <= not_ready + 1;
+      end
+
+      // the swap completes in the cycle in which pending falls
+      noise_pending_r <= noise_pending;
+      if (noise_pending_r && !noise_pending && !noise_swap_done) begin
+        $display("ERROR noise pending fell without swap done at cycle %0d", cycle);
       end
       if (item_valid) begin
         $fwrite(log_fd, "I %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, item.head.kind,
@@ -149,7 +157,7 @@ module tb_ingest #(
         end
         $fwrite(log_fd, "\n");
       end
-      for (int index = 0; index < FAULTS; index++) begin
+      for (int unsigned index = 0; index < FAULTS; index++) begin
         if (fault_inc[index] != '0) begin
           $fwrite(log_fd, "F %0d %0d %0d\n", cycle, index, fault_inc[index]);
         end
@@ -166,7 +174,7 @@ module tb_ingest #(
   // ===========================================================================
   // Stimulus
   // ===========================================================================
-  int fields  [FIELDS];
+  int unsigned fields[FIELDS];
   int scanned;
 
   initial begin
@@ -191,7 +199,7 @@ module tb_ingest #(
     rst_n <= 1'b1;
     @(posedge clk);
     forever begin
-      for (int index = 0; index < FIELDS; index++) begin
+      for (int unsigned index = 0; index < FIELDS; index++) begin
         scanned = $fscanf(stim_fd, "%d", fields[index]);
         if (scanned != 1) begin
           $display("ERROR stimulus ends without an end line");
@@ -217,11 +225,15 @@ module tb_ingest #(
         OP_IDLE: begin
           repeat (fields[1]) @(posedge clk);
         end
-        default: begin
+        OP_END: begin
           repeat (40) @(posedge clk);
           $fwrite(log_fd, "E %0d %0d\n", cycle, not_ready);
           $fclose(log_fd);
           $display("DONE");
+          $finish;
+        end
+        default: begin
+          $display("ERROR unknown stimulus code %0d", fields[0]);
           $finish;
         end
       endcase

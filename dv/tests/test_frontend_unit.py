@@ -647,6 +647,7 @@ class IngestModel:
         self.tokens = self.burst
         self.phase = 0
         self.idle_count = 0
+        self.active = False
         self.created = 0
         self.entered = 0
         self.pending = []
@@ -707,7 +708,6 @@ class IngestModel:
     def _open(self, tag, stamp):
         self.tag = tag
         self.current = self._create(tag, False, stamp)
-        self.idle_count = 0
 
     def _accept(self, beats, stamp):
         rnd = self.current
@@ -719,7 +719,7 @@ class IngestModel:
                 continue
             rnd.accepted.add(key)
             last |= beat["last"]
-            self.idle_count = -1
+            self.active = True
             if rnd.overflow:
                 continue
             total = self.n + self.m[beat["type"]]
@@ -759,69 +759,85 @@ class IngestModel:
             self.count("MALFORMED")
             return
         tag = beat["tag"]
-        if not self.started:
-            self.started = True
-            self.tokens = max(0, self.tokens - 1)
-            self._open(tag, cycle)
-            self._accept([beat], cycle)
-            return
-        d = signed16(tag - self.tag)
-        if d == 0:
-            self._drop_held()
-            if self.current.closed:
+        cand = self.candidate
+        # rules 2 and 3: no round yet, or the candidate's tag or the one after it
+        if self.started and not (cand and tag in (cand[0], (cand[0] + 1) & 0xFFFF)):
+            d = signed16(tag - self.tag)
+            if d == 0:
+                self._drop_held()
+                if self.current.closed:
+                    self.count("LATE")
+                elif (typ, index) in self.current.accepted:
+                    self.count("DUP_BEAT")
+                else:
+                    self._accept([beat], cycle)
+                return
+            if -self.gap <= d < 0:
                 self.count("LATE")
-            elif (typ, index) in self.current.accepted:
-                self.count("DUP_BEAT")
-            else:
-                self._accept([beat], cycle)
-            return
-        if -self.gap <= d < 0:
-            self.count("LATE")
-            self._drop_held()
-            return
+                self._drop_held()
+                return
+        self._pair(beat, cycle)
+
+    def _pair(self, beat, cycle):
+        """Rule 6: hold the beat, or confirm the held beat's tag (rules 7 and 8)."""
+        tag = beat["tag"]
         if self.held is None or self.held["tag"] != tag:
             self._drop_held()
             self.held = beat
+            self.active = True
             return
         held, self.held = self.held, None
-        if 1 <= d <= self.gap:
-            if self.tokens < d:
-                self.count("CORRUPT_TAG", 2)
-                return
-            self.tokens -= d
-            self.candidate = None
-            self._close()
-            for skip in range(1, d):
-                self._create((self.tag + skip) & 0xFFFF, True, cycle)
-                self.count("MISSING")
-            self._open(tag, cycle)
-            self._accept([held, beat], cycle)
-            return
-        cand = self.candidate
-        if cand is None or cand[0] not in (tag, (tag - 1) & 0xFFFF):
-            cand = (tag, 1)
-        elif cand[0] != tag:
-            cand = (tag, min(cand[1] + 1, 15))
-        self.candidate = cand
-        if cand[1] < self.confirm or self.tokens < 1:
+        resync = False
+        if not self.started:
+            need, erased = 1, 0
+        else:
+            d = signed16(tag - self.tag)
+            if 1 <= d <= self.gap:
+                need, erased = d, d - 1
+            else:
+                # A beat sent here by rule 3 can be confirmed at -GAP <= d <= 0,
+                # which rule 8 does not name; it is taken as a candidate as well.
+                cand = self.candidate
+                if cand is None or cand[0] not in (tag, (tag - 1) & 0xFFFF):
+                    cand = (tag, 1)
+                elif cand[0] != tag:
+                    cand = (tag, min(cand[1] + 1, 15))
+                self.candidate = cand
+                if cand[1] < self.confirm:
+                    self.count("CORRUPT_TAG", 2)
+                    return
+                need, erased, resync = self.confirm, self.confirm - 1, True
+        if self.tokens < need:
             self.count("CORRUPT_TAG", 2)
             return
-        self.tokens -= 1
+        self.tokens -= need
+        self.started = True
         self.candidate = None
         self._close()
+        for skip in range(erased, 0, -1):
+            self._create((tag - skip) & 0xFFFF, True, cycle)
+            self.count("MISSING")
         self._open(tag, cycle)
-        self._accept([held, beat], cycle)
-        self.count("RESYNC")
+        if (held["type"], held["index"]) < (beat["type"], beat["index"]):
+            self._accept([held, beat], cycle)
+        else:
+            self.count("CORRUPT_TAG")
+            self._accept([beat], cycle)
+        if resync:
+            self.count("RESYNC")
 
     def end_cycle(self):
         rnd = self.current
-        if rnd is not None and not rnd.closed and self.idle:
+        waiting = (rnd is not None and not rnd.closed) or self.held is not None
+        if self.active or not waiting:
+            self.idle_count = 0
+        else:
             self.idle_count += 1
-            if self.idle_count >= self.idle:
+            if self.idle and self.idle_count >= self.idle:
                 self._drop_held()
                 self._close()
-        elif rnd is None or rnd.closed:
-            self.idle_count = 0
+                self.idle_count = 0
+        self.active = False
         self.phase += 1
         if self.interval and self.phase >= self.interval:
             self.phase = 0
@@ -990,7 +1006,6 @@ def check_ingest(stream, log_path):
     want_rounds = [e for e in want if not isinstance(e, tuple)]
     assert len(got_rounds) == len(want_rounds), (len(got_rounds), len(want_rounds))
     entered = 0
-    slot_base = 0
     for index, (got, rnd) in enumerate(zip(got_rounds, want_rounds)):
         assert got["slot"] == rnd.slot, ("slot", index, got, rnd.slot)
         assert got["tag"] == rnd.tag, ("tag", index, got["tag"], rnd.tag)
@@ -1066,14 +1081,15 @@ def test_ingest_tag_rules(tmp_path):
     stream.send(stream.round_beats(19))         # d = GAP: three erased rounds
     stream.idle(2)
     stream.send(stream.round_beats(24))         # d = GAP + 1: candidate only
-    stream.send(stream.round_beats(25))         # candidate confirmed: resync
-    for r in range(3):                          # counter restart: resync after two rounds
+    stream.send(stream.round_beats(25))         # candidate confirmed: resync, one erased round
+    for r in range(3):                          # counter restart: resync on the second round
         stream.send(stream.round_beats(0x4000 + r))
         stream.idle(2)
     stream.idle(30)
     run_ingest(tmp_path, stream)
     faults = stream.model.faults
-    assert faults["MISSING"] == 5 and faults["RESYNC"] == 2 and faults["MALFORMED"] == 3
+    assert faults["MISSING"] == 2 + 3 + 1 + 1
+    assert faults["RESYNC"] == 2 and faults["MALFORMED"] == 3
     assert faults["DUP_BEAT"] == 1 and faults["LATE"] >= 4 and faults["CORRUPT_TAG"] >= 4
 
 
@@ -1166,6 +1182,147 @@ def test_ingest_full_rate(tmp_path):
     assert run_ingest(tmp_path, stream) == 40
 
 
+def model_rounds(stream):
+    """Rounds of the model trace as (tag, erased, accepted positions)."""
+    return [(rnd.tag, rnd.erased, sorted(rnd.beats)) for rnd in stream.model.trace
+            if not isinstance(rnd, tuple)]
+
+
+def all_positions(stream):
+    model = stream.model
+    return sorted((typ, 8 * b) for typ in range(2) for b in range(model.beats_per_type(typ)))
+
+
+def test_ingest_first_round_needs_confirm(tmp_path):
+    """A stray beat of the round before the stream cannot open the first round."""
+    stream = IngestStream(16, 8, 8, seed=41)
+    full = all_positions(stream)
+    stream.step(stream.make_beat(0x2FFF, 1, 16, last=True))
+    stream.send(stream.round_beats(0x3000))
+    stream.send(stream.round_beats(0x3001))
+    stream.idle(20)
+    assert run_ingest(tmp_path, stream) == 2
+    assert model_rounds(stream) == [(0x3000, False, full), (0x3001, False, full)]
+    faults = stream.model.faults
+    assert faults["CORRUPT_TAG"] == 1 and faults["MISSING"] == 0 and faults["LATE"] == 0
+
+
+def test_ingest_held_beat_position(tmp_path):
+    """A held beat enters the confirmed round only from below the confirming beat."""
+    stream = IngestStream(16, 8, 8, seed=42)
+    full = all_positions(stream)
+    stream.send(stream.round_beats(0x50))
+    # last beat of 0x51 with the next tag
+    corrupted = stream.round_beats(0x51)
+    corrupted[-1]["tag"] = 0x52
+    stream.send(corrupted)
+    genuine = stream.round_beats(0x52)
+    stream.send(genuine)
+    # first beat of 0x53 twice, so the held beat is not below
+    repeated = stream.round_beats(0x53)
+    stream.send(repeated[:1] + repeated)
+    stream.idle(20)
+    assert run_ingest(tmp_path, stream) == 4
+    rounds = model_rounds(stream)
+    assert rounds == [(0x50, False, full), (0x51, False, full[:-1]), (0x52, False, full),
+                      (0x53, False, full)]
+    last = stream.model.trace[2].beats[full[-1]][0]
+    lanes = len(last)
+    assert last == tuple(wrap13(x) for x in genuine[-1]["samples"][:lanes])
+    faults = stream.model.faults
+    assert faults["CORRUPT_TAG"] == 2 and faults["DUP_BEAT"] == 0 and faults["LATE"] == 0
+
+
+def test_ingest_restart_keeps_time_base(tmp_path):
+    """A tag restart is followed after CONFIRM rounds, with CONFIRM-1 erased rounds before it."""
+    stream = IngestStream(16, 8, 8, seed=43, gap=8, confirm=3, interval=10, burst=8)
+    full = all_positions(stream)
+    for tag in (20000, 20001, 20002, 20003, 0, 1, 2, 3):
+        stream.send(stream.round_beats(tag))
+        stream.idle(2)
+    stream.idle(20)
+    assert run_ingest(tmp_path, stream) == 8
+    assert model_rounds(stream) == [(20000, False, full), (20001, False, full),
+                                    (20002, False, full), (20003, False, full),
+                                    (0, True, []), (1, True, []), (2, False, full),
+                                    (3, False, full)]
+    faults = stream.model.faults
+    assert faults["MISSING"] == 2 and faults["RESYNC"] == 1 and faults["CORRUPT_TAG"] == 12
+
+
+def test_ingest_candidate_before_late(tmp_path):
+    """A restart to a tag just behind the late window resyncs on the third round, not late."""
+    stream = IngestStream(16, 8, 8, seed=44, gap=8, confirm=3, interval=10, burst=8)
+    full = all_positions(stream)
+    for tag in (4998, 4999, 5000, 4990, 4991, 4992, 4993):
+        stream.send(stream.round_beats(tag))
+        stream.idle(2)
+    stream.idle(20)
+    assert run_ingest(tmp_path, stream) == 7
+    assert model_rounds(stream)[3:] == [(4990, True, []), (4991, True, []), (4992, False, full),
+                                        (4993, False, full)]
+    faults = stream.model.faults
+    assert faults["LATE"] == 0 and faults["RESYNC"] == 1 and faults["MISSING"] == 2
+
+
+def test_ingest_resync_rate_limited(tmp_path):
+    """A resync without CONFIRM tokens keeps the raised candidate and completes one round later."""
+    stream = IngestStream(16, 8, 8, seed=45, gap=4, confirm=3, interval=40, burst=3)
+    full = all_positions(stream)
+    for tag in (0, 1, 2, 0x900, 0x901, 0x902):
+        stream.send(stream.round_beats(tag))
+    assert stream.model.candidate == (0x902, 3) and stream.model.tokens < 3
+    stream.idle(150)
+    stream.send(stream.round_beats(0x903))
+    stream.idle(20)
+    assert run_ingest(tmp_path, stream) == 6
+    assert model_rounds(stream)[3:] == [(0x901, True, []), (0x902, True, []),
+                                        (0x903, False, full)]
+    assert stream.model.faults["RESYNC"] == 1
+
+
+def test_ingest_idle_and_drain_keep_held(tmp_path):
+    """The idle timer restarts on held beats and drops a lone held beat; a drain keeps it."""
+    stream = IngestStream(16, 8, 8, seed=46, idle=12, gap=4, confirm=3, interval=10)
+    full = all_positions(stream)
+    # a lone held beat times out before the first round
+    stream.step(stream.make_beat(7, 0, 0))
+    stream.idle(30)
+    stream.send(stream.round_beats(7, drop={(0, 0)}))
+    # a newly held beat restarts the timer of the open round
+    beats = stream.round_beats(8)
+    stream.send(beats[:3])
+    stream.idle(8)
+    stream.step(stream.make_beat(0x6666, 0, 0))
+    stream.idle(8)
+    stream.send(beats[3:])
+    # a drain closes the open round and keeps the held beat
+    beats = stream.round_beats(9)
+    stream.send(beats[:4])
+    stream.send(stream.round_beats(10)[:1])
+    stream.idle(2)
+    stream.step(drain=1)
+    stream.idle(2)
+    stream.send(stream.round_beats(10, drop={(0, 0)}))
+    # and keeps the resynchronization candidate
+    for tag in (0x800, 0x801):
+        stream.send(stream.round_beats(tag))
+        stream.step(drain=1)
+        stream.idle(3)
+    stream.send(stream.round_beats(0x802))
+    stream.idle(20)
+    run_ingest(tmp_path, stream)
+    rounds = model_rounds(stream)
+    assert rounds == [(7, False, full[1:]), (8, False, full), (9, False, full[:4]),
+                      (10, False, full), (0x800, True, []), (0x801, True, []),
+                      (0x802, False, full)]
+    drains = [e for e in stream.model.trace if isinstance(e, tuple) and e[0] == "drain"]
+    assert [e[1] for e in drains] == [3, 4, 4]
+    faults = stream.model.faults
+    assert faults["CORRUPT_TAG"] == 2 + 6 * 2 and faults["LATE"] == 0
+    assert faults["RESYNC"] == 1
+
+
 @pytest.mark.parametrize("seed,freeze", [(31, False), (32, False), (33, False), (34, True),
                                          (35, True)])
 def test_ingest_random(tmp_path, seed, freeze):
@@ -1225,6 +1382,51 @@ def test_ingest_random(tmp_path, seed, freeze):
         stream.idle(3)
     stream.idle(60)
     run_ingest(tmp_path, stream, n_max=40, m_max=16)
+
+
+@pytest.mark.parametrize("seed", [51, 52, 53, 54])
+def test_ingest_random_restarts(tmp_path, seed):
+    """Random tag restarts ahead and behind, skips, corrupted last beats and drains.
+
+    The bucket is often short of CONFIRM tokens, so resyncs are rate-limited
+    and candidates walk on with the stream.
+    """
+    rng = random.Random(seed)
+    gap, confirm = rng.randint(1, 8), rng.randint(1, 5)
+    stream = IngestStream(rng.choice([8, 21]), rng.choice([3, 8]), rng.choice([5, 8]), seed=seed,
+                          gap=gap, confirm=confirm, idle=rng.choice([0, 7, 30]),
+                          interval=rng.choice([3, 12, 40]), burst=rng.randint(confirm, 15))
+    tag = rng.randint(0, 0xFFFF)
+    if rng.random() < 0.5:
+        stream.step(stream.make_beat(tag - 1, 1, 8, last=True))
+    for _ in range(150):
+        beats = stream.round_beats(tag, order="natural" if rng.random() < 0.7 else "shuffle",
+                                   last=rng.random() < 0.5)
+        if rng.random() < 0.15:
+            beats[-1] = dict(beats[-1], tag=(tag + 1) & 0xFFFF)
+        for beat in beats:
+            stream.step(beat)
+            if rng.random() < 0.05:
+                stream.idle(rng.randint(1, 40))
+        choice = rng.random()
+        if choice < 0.08:
+            tag -= gap + rng.randint(1, 3)
+        elif choice < 0.12:
+            tag += gap + rng.randint(1, 20)
+        elif choice < 0.18:
+            tag += rng.randint(2, gap + 1)
+        else:
+            tag += 1
+        if rng.random() < 0.05:
+            stream.step(drain=1)
+        stream.set_head(max(0, stream.model.entered - 6))
+        while stream.model.pending:
+            stream.idle(2 * len(stream.model.pending) + 10)
+            stream.set_head(max(0, stream.model.entered - 6))
+        stream.idle(rng.choice([0, 1, 3]))
+    stream.idle(60)
+    run_ingest(tmp_path, stream, n_max=40, m_max=16)
+    assert stream.model.faults["RESYNC"] > 0 and stream.model.faults["MISSING"] > 0
 
 
 @pytest.mark.xfail(strict=True, reason="known issue: the item queue room guard rate-limits "
