@@ -16,7 +16,7 @@ run() {
   local params=$2
   local log="$out/$name.log"
   yosys -l "$log" -q -p "
-    read_slang -D SYNTHESIS --top tol_top $params -f rtl/tol_top.f
+    read_slang -D SYNTHESIS --unroll-limit=200000 --top tol_top $params -f rtl/tol_top.f
     hierarchy -check -top tol_top
     proc
     opt_clean
