@@ -123,7 +123,7 @@ def main():
     if len(picks) < count:
         picks += shuf([key for key in control if key not in picks],
                       unit + "-more")[:count - len(picks)]
-    next_id = len(rows) + 1
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
     with open(TABLE, "a" if TABLE.exists() else "w") as handle:
         if not rows:
             handle.write(HEADER)

@@ -16,6 +16,7 @@ import os
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -94,8 +95,10 @@ def main():
         return 1
     failures = 0
     excused = 0
-    for row in rows:
-        outcome = run(row)
+    workers = max(1, min(len(rows), (os.cpu_count() or 2) // 2))
+    with ThreadPoolExecutor(max_workers=workers) as pool:
+        outcomes = list(pool.map(run, rows))
+    for row, outcome in zip(rows, outcomes):
         if outcome == "survived" and row["id"] in waived:
             outcome = "survived, waived: " + waived[row["id"]]
             excused += 1
