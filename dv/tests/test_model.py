@@ -93,6 +93,42 @@ def run_small(toric, small_tables, rounds=10, faults=(), seed=None,
     return model, stimulus
 
 
+def run_transactions(txns, end, model_options=None):
+    """Small-instance model over txns, with a drain at cycle end."""
+    txns = txns + [bx.RegWrite(end, bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)]
+    model = bx.BlockModel(SMALL, **(model_options or {})).run(txns)
+    return model.finish(end + 100000)
+
+
+def sent_llr(stimulus, ptype, number):
+    """LLRs of a sent round, from its sample codes and the image noise."""
+    truth = stimulus.truth[ptype]
+    cq = image.noise_codes(stimulus.sigma[ptype])
+    values = fixed.llr_int(fixed.wrap13(truth["code"][number]), cq)
+    return np.where(truth["clip"][number] | truth["leak"][number], 0, values)
+
+
+def check_rounds(model, stimulus, plan, lost=()):
+    """Every model round holds the samples of its sent round.
+
+    ``plan`` gives the sent round of each model round, None for an erased
+    round, and ``lost`` the (model round, type, index) beats that must be
+    erased.
+    """
+    rounds = model.stream.rounds
+    assert len(rounds) == len(plan)
+    for number, (round_, source) in enumerate(zip(rounds, plan)):
+        assert round_.erased == (source is None)
+        for ptype in (0, 1):
+            want = np.zeros(len(round_.llr[ptype]), dtype=np.int64) \
+                if source is None else sent_llr(stimulus, ptype, source)
+            for where, lost_type, index in lost:
+                if (where, lost_type) == (number, ptype):
+                    want[index:index + 8] = 0
+            assert round_.llr[ptype].tolist() == want.tolist(), \
+                (number, ptype)
+
+
 def counts(model, *names):
     values = model.counter_values
     return {name: values[name] for name in names}
@@ -730,12 +766,12 @@ def test_single_corrupt_tag_costs_no_round(toric, small_tables, beat, bit,
 def test_counter_restart_resyncs_after_confirm(toric, small_tables):
     model, _ = run_small(toric, small_tables, rounds=30,
                          faults=[stim.Fault("tag_restart", 20)])
-    assert quiet(model, "CORRUPT_TAG", "RESYNC") == {}
-    assert counts(model, "CORRUPT_TAG", "RESYNC") == \
-        {"CORRUPT_TAG": 8, "RESYNC": 1}
-    assert model.rounds_entered == 28
+    assert quiet(model, "CORRUPT_TAG", "RESYNC", "MISSING") == {}
+    assert counts(model, "CORRUPT_TAG", "RESYNC", "MISSING") == \
+        {"CORRUPT_TAG": 8, "RESYNC": 1, "MISSING": 2}
+    assert model.rounds_entered == 30
     tags = [v.tags[0] for v in model.windows]
-    assert tags[17:20] == [17, 18, 19] and tags[20] == 2
+    assert tags[17:23] == [17, 18, 19, 0, 1, 2]
 
 
 def test_late_beat_drops_held_beat(toric, small_tables):
@@ -854,6 +890,197 @@ def test_token_bucket_limits_round_creation(toric, small_tables):
     assert counts(model, "CORRUPT_TAG", "DUP_BEAT") == {"CORRUPT_TAG": 8,
                                                         "DUP_BEAT": 0}
     assert model.rounds_entered == 2
+
+
+# =============================================================================
+# Round-tag corner cases
+# =============================================================================
+
+# A lone beat of the round before the first one is held and then replaced by
+# the first beat of the first round, so no round of its tag is opened.
+@pytest.mark.parametrize("stray", [0, 3])
+def test_first_round_opens_on_confirmed_tag(toric, small_tables, stray):
+    txns, cycle = setup(toric, small_tables, SMALL)
+    stimulus = stim.generate(toric, 7, stim.SEEDS["small"], tag_start=99,
+                             start_cycle=cycle + 16)
+    beats = beats_of(stimulus)
+    first = [o["round"] for o in stimulus.origin].index(1)
+    lone = beats[stray]
+    lone.cycle = beats[first].cycle - 1
+    txns += [lone] + beats[first:]
+    model = run_transactions(txns, beats[-1].cycle + 600)
+    assert quiet(model, "CORRUPT_TAG") == {}
+    assert counts(model, "CORRUPT_TAG") == {"CORRUPT_TAG": 1}
+    assert [r.tag for r in model.stream.rounds] == list(range(100, 106))
+    assert model.windows[0].tags == [100, 101, 102]
+    check_rounds(model, stimulus, list(range(1, 7)))
+
+
+# The last beat of round r carries tag r + 1. Rounds are 64 cycles apart, so
+# it is still held when the first beat of round r + 1 confirms that tag, and
+# it is then dropped for its position.
+@pytest.mark.parametrize("number", [2, 4])
+def test_corrupt_last_beat_stays_out_of_next_round(toric, small_tables,
+                                                   number):
+    model, stimulus = run_small(
+        toric, small_tables, round_period=64,
+        faults=[stim.Fault("corrupt_tag", number, beat=3, bit=0)],
+        regs=[(bx.REG_CFG_RATE, 32 | (8 << 16))])
+    assert stimulus.injected[0]["tag"] == number + 1
+    assert quiet(model, "CORRUPT_TAG") == {}
+    assert counts(model, "CORRUPT_TAG") == {"CORRUPT_TAG": 1}
+    assert [r.tag for r in model.stream.rounds] == list(range(10))
+    check_rounds(model, stimulus, list(range(10)), lost=[(number, 1, 8)])
+
+
+def test_tag_restart_keeps_time_base(toric, small_tables):
+    model, stimulus = run_small(toric, small_tables, rounds=12,
+                                tag_start=20000,
+                                faults=[stim.Fault("tag_restart", 5)])
+    assert stimulus.tags[4:8] == [20004, 0, 1, 2]
+    assert quiet(model, "CORRUPT_TAG", "MISSING", "RESYNC") == {}
+    assert counts(model, "CORRUPT_TAG", "MISSING", "RESYNC") == \
+        {"CORRUPT_TAG": 8, "MISSING": 2, "RESYNC": 1}
+    assert [r.tag for r in model.stream.rounds] == stimulus.tags
+    check_rounds(model, stimulus, [0, 1, 2, 3, 4, None, None, 7, 8, 9, 10,
+                                   11])
+    assert sorted(committed_rounds(model)) == list(range(12))
+    for view, record in zip(model.windows, model.records):
+        span = set(range(view.first, view.first + view.length))
+        assert (record[0] >> 32) & 0xFFFF == stimulus.tags[view.first]
+        assert (record[1] >> 24) & 0xF == len(span & {5, 6})
+
+
+# The successor of the candidate lies GAP behind the current tag, where it
+# would count as late, and completes the resynchronization instead.
+def test_candidate_successor_is_not_late(toric, small_tables):
+    ingest = 8 | (3 << 4) | (256 << 8)
+    model, stimulus = run_small(
+        toric, small_tables, rounds=12, tag_start=4995,
+        faults=[stim.Fault("tag_jump", 6, value=(4990 - 5001) & 0xFFFF)],
+        regs=[(bx.REG_CFG_INGEST, ingest)])
+    assert stimulus.tags[5:9] == [5000, 4990, 4991, 4992]
+    assert quiet(model, "CORRUPT_TAG", "MISSING", "RESYNC") == {}
+    assert counts(model, "CORRUPT_TAG", "MISSING", "RESYNC") == \
+        {"CORRUPT_TAG": 8, "MISSING": 2, "RESYNC": 1}
+    assert [r.tag for r in model.stream.rounds] == stimulus.tags
+    check_rounds(model, stimulus, [0, 1, 2, 3, 4, 5, None, None, 8, 9, 10,
+                                   11])
+
+
+# BURST 4 with INTERVAL 0 leaves two tokens when round 102 reaches CONFIRM.
+# Only its first two beats are sent, so the resynchronization at round 103
+# needs the candidate that round 102 left behind.
+def test_resync_waits_for_confirm_tokens(toric, small_tables):
+    txns, cycle = setup(toric, small_tables, SMALL,
+                        regs=[(bx.REG_CFG_RATE, 4 << 16)])
+    cycle += 10
+    tags = [0, 1, 100, 101, 102, 103, 104]
+    for tag in tags:
+        beats, _ = zero_round_beats(toric.n, 4, 4, tag, cycle)
+        txns += beats[:2] if tag == 102 else beats
+        if tag == 102:
+            txns.append(bx.RegWrite(cycle + 100, bx.REG_CFG_RATE,
+                                    1 | (4 << 16)))
+        cycle += PERIOD
+    model = run_transactions(txns, cycle)
+    assert quiet(model, "CORRUPT_TAG", "MISSING", "RESYNC") == {}
+    assert counts(model, "CORRUPT_TAG", "MISSING", "RESYNC") == \
+        {"CORRUPT_TAG": 10, "MISSING": 2, "RESYNC": 1}
+    rounds = model.stream.rounds
+    assert [r.tag for r in rounds] == [0, 1, 101, 102, 103, 104]
+    assert [r.erased for r in rounds] == [False, False, True, True, False,
+                                          False]
+
+# IDLE 20. A held beat times out before the first round and with no round
+# open, and a newly held beat keeps the open round from timing out.
+def test_idle_timeout_and_held_beats(toric, small_tables):
+    ingest = 8 | (3 << 4) | (20 << 8)
+    txns, cycle = setup(toric, small_tables, SMALL,
+                        regs=[(bx.REG_CFG_INGEST, ingest)])
+    n = toric.n
+    lone = cycle + 10
+    txns.append(bx.StreamBeat(lone, 0, bx.tuser_of(7, 0, 0)))
+    first, after = zero_round_beats(n, 4, 4, 0, lone + 30)
+    txns += first
+    far = after + 10
+    txns.append(bx.StreamBeat(far, 0, bx.tuser_of(100, 0, 0)))
+    second, _ = zero_round_beats(n, 4, 4, 1, far + 60)
+    held = second[1].cycle + 19
+    txns.append(bx.StreamBeat(held, 0, bx.tuser_of(200, 0, 0)))
+    second[2].cycle = held + 20
+    second[3].cycle = held + 21
+    txns += second
+    model = run_transactions(txns, held + 600)
+    assert quiet(model, "CORRUPT_TAG") == {}
+    dropped = [c for c, name, _ in model.events if name == "CORRUPT_TAG"]
+    assert dropped == [lone + 20, far + 20, held + 20]
+    assert [r.tag for r in model.stream.rounds] == [0, 1]
+    assert len(model.stream.rounds[1].accepted) == 4
+
+
+def test_token_count_runs_while_bucket_is_full(toric, small_tables):
+    rate = 1000 | (1 << 16)
+    txns, cycle = setup(toric, small_tables, SMALL,
+                        regs=[(bx.REG_CFG_RATE, rate)])
+    start = cycle - 2
+    for tag, at in ((0, 1500), (1, 1997), (2, 50000)):
+        beats, _ = zero_round_beats(toric.n, 4, 4, tag, start + at)
+        txns += beats
+    txns.append(bx.RegWrite(start + 2100, bx.REG_CFG_RATE, 1 << 16))
+    model = run_transactions(txns, start + 60000)
+    assert model.stream.start == start
+    # the token of +1000 is lost to the full bucket, the one of +2000 opens
+    # round 1 with its beats of +1999 and +2000, and INTERVAL 0 adds none
+    assert quiet(model, "CORRUPT_TAG") == {}
+    assert counts(model, "CORRUPT_TAG") == {"CORRUPT_TAG": 6}
+    assert [r.tag for r in model.stream.rounds] == [0, 1]
+    assert model.stream.rounds[1].accepted == {(1, 0), (1, 8)}
+
+
+# The first drain comes with the held first beat of round 3, the second after
+# round 500 has set the candidate.
+def test_drain_keeps_held_beat_and_candidate(toric, small_tables):
+    txns, cycle = setup(toric, small_tables, SMALL)
+    cycle += 10
+    tags = [0, 1, 2, 3, 4, 500, 501, 502, 503, 504]
+    for tag in tags:
+        beats, _ = zero_round_beats(toric.n, 4, 4, tag, cycle)
+        txns += beats
+        if tag in (3, 500):
+            at = beats[0].cycle if tag == 3 else beats[-1].cycle
+            txns.append(bx.RegWrite(at, bx.REG_CTRL,
+                                    CTRL_ENABLE | CTRL_DRAIN))
+        cycle += PERIOD
+    model = run_transactions(txns, cycle)
+    assert quiet(model, "CORRUPT_TAG", "MISSING", "RESYNC") == {}
+    assert counts(model, "CORRUPT_TAG", "MISSING", "RESYNC") == \
+        {"CORRUPT_TAG": 8, "MISSING": 2, "RESYNC": 1}
+    rounds = model.stream.rounds
+    assert [r.tag for r in rounds] == tags
+    assert [r.erased for r in rounds] == [False] * 5 + [True] * 2 \
+        + [False] * 3
+    assert len(rounds[3].accepted) == 4
+    assert [(v.first, v.length) for v in model.windows if v.final] == \
+        [(1, 2), (3, 2), (8, 2)]
+    assert sorted(committed_rounds(model)) == list(range(10))
+
+
+def test_drain_and_erased_count_include_overflowed_rounds(toric,
+                                                          small_tables):
+    model, _ = run_small(toric, small_tables, rounds=8,
+                         faults=[stim.Fault("missing", 3)],
+                         model_options={"overflow":
+                                        lambda stream, number: number >= 6})
+    assert quiet(model, "MISSING", "OVERFLOW") == {}
+    assert counts(model, "MISSING", "OVERFLOW") == {"MISSING": 1,
+                                                    "OVERFLOW": 2}
+    assert sorted(committed_rounds(model)) == list(range(8))
+    final = model.windows[-1]
+    assert final.final and final.first + final.length == 8
+    for view, record in zip(model.windows, model.records):
+        span = set(range(view.first, view.first + view.length))
+        assert (record[1] >> 24) & 0xF == len(span & {3, 6, 7})
 
 
 def test_flush_drops_beats_and_abandons_window(toric, small_tables):

@@ -493,7 +493,6 @@ class Round:
     noise: tuple = None
     llr: list = None
     accepted: set = field(default_factory=set)
-    last_accept: int = 0
 
 
 @dataclass
@@ -522,6 +521,7 @@ class Stream:
     bucket: int = 0
     token_cycle: int = 0
     token_phase: int = 0
+    idle_from: int = None
     rounds: list = field(default_factory=list)
     next_first: int = 0
     window: int = 0
@@ -663,9 +663,10 @@ class BlockModel:
             times = []
             stream = self.stream
             idle = (self.regs[REG_CFG_INGEST] >> 8) & 0xFFFF
-            if stream and stream.current and not stream.current.closed \
-                    and idle:
-                times.append((stream.current.last_accept + idle, 0))
+            if stream and idle and stream.idle_from is not None and (
+                    stream.held is not None or (
+                        stream.current and not stream.current.closed)):
+                times.append((stream.idle_from + idle, 0))
             if self.busy_until is not None:
                 times.append((self.busy_until, 1))
             times = [item for item in times if item[0] < cycle]
@@ -675,10 +676,10 @@ class BlockModel:
             saved = self.now
             self.now = max(saved, when)
             if kind == 0:
-                if stream.held is not None:
-                    stream.held = None
-                    self._count("CORRUPT_TAG")
-                self._close(stream.current)
+                stream.idle_from = None
+                self._drop_held(stream)
+                if stream.current:
+                    self._close(stream.current)
             else:
                 self._window_done()
             self.now = max(saved, self.now)
@@ -753,19 +754,21 @@ class BlockModel:
             self._count("MALFORMED")
             return
 
+        # first round
         if stream.tag is None:
-            self._tokens(stream)
-            stream.bucket = max(0, stream.bucket - 1)
-            self._open(stream, beat["tag"])
-            self._accept([beat])
+            self._hold_or_confirm(stream, beat, None)
             return
 
-        ingest = self.regs[REG_CFG_INGEST]
-        gap = ingest & 0xF
-        confirm = (ingest >> 4) & 0xF
+        # candidate and its successor
         d = signed(beat["tag"] - stream.tag, 16)
-        current = stream.current
+        candidate = stream.candidate
+        if candidate is not None \
+                and (beat["tag"] - candidate[0]) & 0xFFFF in (0, 1):
+            self._hold_or_confirm(stream, beat, d)
+            return
 
+        # current round
+        current = stream.current
         if d == 0:
             self._drop_held(stream)
             if current.closed:
@@ -775,53 +778,81 @@ class BlockModel:
             else:
                 self._accept([beat])
             return
+
+        # late round
+        gap = self.regs[REG_CFG_INGEST] & 0xF
         if -gap <= d < 0:
             self._count("LATE")
             self._drop_held(stream)
             return
-        if stream.held is None or stream.held["tag"] != beat["tag"]:
+
+        self._hold_or_confirm(stream, beat, d)
+
+    def _hold_or_confirm(self, stream, beat, d):
+        """Hold a beat, or confirm its tag (d is None before the first round).
+
+        Every confirmed tag outside 1 to GAP goes to the candidate. This
+        includes -GAP <= d < 0, reached only by the candidate's successor.
+        """
+        held = stream.held
+        if held is None or held["tag"] != beat["tag"]:
             self._drop_held(stream)
             stream.held = beat
+            stream.idle_from = self.now
             return
-
-        held = stream.held
         stream.held = None
-        if 1 <= d <= gap:
-            if self._tokens(stream) < d:
+
+        ingest = self.regs[REG_CFG_INGEST]
+        gap = ingest & 0xF
+        confirm = (ingest >> 4) & 0xF
+        tag = beat["tag"]
+        resync = False
+        if d is None:
+            need, fill = 1, []
+        elif 1 <= d <= gap:
+            need = d
+            fill = [(stream.tag + skip) & 0xFFFF for skip in range(1, d)]
+        else:
+            candidate = stream.candidate
+            if candidate is None or candidate[0] not in (
+                    tag, (tag - 1) & 0xFFFF):
+                candidate = (tag, 1)
+            elif candidate[0] != tag:
+                candidate = (tag, candidate[1] + 1)
+            stream.candidate = candidate
+            if candidate[1] < confirm:
                 self._count("CORRUPT_TAG", 2)
                 return
-            stream.bucket -= d
-            stream.candidate = None
-            if not current.closed:
-                self._close(current)
-            for skip in range(1, d):
-                self._new_round(stream, (stream.tag + skip) & 0xFFFF,
-                                erased=True)
-                self._count("MISSING")
-            self._open(stream, beat["tag"])
-            self._accept([held, beat])
-            return
+            resync = True
+            need = confirm
+            fill = [(tag - back) & 0xFFFF
+                    for back in range(confirm - 1, 0, -1)]
 
-        candidate = stream.candidate
-        if candidate is None or candidate[0] not in (
-                beat["tag"], (beat["tag"] - 1) & 0xFFFF):
-            candidate = (beat["tag"], 1)
-        elif candidate[0] != beat["tag"]:
-            candidate = (beat["tag"], candidate[1] + 1)
-        stream.candidate = candidate
-        if candidate[1] < confirm:
+        # rate limit
+        if self._tokens(stream) < need:
             self._count("CORRUPT_TAG", 2)
             return
-        if self._tokens(stream) < 1:
-            self._count("CORRUPT_TAG", 2)
-            return
-        stream.bucket -= 1
+        stream.bucket -= need
         stream.candidate = None
-        if not current.closed:
+
+        # new round with erased rounds before it
+        current = stream.current
+        if current is not None and not current.closed:
             self._close(current)
-        self._open(stream, beat["tag"])
-        self._accept([held, beat])
-        self._count("RESYNC")
+        for erased_tag in fill:
+            self._new_round(stream, erased_tag, erased=True)
+            self._count("MISSING")
+        self._open(stream, tag)
+
+        # A held beat at or after the confirming beat's position belongs to
+        # an earlier round, so it is dropped rather than moved into this one.
+        if (held["type"], held["index"]) < (beat["type"], beat["index"]):
+            self._accept([held, beat])
+        else:
+            self._count("CORRUPT_TAG")
+            self._accept([beat])
+        if resync:
+            self._count("RESYNC")
 
     def _drop_held(self, stream):
         if stream.held is not None:
@@ -834,8 +865,7 @@ class BlockModel:
                                                         number))
         cfg = self.config
         round_ = Round(number=number, tag=tag, erased=erased or overflow,
-                       overflow=overflow, stamp=self.now,
-                       last_accept=self.now)
+                       overflow=overflow, stamp=self.now)
         round_.llr = [np.zeros(cfg.n + cfg.m[p], dtype=np.int64)
                       for p in (0, 1)]
         stream.rounds.append(round_)
@@ -863,7 +893,7 @@ class BlockModel:
                 self._count("DUP_BEAT")
                 continue
             round_.accepted.add(key)
-            round_.last_accept = self.now
+            stream.idle_from = self.now
             round_.stamp = self.now
             close |= beat["tlast"]
             if round_.overflow:
