@@ -124,7 +124,8 @@ o_ldx_det, o_ldx_lane      NLANE  detector bits, lane valid
 o_start                    1      pulse, both engines loaded, decode
 o_length                   4      rounds in the window
 o_deadline                 32     deadline cycle
-o_queue_limit              32     min over queued windows of D_q - q ZERO
+o_queue_limit              32     min over queued windows of D_q - q ZERO,
+                                  o_deadline when none is queued
 i_done_x, i_done_z         1      pulse, engine finished decoding
 i_converged_x/z,           1, 1,  engine results, sampled when both done
 i_budget_limited_x/z,      8, 4   pulses have arrived

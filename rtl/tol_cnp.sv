@@ -190,10 +190,10 @@ module tol_cnp #(
       .WIDTH(RES_W)
   ) u_results (
       .i_clk    (i_clk),
-      .i_rd_en  (1'b1),
+      .i_rd_en  (i_rst_n),
       .i_rd_addr(rd_ptr_nxt),
       .o_rd_data(res_word),
-      .i_wr_en  (push),
+      .i_wr_en  (push && i_rst_n),
       .i_wr_addr(wr_ptr_r),
       .i_wr_data({row_msg})
   );

@@ -622,13 +622,13 @@ module tol_ingest #(
       beat_typ[0]   = held_type_r;
       beat_index[0] = held_beat_r;
       beat_x[0]     = held_x_r;
-      beat_erase[0] = held_clip_r | held_leak_r;
+      beat_erase[0] = held_clip_r | held_leak_r | ~held_lanes_r;
     end
     if (round_ring && accept_in) begin
       beat_typ[record_beats[0]]   = in_type_r[0];
       beat_index[record_beats[0]] = in_beat;
       beat_x[record_beats[0]]     = in_x_r;
-      beat_erase[record_beats[0]] = in_clip_r | in_leak_r;
+      beat_erase[record_beats[0]] = in_clip_r | in_leak_r | ~in_lanes;
       record_beats                = record_beats + 1'b1;
     end
   end

@@ -404,6 +404,7 @@ module tol_top #(
       .o_busy            (busy),
       .o_drain_pending   (drain_pending),
       .o_drain_done      (drain_done),
+      .i_record_done     (record_done),
       .i_swap_pending    (swap_pending),
       .o_swap_grant      (swap_grant),
       .i_swap_done       (swap_done),

@@ -25,6 +25,7 @@ module tol_window #(
     output logic                                           o_busy,
     output logic                                           o_drain_pending,
     output logic                                           o_drain_done,
+    input  logic                                           i_record_done,
     input  logic                                           i_swap_pending,
     output logic                                           o_swap_grant,
     input  logic                                           i_swap_done,
@@ -174,11 +175,22 @@ module tol_window #(
   logic [CYCLE_W-1:0] release_cycle_r;
   logic               released_r;
   logic               drain_finish;
+  logic               final_wait_r;
   logic               release_pulse;
 
   // The final window's deadline starts at the later of the drain request and
   // the release of the window before it. The release is used in place of the
   // last record beat, which is not known when the final window starts.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      final_wait_r <= 1'b0;
+    end else if (release_pulse && window_final_r) begin
+      final_wait_r <= 1'b1;
+    end else if (i_record_done) begin
+      final_wait_r <= 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       drain_valid_r <= 1'b0;
@@ -265,8 +277,10 @@ module tol_window #(
   assign start_ordinary = can_start && !final_case && (available >= SEQ_W'(i_cfg.w));
   assign start_final = can_start && final_case && (remaining != '0);
   assign window_start = start_ordinary || start_final;
-  assign drain_finish   = (can_start && final_case && (remaining == '0))
-      || (release_pulse && window_final_r);
+  // The drain completes when the final record's last beat has left, which is
+  // the first record done after the final window's release.
+  assign drain_finish   = (can_start && final_case && (remaining == '0) && !final_wait_r)
+      || (final_wait_r && i_record_done);
 
   assign start_length = start_final ? ROUND_W'(remaining) : i_cfg.w;
   assign start_commit = start_final ? ROUND_W'(remaining) : i_cfg.c;
@@ -614,6 +628,7 @@ module tol_window #(
       .i_zero_cost  (i_cfg.zero_cost),
       .i_drain_valid(drain_valid_r),
       .i_drain_end  (drain_end_r),
+      .i_deadline   (deadline_r),
       .o_queue_limit(o_queue_limit)
   );
 

@@ -17,6 +17,7 @@ module tol_window_queue (
     input  logic [                15:0] i_zero_cost,
     input  logic                        i_drain_valid,
     input  logic [  tol_pkg::SEQ_W-1:0] i_drain_end,
+    input  logic [tol_pkg::CYCLE_W-1:0] i_deadline,
     output logic [tol_pkg::CYCLE_W-1:0] o_queue_limit
 );
 
@@ -145,15 +146,21 @@ module tol_window_queue (
     end
   end
 
+  // Cycle numbers wrap, so no value means "no limit". With no window queued
+  // the window's own deadline is passed on, which adds no constraint.
+  logic queue_found_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      queue_limit_r <= '1;
+      queue_found_r <= 1'b0;
+      queue_limit_r <= '0;
     end else if (done_r && !stamp_valid_r && !limit_valid_r) begin
-      queue_limit_r <= found_r ? min_r : '1;
+      queue_found_r <= found_r;
+      queue_limit_r <= min_r;
     end
   end
 
-  assign o_queue_limit = queue_limit_r;
+  assign o_queue_limit = queue_found_r ? queue_limit_r : i_deadline;
 
   // ===========================================================================
   // Assertions

@@ -74,6 +74,8 @@ module tb_window #(
   logic                                           answer_valid  [2];
   logic                  [             NLANE-1:0] answer_bits   [2];
   logic                                           release_pulse;
+  logic                                           record_done;
+  logic                  [                  15:0] release_history;
   logic                                           hdr_valid;
   logic                                           hdr_ready;
   tol_pkg::commit_hdr_t                           hdr;
@@ -104,6 +106,7 @@ module tb_window #(
       .o_busy            (busy),
       .o_drain_pending   (drain_pending),
       .o_drain_done      (drain_done),
+      .i_record_done     (record_done),
       .i_swap_pending    (swap_pending),
       .o_swap_grant      (swap_grant),
       .i_swap_done       (swap_done),
@@ -191,6 +194,13 @@ module tb_window #(
     if ($value$plusargs("ZERO=%d", value)) cfg.zero_cost = 16'(value);
     log_fd = $fopen(log_name, "w");
   end
+
+  // record stand-in: the last beat leaves 16 cycles after the release
+  always_ff @(posedge clk) begin
+    release_history <= {release_history[14:0], release_pulse};
+  end
+
+  assign record_done = release_history[15];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

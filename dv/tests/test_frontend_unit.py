@@ -402,7 +402,11 @@ def queue_limit_expected(stream, window_index):
             limit = value
         next_base += stream.c
         q += 1
-    return MASK32 if limit is None else limit
+    if limit is None:
+        # no window queued: the window's own deadline
+        last = rounds[base + stream.w - 1]
+        return (last.stamp + stream.bound) & MASK32
+    return limit
 
 
 def run_window(tmp_path, instance, stream, **plus):
