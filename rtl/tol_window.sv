@@ -183,16 +183,6 @@ module tol_window #(
   // last record beat, which is not known when the final window starts.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      final_wait_r <= 1'b0;
-    end else if (release_pulse && window_final_r) begin
-      final_wait_r <= 1'b1;
-    end else if (i_record_done) begin
-      final_wait_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
       drain_valid_r <= 1'b0;
       released_r    <= 1'b0;
     end else begin
@@ -277,6 +267,16 @@ module tol_window #(
   assign start_ordinary = can_start && !final_case && (available >= SEQ_W'(i_cfg.w));
   assign start_final = can_start && final_case && (remaining != '0);
   assign window_start = start_ordinary || start_final;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      final_wait_r <= 1'b0;
+    end else if (release_pulse && window_final_r) begin
+      final_wait_r <= 1'b1;
+    end else if (i_record_done) begin
+      final_wait_r <= 1'b0;
+    end
+  end
+
   // The drain completes when the final record's last beat has left, which is
   // the first record done after the final window's release.
   assign drain_finish   = (can_start && final_case && (remaining == '0) && !final_wait_r)

@@ -54,11 +54,11 @@ def run(row):
     shutil.copytree(ROOT / "rtl", rtl_copy)
     if not apply(row, rtl_copy):
         return "line gone"
-    elaborate = subprocess.run(
-        ["slang", "--ignore-unknown-modules", "-q",
-         str(rtl_copy / "tol_pkg.sv"), str(rtl_copy / "tol_lse_table.sv"),
-         str(rtl_copy / Path(row["file"]).relative_to("rtl"))],
-        capture_output=True, text=True)
+    sources = [line.split("//")[0].strip()
+               for line in (ROOT / "rtl" / "tol_top.f").read_text().splitlines()]
+    sources = [str(rtl_copy / Path(line).relative_to("rtl")) for line in sources if line]
+    elaborate = subprocess.run(["slang", "-q", "--top", "tol_top", *sources],
+                               capture_output=True, text=True)
     (target / "slang.log").write_text(elaborate.stdout + elaborate.stderr)
     if elaborate.returncode != 0:
         return "no build"
