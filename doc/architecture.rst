@@ -196,8 +196,8 @@ g is
 
 - in the layered schedule: copy g mod 2 when its epoch is g, copy (g-1) mod 2
   when its epoch is g-1, else the prior,
-- in the flooding schedule: L is copy (g-1) mod 2 when its epoch is g-1 or g,
-  else the prior, and the accumulator is copy g mod 2 when its epoch is g,
+- in the flooding schedule: L is copy (g-1) mod 2 when its epoch is g-1 or g
+  and g is not the first iteration of a run, else the prior, and the accumulator is copy g mod 2 when its epoch is g,
   else the prior.
 
 Because every variable with an edge is written in every iteration, state i

@@ -449,7 +449,8 @@ than W rounds up to the drain point remain uncommitted. The remaining R <= W
 rounds are then decoded as one final window of length R that commits all of
 them (C = R in its record). If R = 0 no final window runs. The final window's
 deadline is CFG_LATENCY.BOUND after the later of the drain request and the
-last record beat of the window before it. Beats accepted after the request
+end of the readout of the window before it, which comes a few cycles before
+that window's last record beat. Beats accepted after the request
 belong to rounds after the drain point, and the window after the final window
 starts at the next round with the final window's carry-in. The drain completes
 when the final window's record has left (or at once when R = 0), which clears
@@ -1056,7 +1057,7 @@ The following table gives the outcome where two requests meet on one resource.
 
 The latency of a window is measured from its deadline start (the close stamp
 of its last round, or for the final window of a drain the later of the drain
-request and the previous record's last beat) to the cycle in which the last
+request and the end of the previous window's readout) to the cycle in which the last
 beat of its record is accepted. LATENCY_MAX holds the largest latency seen.
 With the output ready, every window meets CFG_LATENCY.BOUND under the
 conditions of section 6.6.

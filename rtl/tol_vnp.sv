@@ -122,7 +122,7 @@ module tol_vnp #(
 
       // posterior and accumulator
       if (i_cfg.flooding) begin
-        rd_l[l] = (at_cur || at_prev) ? copy_prev : word.prior;
+        rd_l[l] = (!i_rd_info.run_first && (at_cur || at_prev)) ? copy_prev : word.prior;
       end else if (at_cur) begin
         rd_l[l] = copy_cur;
       end else if (at_prev) begin

@@ -1,0 +1,32 @@
+// =============================================================================
+// tol_engine.f : tol_bp_engine source list, package first
+// =============================================================================
+rtl/tol_pkg.sv
+rtl/tol_fifo.sv
+rtl/tol_ram_1r1w.sv
+rtl/tol_ram_1p.sv
+rtl/tol_rr_arbiter.sv
+rtl/tol_lse_table.sv
+rtl/tol_lse.sv
+rtl/tol_graph_tables.sv
+rtl/tol_graph_walk.sv
+rtl/tol_graph_hazard.sv
+rtl/tol_graph_seq.sv
+rtl/tol_graph.sv
+rtl/tol_msgmem_pkg.sv
+rtl/tol_msgmem_arb.sv
+rtl/tol_msgmem_port.sv
+rtl/tol_msgmem_bank.sv
+rtl/tol_msgmem_log.sv
+rtl/tol_msgmem_msg.sv
+rtl/tol_msgmem.sv
+rtl/tol_vnp.sv
+rtl/tol_cnp_delay.sv
+rtl/tol_cnp_boxplus.sv
+rtl/tol_cnp_sp.sv
+rtl/tol_cnp_row.sv
+rtl/tol_cnp.sv
+rtl/tol_iterctl_budget.sv
+rtl/tol_iterctl.sv
+rtl/tol_decimate.sv
+rtl/tol_bp_engine.sv

@@ -1,0 +1,535 @@
+// =============================================================================
+// tol_graph_tables.sv : engine code tables and their table bus port
+// =============================================================================
+
+module tol_graph_tables #(
+    parameter int unsigned NCP = tol_pkg::NCP,
+    parameter int unsigned M_MAX = tol_pkg::M_MAX,
+    parameter int unsigned W_MAX = tol_pkg::W_MAX,
+    parameter int unsigned G_MAX = tol_pkg::G_MAX,
+    parameter int unsigned NLANE = 2 * NCP,
+    parameter int unsigned CMAP_BLOCKS = (M_MAX + NLANE - 1) / NLANE,
+    parameter int unsigned CMAP_BLOCK_W = (CMAP_BLOCKS > 1) ? $clog2(CMAP_BLOCKS) : 1,
+    parameter int unsigned LAYER_WORDS = (G_MAX * W_MAX + 3) / 4,
+    parameter int unsigned LAYER_WORD_W = (LAYER_WORDS > 1) ? $clog2(LAYER_WORDS) : 1
+) (
+    input  logic                                                                 i_clk,
+    input  logic                                                                 i_rst_n,
+    input  logic                                                                 i_active_copy,
+    input  logic                                                                 i_tab_valid,
+    input  tol_pkg::tab_req_t                                                    i_tab,
+    output logic                                                                 o_tab_ready,
+    output logic                                                                 o_tab_rvalid,
+    output logic              [tol_pkg::AXI_DATA_W-1:0]                          o_tab_rdata,
+    input  logic              [   tol_pkg::GROUP_W-1:0]                          i_shadow_g,
+    output logic                                                                 o_shadow_ok,
+    output logic              [                    9:0]                          o_shadow_slots,
+    input  logic                                                                 i_cmap_rd_en,
+    input  logic              [       CMAP_BLOCK_W-1:0]                          i_cmap_rd_word,
+    output logic              [              NLANE-1:0][   tol_pkg::GROUP_W-1:0] o_cmap_group,
+    output logic              [              NLANE-1:0][     tol_pkg::POS_W-1:0] o_cmap_pos,
+    input  logic                                                                 i_layer_rd_en,
+    input  logic              [       LAYER_WORD_W-1:0]                          i_layer_rd_word,
+    output logic              [                    3:0][   tol_pkg::ROUND_W-1:0] o_layer_round,
+    output logic              [                    3:0][   tol_pkg::GROUP_W-1:0] o_layer_group,
+    input  logic              [   tol_pkg::GROUP_W-1:0]                          i_group,
+    output logic              [   tol_pkg::GROUP_W-1:0]                          o_group_rows,
+    output logic              [ tol_pkg::SLOTCNT_W-1:0]                          o_group_slots,
+    input  logic                                                                 i_row_rd_en,
+    input  logic                                                                 i_row_hold,
+    input  logic              [   tol_pkg::GROUP_W-1:0]                          i_row_rd_group,
+    input  logic                                                                 i_row_rd_half,
+    output logic              [                NCP-1:0][tol_pkg::AXI_DATA_W-1:0] o_row_rd_data
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int unsigned DATA_W = tol_pkg::AXI_DATA_W;
+  localparam int unsigned GROUP_W = tol_pkg::GROUP_W;
+  localparam int unsigned POS_W = tol_pkg::POS_W;
+  localparam int unsigned ROUND_W = tol_pkg::ROUND_W;
+  localparam int unsigned SLOTCNT_W = tol_pkg::SLOTCNT_W;
+  localparam int unsigned INDEX_W = tol_pkg::TAB_INDEX_W;
+
+  localparam int unsigned POS_SHIFT = (NCP > 1) ? $clog2(NCP) : 0;
+  localparam int unsigned GIDX_W = (G_MAX > 1) ? $clog2(G_MAX) : 1;
+  localparam int unsigned ROW_HALF_DEPTH = 2 * G_MAX;  // words of one copy
+  localparam int unsigned ROW_DEPTH = 2 * ROW_HALF_DEPTH;
+  localparam int unsigned ROW_ADDR_W = $clog2(ROW_DEPTH);
+
+  // The check map RAM word holds the checks of one port read, or one table
+  // word when the port is narrower than four checks.
+  localparam int unsigned CMAP_ENTRY_W = GROUP_W + POS_W;
+  localparam int unsigned CMAP_WORD_ENT = (NLANE > 4) ? NLANE : 4;
+  localparam int unsigned CMAP_WORD_SHIFT = $clog2(CMAP_WORD_ENT);
+  localparam int unsigned CMAP_RATIO = CMAP_WORD_ENT / NLANE;
+  localparam int unsigned CMAP_RATIO_W = (CMAP_RATIO > 1) ? $clog2(CMAP_RATIO) : 1;
+  localparam int unsigned CMAP_RAM_WORDS = (M_MAX + CMAP_WORD_ENT - 1) / CMAP_WORD_ENT;
+  localparam int unsigned CMAP_DEPTH = 2 * CMAP_RAM_WORDS;
+  localparam int unsigned CMAP_ADDR_W = (CMAP_DEPTH > 1) ? $clog2(CMAP_DEPTH) : 1;
+  localparam int unsigned CMAP_RAM_W = CMAP_WORD_ENT * CMAP_ENTRY_W;
+  localparam int unsigned QUAD_W = (CMAP_WORD_ENT > 4) ? $clog2(CMAP_WORD_ENT / 4) : 1;
+
+  localparam int unsigned LAYER_ENTRY_W = GROUP_W + ROUND_W;
+  localparam int unsigned LAYER_RAM_W = 4 * LAYER_ENTRY_W;
+  localparam int unsigned LAYER_DEPTH = 2 * LAYER_WORDS;
+  localparam int unsigned LAYER_ADDR_W = $clog2(LAYER_DEPTH);
+
+  typedef enum logic {
+    OP_IDLE,
+    OP_ACCESS
+  } op_state_e;
+
+  // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  if ((NCP & (NCP - 1)) != 0 || NCP > (1 << POS_W) || NLANE != 2 * NCP) begin : g_bad_ncp
+    $fatal(1, "tol_graph_tables: NCP %0d must be a power of two up to %0d", NCP, 1 << POS_W);
+  end
+  if (G_MAX > (1 << GROUP_W) || 2 * G_MAX * NCP > (1 << INDEX_W)) begin : g_bad_groups
+    $fatal(1, "tol_graph_tables: G_MAX %0d out of range", G_MAX);
+  end
+
+  // ===========================================================================
+  // Host request decode
+  // ===========================================================================
+  logic                    req_full;
+  logic                    req_empty;
+  logic                    req_half;
+  logic [       POS_W-1:0] req_pos;
+  logic [     GROUP_W-1:0] req_group;
+  logic [  ROW_ADDR_W-1:0] req_row_addr;
+  logic [ CMAP_ADDR_W-1:0] req_cmap_addr;
+  logic [      QUAD_W-1:0] req_cmap_quad;
+  logic [LAYER_ADDR_W-1:0] req_layer_addr;
+
+  assign req_full  = &i_tab.wstrb;
+  assign req_empty = (i_tab.wstrb == '0);
+  assign req_half  = i_tab.index[0];
+
+  always_comb begin
+    logic [INDEX_W-1:0] entry;
+    req_pos = POS_W'((32'(i_tab.index) >> 1) & (NCP - 1));
+    req_group = GROUP_W'(32'(i_tab.index) >> (1 + POS_SHIFT));
+    req_row_addr = ROW_ADDR_W'(32'(i_tab.copy) * ROW_HALF_DEPTH + 2 * 32'(req_group)
+        + 32'(req_half));
+    entry = i_tab.index << 2;
+    req_cmap_addr = CMAP_ADDR_W'(32'(i_tab.copy) * CMAP_RAM_WORDS + (32'(entry) >> CMAP_WORD_SHIFT));
+    req_cmap_quad = QUAD_W'((32'(entry) & (CMAP_WORD_ENT - 1)) >> 2);
+    req_layer_addr = LAYER_ADDR_W'(32'(i_tab.copy) * LAYER_WORDS + 32'(i_tab.index));
+  end
+
+  // ===========================================================================
+  // Request sequencing
+  // ===========================================================================
+  // Full-strobe writes of the row and layer tables and every group table
+  // write go straight in. Reads, partial writes and check map writes borrow
+  // the read port of their RAM in a cycle the sequencer or the message
+  // memory leaves free, then answer or merge one cycle later.
+  op_state_e                            op_state_r;
+  op_state_e                            op_state_nxt;
+  // the type bit was resolved by tol_csr
+  /* verilator lint_off UNUSEDSIGNAL */
+  tol_pkg::tab_req_t                    op_req_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              [       POS_W-1:0] op_pos_r;
+  logic              [  ROW_ADDR_W-1:0] op_row_addr_r;
+  logic              [ CMAP_ADDR_W-1:0] op_cmap_addr_r;
+  logic              [      QUAD_W-1:0] op_cmap_quad_r;
+  logic              [LAYER_ADDR_W-1:0] op_layer_addr_r;
+  logic                                 port_free;
+  logic                                 direct;
+  logic                                 tab_ready;
+  logic                                 op_start;
+  logic                                 op_read_row;
+  logic                                 op_read_cmap;
+  logic                                 op_read_layer;
+  logic                                 direct_row;
+  logic                                 direct_layer;
+  logic                                 direct_group;
+  logic                                 merge_row;
+  logic                                 merge_cmap;
+  logic                                 merge_layer;
+
+  always_comb begin
+    if (i_tab.sel == tol_pkg::TAB_ROW) begin
+      port_free = !i_row_rd_en && !i_row_hold;
+    end else if (i_tab.sel == tol_pkg::TAB_CMAP) begin
+      port_free = !i_cmap_rd_en;
+    end else if (i_tab.sel == tol_pkg::TAB_LAYER) begin
+      port_free = !i_layer_rd_en;
+    end else begin
+      port_free = 1'b1;
+    end
+    direct = i_tab.write && (req_empty || (i_tab.sel == tol_pkg::TAB_GROUP)
+        || (req_full && (i_tab.sel != tol_pkg::TAB_CMAP)));
+  end
+
+  always_comb begin
+    tab_ready    = 1'b0;
+    op_start     = 1'b0;
+    op_state_nxt = op_state_r;
+    case (op_state_r)
+      OP_IDLE: begin
+        if (direct) begin
+          tab_ready = 1'b1;
+        end else begin
+          tab_ready = port_free;
+          op_start  = i_tab_valid && port_free;
+          if (op_start) begin
+            op_state_nxt = OP_ACCESS;
+          end
+        end
+      end
+      OP_ACCESS: op_state_nxt = OP_IDLE;
+      default:   op_state_nxt = OP_IDLE;
+    endcase
+  end
+
+  assign o_tab_ready = tab_ready && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_state_r <= OP_IDLE;
+    end else begin
+      op_state_r <= op_state_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_start) begin
+      op_req_r        <= i_tab;
+      op_pos_r        <= req_pos;
+      op_row_addr_r   <= req_row_addr;
+      op_cmap_addr_r  <= req_cmap_addr;
+      op_cmap_quad_r  <= req_cmap_quad;
+      op_layer_addr_r <= req_layer_addr;
+    end
+  end
+
+  assign op_read_row = op_start && (i_tab.sel == tol_pkg::TAB_ROW);
+  assign op_read_cmap = op_start && (i_tab.sel == tol_pkg::TAB_CMAP);
+  assign op_read_layer = op_start && (i_tab.sel == tol_pkg::TAB_LAYER);
+
+  assign direct_row   = i_tab_valid && o_tab_ready && direct && !req_empty
+      && (i_tab.sel == tol_pkg::TAB_ROW);
+  assign direct_layer = i_tab_valid && o_tab_ready && direct && !req_empty
+      && (i_tab.sel == tol_pkg::TAB_LAYER);
+  assign direct_group = i_tab_valid && o_tab_ready && direct && !req_empty
+      && (i_tab.sel == tol_pkg::TAB_GROUP);
+
+  assign merge_row   = (op_state_r == OP_ACCESS) && op_req_r.write && (op_req_r.sel == tol_pkg::TAB_ROW);
+  assign merge_cmap  = (op_state_r == OP_ACCESS) && op_req_r.write && (op_req_r.sel == tol_pkg::TAB_CMAP);
+  assign merge_layer = (op_state_r == OP_ACCESS) && op_req_r.write
+      && (op_req_r.sel == tol_pkg::TAB_LAYER);
+
+  // ===========================================================================
+  // Row table, one RAM per check processor
+  // ===========================================================================
+  logic [ROW_ADDR_W-1:0] seq_row_addr;
+  logic [   NCP-1:0][DATA_W-1:0] row_data;
+  logic [DATA_W-1:0] row_old;
+  logic [DATA_W-1:0] row_merged;
+  logic [DATA_W-1:0] strobe_mask;
+
+  assign seq_row_addr = ROW_ADDR_W'(32'(i_active_copy) * ROW_HALF_DEPTH + 2 * 32'(i_row_rd_group)
+      + 32'(i_row_rd_half));
+
+  always_comb begin
+    for (int unsigned b = 0; b < 8; b++) begin
+      strobe_mask[b*8+:8] = {8{op_req_r.wstrb[b]}};
+    end
+  end
+
+  assign row_old    = row_data[op_pos_r];
+  assign row_merged = (row_old & ~strobe_mask) | (op_req_r.wdata & strobe_mask);
+
+  for (genvar k = 0; k < NCP; k++) begin : g_row
+    localparam logic [POS_W-1:0] POS = POS_W'(k);
+    logic host_hit;
+    logic write_hit;
+
+    assign host_hit  = op_read_row && (req_pos == POS);
+    assign write_hit = (direct_row && (req_pos == POS)) || (merge_row && (op_pos_r == POS));
+
+    tol_ram_1r1w #(
+        .DEPTH(ROW_DEPTH),
+        .WIDTH(DATA_W)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_rd_en  (i_row_rd_en || host_hit),
+        .i_rd_addr(i_row_rd_en ? seq_row_addr : req_row_addr),
+        .o_rd_data(row_data[k]),
+        .i_wr_en  (write_hit),
+        .i_wr_addr(merge_row ? op_row_addr_r : req_row_addr),
+        .i_wr_data(merge_row ? row_merged : i_tab.wdata)
+    );
+  end
+
+  assign o_row_rd_data = row_data;
+
+  // ===========================================================================
+  // Check map
+  // ===========================================================================
+  logic [ CMAP_ADDR_W-1:0] seq_cmap_addr;
+  logic [  CMAP_RAM_W-1:0] cmap_data;
+  logic [  CMAP_RAM_W-1:0] cmap_merged;
+  logic [CMAP_RATIO_W-1:0] cmap_part;
+  logic [CMAP_RATIO_W-1:0] cmap_part_r;
+
+  always_comb begin
+    seq_cmap_addr = CMAP_ADDR_W'(32'(i_active_copy) * CMAP_RAM_WORDS
+        + (32'(i_cmap_rd_word) >> $clog2(CMAP_RATIO)));
+    cmap_part = CMAP_RATIO_W'(32'(i_cmap_rd_word) & (CMAP_RATIO - 1));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_cmap_rd_en) begin
+      cmap_part_r <= cmap_part;
+    end
+  end
+
+  always_comb begin
+    cmap_merged = cmap_data;
+    for (int unsigned e = 0; e < 4; e++) begin
+      int unsigned slot;
+      slot = 4 * 32'(op_cmap_quad_r) + e;
+      if (op_req_r.wstrb[2*e]) begin
+        cmap_merged[slot*CMAP_ENTRY_W+:POS_W] = op_req_r.wdata[16*e+tol_pkg::CMAP_POS_LSB+:POS_W];
+      end
+      if (op_req_r.wstrb[2*e+1]) begin
+        cmap_merged[slot*CMAP_ENTRY_W+POS_W+:GROUP_W] =
+            op_req_r.wdata[16*e+tol_pkg::CMAP_GROUP_LSB+:GROUP_W];
+      end
+    end
+  end
+
+  tol_ram_1r1w #(
+      .DEPTH(CMAP_DEPTH),
+      .WIDTH(CMAP_RAM_W)
+  ) u_cmap (
+      .i_clk    (i_clk),
+      .i_rd_en  (i_cmap_rd_en || op_read_cmap),
+      .i_rd_addr(i_cmap_rd_en ? seq_cmap_addr : req_cmap_addr),
+      .o_rd_data(cmap_data),
+      .i_wr_en  (merge_cmap),
+      .i_wr_addr(op_cmap_addr_r),
+      .i_wr_data(cmap_merged)
+  );
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      int unsigned slot;
+      slot = 32'(cmap_part_r) * NLANE + l;
+      o_cmap_pos[l] = cmap_data[slot*CMAP_ENTRY_W+:POS_W];
+      o_cmap_group[l] = cmap_data[slot*CMAP_ENTRY_W+POS_W+:GROUP_W];
+    end
+  end
+
+  // ===========================================================================
+  // Layer sequence
+  // ===========================================================================
+  logic [LAYER_ADDR_W-1:0] seq_layer_addr;
+  logic [ LAYER_RAM_W-1:0] layer_data;
+  logic [ LAYER_RAM_W-1:0] layer_full;
+  logic [ LAYER_RAM_W-1:0] layer_merged;
+
+  assign seq_layer_addr = LAYER_ADDR_W'(32'(i_active_copy) * LAYER_WORDS + 32'(i_layer_rd_word));
+
+  always_comb begin
+    layer_merged = layer_data;
+    for (int unsigned e = 0; e < 4; e++) begin
+      layer_full[e*LAYER_ENTRY_W+:ROUND_W] = i_tab.wdata[16*e+tol_pkg::LAY_ROUND_LSB+:ROUND_W];
+      layer_full[e*LAYER_ENTRY_W+ROUND_W+:GROUP_W] =
+          i_tab.wdata[16*e+tol_pkg::LAY_GROUP_LSB+:GROUP_W];
+      if (op_req_r.wstrb[2*e]) begin
+        layer_merged[e*LAYER_ENTRY_W+:ROUND_W] =
+            op_req_r.wdata[16*e+tol_pkg::LAY_ROUND_LSB+:ROUND_W];
+      end
+      if (op_req_r.wstrb[2*e+1]) begin
+        layer_merged[e*LAYER_ENTRY_W+ROUND_W+:GROUP_W] =
+            op_req_r.wdata[16*e+tol_pkg::LAY_GROUP_LSB+:GROUP_W];
+      end
+    end
+  end
+
+  tol_ram_1r1w #(
+      .DEPTH(LAYER_DEPTH),
+      .WIDTH(LAYER_RAM_W)
+  ) u_layer (
+      .i_clk    (i_clk),
+      .i_rd_en  (i_layer_rd_en || op_read_layer),
+      .i_rd_addr(i_layer_rd_en ? seq_layer_addr : req_layer_addr),
+      .o_rd_data(layer_data),
+      .i_wr_en  (direct_layer || merge_layer),
+      .i_wr_addr(merge_layer ? op_layer_addr_r : req_layer_addr),
+      .i_wr_data(merge_layer ? layer_merged : layer_full)
+  );
+
+  always_comb begin
+    for (int unsigned e = 0; e < 4; e++) begin
+      o_layer_round[e] = layer_data[e*LAYER_ENTRY_W+:ROUND_W];
+      o_layer_group[e] = layer_data[e*LAYER_ENTRY_W+ROUND_W+:GROUP_W];
+    end
+  end
+
+  // ===========================================================================
+  // Group table, flops
+  // ===========================================================================
+  logic [  GROUP_W-1:0] grp_rows_r [2][G_MAX];
+  logic [SLOTCNT_W-1:0] grp_slots_r[2][G_MAX];
+  logic                 group_hit;
+
+  assign group_hit = direct_group && (32'(i_tab.index) < G_MAX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        for (int unsigned g = 0; g < G_MAX; g++) begin
+          grp_rows_r[c][g]  <= '0;
+          grp_slots_r[c][g] <= '0;
+        end
+      end
+    end else if (group_hit) begin
+      if (i_tab.wstrb[0]) begin
+        grp_rows_r[i_tab.copy][i_tab.index[GIDX_W-1:0]] <= i_tab.wdata[tol_pkg::GRP_ROWS_LSB+:GROUP_W];
+      end
+      if (i_tab.wstrb[1]) begin
+        grp_slots_r[i_tab.copy][i_tab.index[GIDX_W-1:0]] <= i_tab.wdata[tol_pkg::GRP_SLOTS_LSB+:SLOTCNT_W];
+      end
+    end
+  end
+
+  assign o_group_rows  = (32'(i_group) < G_MAX) ? grp_rows_r[i_active_copy][i_group[GIDX_W-1:0]] : '0;
+  assign o_group_slots = (32'(i_group) < G_MAX) ? grp_slots_r[i_active_copy][i_group[GIDX_W-1:0]] : '0;
+
+  // ===========================================================================
+  // Shadow group table check
+  // ===========================================================================
+  // One stage from the flops, so a group write seen by the swap check two
+  // cycles later is already counted.
+  logic       shadow_ok;
+  logic [9:0] shadow_slots;
+  logic       shadow_ok_r;
+  logic [9:0] shadow_slots_r;
+
+  always_comb begin
+    shadow_ok    = 1'b1;
+    shadow_slots = '0;
+    for (int unsigned g = 0; g < G_MAX; g++) begin
+      logic [  GROUP_W-1:0] rows;
+      logic [SLOTCNT_W-1:0] slots;
+      rows  = grp_rows_r[!i_active_copy][g];
+      slots = grp_slots_r[!i_active_copy][g];
+      if (g < 32'(i_shadow_g)) begin
+        if ((rows == '0) || (32'(rows) > NCP) || (slots < 3'd2) || (slots > 3'd5)) begin
+          shadow_ok = 1'b0;
+        end
+        shadow_slots = shadow_slots + 10'(slots);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_ok_r    <= 1'b0;
+      shadow_slots_r <= '0;
+    end else begin
+      shadow_ok_r    <= shadow_ok;
+      shadow_slots_r <= shadow_slots;
+    end
+  end
+
+  assign o_shadow_ok    = shadow_ok_r;
+  assign o_shadow_slots = shadow_slots_r;
+
+  // ===========================================================================
+  // Host read answers
+  // ===========================================================================
+  // The check map, group and layer tables keep only their defined fields,
+  // so the other bits of those words read back as 0.
+  logic              rvalid_r;
+  logic [DATA_W-1:0] rdata_r;
+  logic [DATA_W-1:0] answer;
+
+  always_comb begin
+    int unsigned slot;
+    slot   = 0;
+    answer = '0;
+    if (op_req_r.sel == tol_pkg::TAB_ROW) begin
+      answer = row_old;
+    end else if (op_req_r.sel == tol_pkg::TAB_CMAP) begin
+      for (int unsigned e = 0; e < 4; e++) begin
+        slot = 4 * 32'(op_cmap_quad_r) + e;
+        answer[16*e+tol_pkg::CMAP_POS_LSB+:POS_W] = cmap_data[slot*CMAP_ENTRY_W+:POS_W];
+        answer[16*e+tol_pkg::CMAP_GROUP_LSB+:GROUP_W] = cmap_data[slot*CMAP_ENTRY_W+POS_W+:GROUP_W];
+      end
+    end else if (op_req_r.sel == tol_pkg::TAB_LAYER) begin
+      for (int unsigned e = 0; e < 4; e++) begin
+        answer[16*e+tol_pkg::LAY_ROUND_LSB+:ROUND_W] = layer_data[e*LAYER_ENTRY_W+:ROUND_W];
+        answer[16*e+tol_pkg::LAY_GROUP_LSB+:GROUP_W] = layer_data[e*LAYER_ENTRY_W+ROUND_W+:GROUP_W];
+      end
+    end else if (op_req_r.sel == tol_pkg::TAB_GROUP) begin
+      if (32'(op_req_r.index) < G_MAX) begin
+        answer[tol_pkg::GRP_ROWS_LSB+:GROUP_W] = grp_rows_r[op_req_r.copy][op_req_r.index[GIDX_W-1:0]];
+        answer[tol_pkg::GRP_SLOTS_LSB+:SLOTCNT_W] = grp_slots_r[op_req_r.copy][op_req_r.index[GIDX_W-1:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r <= 1'b0;
+    end else begin
+      rvalid_r <= (op_state_r == OP_ACCESS) && !op_req_r.write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((op_state_r == OP_ACCESS) && !op_req_r.write) begin
+      rdata_r <= answer;
+    end
+  end
+
+  assign o_tab_rvalid = rvalid_r;
+  assign o_tab_rdata  = rdata_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  property p_graph_table;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_tab_valid |-> (i_tab.sel inside {tol_pkg::TAB_ROW, tol_pkg::TAB_CMAP, tol_pkg::TAB_GROUP,
+                                         tol_pkg::TAB_LAYER});
+  endproperty
+  property p_index_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_tab_valid |-> ((i_tab.sel != tol_pkg::TAB_ROW) || (32'(i_tab.index) < 2 * G_MAX * NCP))
+          && ((i_tab.sel != tol_pkg::TAB_CMAP) || (32'(i_tab.index) < (M_MAX + 3) / 4))
+          && ((i_tab.sel != tol_pkg::TAB_GROUP) || (32'(i_tab.index) < G_MAX))
+          && ((i_tab.sel != tol_pkg::TAB_LAYER) || (32'(i_tab.index) < LAYER_WORDS));
+  endproperty
+  property p_request_stable;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_tab_valid && !o_tab_ready) |=> (i_tab_valid && $stable(
+        i_tab
+    ));
+  endproperty
+  property p_one_read_user;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !(op_read_row && i_row_rd_en) && !(op_read_cmap && i_cmap_rd_en)
+          && !(op_read_layer && i_layer_rd_en);
+  endproperty
+  a_graph_table :
+  assert property (p_graph_table);
+  a_index_range :
+  assert property (p_index_range);
+  a_request_stable :
+  assert property (p_request_stable);
+  a_one_read_user :
+  assert property (p_one_read_user);
+`endif
+
+endmodule

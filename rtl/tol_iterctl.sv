@@ -1,0 +1,737 @@
+// =============================================================================
+// tol_iterctl.sv : iterations, runs, best state and cycle budget
+// =============================================================================
+
+module tol_iterctl #(
+    parameter int unsigned NCP          = tol_pkg::NCP,
+    parameter int unsigned CHANGE_DELAY = 2
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_run,
+    // only the schedule, iteration and budget fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tol_pkg::dec_cfg_t                            i_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                         i_active_copy,
+    input  logic                [  tol_pkg::CYCLE_W-1:0] i_cycle,
+    input  logic                                         i_start,
+    input  logic                [  tol_pkg::CYCLE_W-1:0] i_deadline,
+    input  logic                [  tol_pkg::CYCLE_W-1:0] i_queue_limit,
+    input  logic                [                   4:0] i_backlog,
+    input  logic                                         i_release,
+    output logic                                         o_idle,
+    output logic                                         o_done,
+    output logic                                         o_converged,
+    output logic                                         o_budget_limited,
+    output logic                [   tol_pkg::ITER_W-1:0] o_iterations,
+    output logic                [tol_pkg::RESTART_W-1:0] o_restarts,
+    output logic                [                  15:0] o_iter_len,
+    output tol_pkg::state_src_e                          o_rd_source,
+    output logic                                         o_iter_start,
+    output tol_pkg::slot_info_t                          o_iter_info,
+    output logic                                         o_iter_go,
+    output logic                                         o_iter_cancel,
+    output logic                                         o_iter_abort,
+    output logic                                         o_iter_flush,
+    input  logic                                         i_iter_begin,
+    input  logic                                         i_iter_wait,
+    input  logic                                         i_iter_issued,
+    input  logic                [                  15:0] i_iter_cycles,
+    input  logic                                         i_pipe_idle,
+    input  logic                [               NCP-1:0] i_row_valid,
+    input  logic                [               NCP-1:0] i_row_unsat,
+    // only the iteration fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tol_pkg::slot_info_t                          i_row_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                         i_wr_any,
+    // only the iteration and last-slot fields are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tol_pkg::slot_info_t                          i_wr_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                         i_wr_subset_last,
+    input  logic                                         i_wr_changed,
+    input  logic                                         i_cand_done,
+    input  logic                [   tol_pkg::ITER_W-1:0] i_cand_iter,
+    input  logic                                         i_cand_found,
+    input  tol_pkg::cand_t                               i_cand,
+    output logic                                         o_fix_valid,
+    output tol_pkg::cand_t                               o_fix_cand,
+    output tol_pkg::state_src_e                          o_fix_copy,
+    input  logic                                         i_fix_done
+);
+
+  // ===========================================================================
+  // Sizes and states
+  // ===========================================================================
+  localparam int unsigned ITER_W = tol_pkg::ITER_W;
+  localparam int unsigned RESTART_W = tol_pkg::RESTART_W;
+  localparam int unsigned COUNT_W = 16;
+  localparam int unsigned PART = (NCP >= 8) ? 8 : NCP;
+  localparam int unsigned PARTS = NCP / PART;
+  localparam int unsigned PART_W = $clog2(PART + 1);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_RUN,
+    ST_DRAIN,
+    ST_FIX,
+    ST_FINISH,
+    ST_DONE
+  } state_e;
+
+  // results of one iteration, kept by iteration parity
+  typedef struct packed {
+    logic               count_valid;
+    logic [ITER_W-1:0]  count_iter;
+    logic [COUNT_W-1:0] count;
+    logic               change_valid;
+    logic               changed;
+    logic               cand_valid;
+    logic [ITER_W-1:0]  cand_iter;
+    logic               cand_found;
+    tol_pkg::cand_t     cand;
+  } result_t;
+
+  // ===========================================================================
+  // Unsatisfied row count per iteration
+  // ===========================================================================
+  logic [  PARTS-1:0][PART_W-1:0] part_r;
+  logic                           rows_any_r;
+  logic                           rows_last_r;
+  logic [ ITER_W-1:0]             rows_iter_r;
+  logic [COUNT_W-1:0]             row_acc_r;
+  logic [COUNT_W-1:0]             row_sum;
+  logic                           count_done;
+  logic                           flush;
+
+  assign flush = !i_run || i_start;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      logic [PART_W-1:0] ones;
+      ones = '0;
+      for (int unsigned k = p * PART; k < (p + 1) * PART; k++) begin
+        if (i_row_valid[k] && i_row_unsat[k]) begin
+          ones = ones + 1'b1;
+        end
+      end
+      part_r[p] <= ones;
+    end
+    rows_iter_r <= i_row_info.iter;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      rows_any_r  <= 1'b0;
+      rows_last_r <= 1'b0;
+    end else begin
+      rows_any_r  <= i_row_valid != '0;
+      rows_last_r <= (i_row_valid != '0) && i_row_info.iter_last;
+    end
+  end
+
+  always_comb begin
+    row_sum = row_acc_r;
+    for (int unsigned p = 0; p < PARTS; p++) begin
+      row_sum = row_sum + COUNT_W'(part_r[p]);
+    end
+  end
+
+  assign count_done = rows_any_r && rows_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      row_acc_r <= '0;
+    end else if (rows_any_r) begin
+      row_acc_r <= rows_last_r ? '0 : row_sum;
+    end
+  end
+
+  // ===========================================================================
+  // Hard decision changes per iteration
+  // ===========================================================================
+  // The replay cycle of msgmem is delayed to line up with the changed flag
+  // of tol_vnp. The last replay of the last slot of the iteration's last
+  // layer closes the iteration.
+  logic                [CHANGE_DELAY-1:0] wr_any_r;
+  logic                [CHANGE_DELAY-1:0] wr_last_r;
+  tol_pkg::slot_info_t                    wr_info_r   [CHANGE_DELAY];
+  logic                                   change_any;
+  logic                                   change_done;
+  // only the iteration number is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  tol_pkg::slot_info_t                    change_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_any_r  <= '0;
+      wr_last_r <= '0;
+    end else begin
+      wr_any_r[0]  <= i_wr_any;
+      wr_last_r[0] <= i_wr_any && i_wr_subset_last && i_wr_info.last_slot && i_wr_info.iter_last;
+      for (int unsigned d = 1; d < CHANGE_DELAY; d++) begin
+        wr_any_r[d]  <= wr_any_r[d-1];
+        wr_last_r[d] <= wr_last_r[d-1];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_info_r[0] <= i_wr_info;
+    for (int unsigned d = 1; d < CHANGE_DELAY; d++) begin
+      wr_info_r[d] <= wr_info_r[d-1];
+    end
+  end
+
+  assign change_any  = wr_any_r[CHANGE_DELAY-1];
+  assign change_done = wr_last_r[CHANGE_DELAY-1];
+  assign change_info = wr_info_r[CHANGE_DELAY-1];
+
+  // ===========================================================================
+  // Cycle budget
+  // ===========================================================================
+  logic [15:0] measured_r;
+  logic [15:0] iter_len_r;
+  logic        copy_r;
+  logic        budget_valid;
+  logic        budget_iter_ok;
+  logic        budget_restart_ok;
+
+  // longest iteration since the last swap, which flips the active copy
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      measured_r <= '0;
+      copy_r     <= 1'b0;
+      iter_len_r <= '0;
+    end else begin
+      copy_r <= i_active_copy;
+      if (copy_r != i_active_copy) begin
+        measured_r <= '0;
+      end else if (i_iter_issued && (i_iter_cycles > measured_r)) begin
+        measured_r <= i_iter_cycles;
+      end
+      iter_len_r <= (measured_r > i_cfg.iter_cycles) ? measured_r : i_cfg.iter_cycles;
+    end
+  end
+
+  tol_iterctl_budget u_budget (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cycle      (i_cycle),
+      .i_deadline   (i_deadline),
+      .i_queue_limit(i_queue_limit),
+      .i_backlog    (i_backlog),
+      .i_tail       (i_cfg.tail_cost),
+      .i_step       (i_cfg.backlog_step),
+      .i_iter_len   (iter_len_r),
+      .o_valid      (budget_valid),
+      .o_iter_ok    (budget_iter_ok),
+      .o_restart_ok (budget_restart_ok)
+  );
+
+  assign o_iter_len = iter_len_r;
+  assign o_iter_go  = budget_valid && budget_iter_ok;
+
+  // ===========================================================================
+  // Window state
+  // ===========================================================================
+  state_e                              state_r;
+  logic                                restart_r;
+  logic                [   ITER_W-1:0] next_iter_r;
+  logic                [   ITER_W-1:0] decide_iter_r;
+  logic                [   ITER_W-1:0] last_begun_r;
+  logic                                last_capture_r;
+  logic                                pend_r;
+  logic                [   ITER_W-1:0] pend_iter_r;
+  logic                                pend_capture_r;
+  logic                [   ITER_W-1:0] run_begun_r;
+  logic                [   ITER_W-1:0] run_decided_r;
+  logic                [   ITER_W-1:0] iterations_r;
+  logic                [RESTART_W-1:0] restarts_r;
+  logic                                best_valid_r;
+  logic                [  COUNT_W-1:0] best_count_r;
+  logic                                best_prior_r;
+  logic                [   ITER_W-1:0] best_iter_r;
+  logic                                best_over_r;
+  logic                                best_captured_r;
+  logic                                prior_intact_r;
+  logic                                capture_r;
+  tol_pkg::state_src_e                 capture_src_r;
+  logic                                low_valid_r;
+  logic                [  COUNT_W-1:0] low_r;
+  logic                [   ITER_W-1:0] stale_r;
+  logic                                watch_r;
+  logic                                converged_r;
+  logic                                limited_r;
+  logic                                blocked_r;
+  tol_pkg::cand_t                      fix_cand_r;
+  logic                                fix_copy_r;
+  logic                                fix_valid_r;
+  tol_pkg::state_src_e                 source_r;
+  result_t                             result_r             [2];
+  logic                                done_r;
+  logic                                new_run;
+
+  // ===========================================================================
+  // Decision of the oldest open iteration
+  // ===========================================================================
+  // Layered: the count is credited to the state the iteration leaves, unless
+  // it is 0 and a decision changed. Flooding: the count belongs to the state
+  // the iteration read, the priors for the first iteration of a run.
+  result_t                             head;
+  logic                [   ITER_W-1:0] outstanding;
+  logic                                head_ready;
+  logic                                head_restart_check;
+  logic                                decide;
+  logic                                dec_converged;
+  logic                                dec_credited;
+  logic                                dec_best;
+  logic                                dec_osc;
+  logic                                dec_cap;
+  logic                                dec_restart_possible;
+  logic                                dec_restart;
+  logic                                dec_refused;
+  logic                                dec_end;
+  logic                [  COUNT_W-1:0] dec_low;
+  logic                [   ITER_W-1:0] dec_stale;
+  logic                                dec_prior_state;
+  logic                [   ITER_W-1:0] dec_state_iter;
+
+  assign head        = result_r[decide_iter_r[0]];
+  assign outstanding = run_begun_r - run_decided_r;
+
+  always_comb begin
+    logic ready;
+    ready = head.count_valid && (head.count_iter == decide_iter_r) && head.cand_valid
+        && (head.cand_iter == decide_iter_r);
+    if (!i_cfg.flooding && (head.count == '0)) begin
+      ready = ready && head.change_valid;
+    end
+
+    dec_converged   = (head.count == '0) && (i_cfg.flooding || !head.changed);
+    dec_credited    = i_cfg.flooding || (head.count != '0) || !head.changed;
+    dec_best        = dec_credited && (!best_valid_r || (head.count < best_count_r));
+    dec_prior_state = i_cfg.flooding && (run_decided_r == '0);
+    dec_state_iter  = i_cfg.flooding ? decide_iter_r - 1'b1 : decide_iter_r;
+
+    if (!low_valid_r || (head.count < low_r)) begin
+      dec_low   = head.count;
+      dec_stale = '0;
+    end else begin
+      dec_low   = low_r;
+      dec_stale = (stale_r == '1) ? stale_r : stale_r + 1'b1;
+    end
+    dec_osc = watch_r && (i_cfg.osc_window != '0) && (dec_stale >= ITER_W'(i_cfg.osc_window));
+    dec_cap = (run_decided_r + 1'b1 == i_cfg.iter_cap);
+    dec_restart_possible = (restarts_r < i_cfg.restarts) && head.cand_found;
+
+    // a restart is tried on oscillation and again at the cap
+    head_restart_check = !dec_converged && (dec_osc || dec_cap) && dec_restart_possible;
+    dec_restart = head_restart_check && budget_restart_ok;
+    dec_refused = head_restart_check && !budget_restart_ok;
+    dec_end = dec_converged || (dec_cap && !dec_restart);
+
+    head_ready = ready && (!head_restart_check || budget_valid);
+  end
+
+  assign decide = (state_r == ST_RUN) && (outstanding != '0) && head_ready;
+
+  // ===========================================================================
+  // Iteration grants
+  // ===========================================================================
+  // Layered iteration g+2 overwrites the copy that holds state g, and
+  // flooding iteration g+1 the copy that holds state g-1, so those wait for
+  // the decision of iteration g. A new best state is copied into the
+  // best-decision bit by the next iteration granted after its decision.
+  logic grant;
+  logic lag_ok;
+  logic budget_cancel;
+  logic stop;
+  logic cancel;
+
+  assign lag_ok = i_cfg.flooding ? (outstanding == '0) : (outstanding <= ITER_W'(1'b1));
+  assign stop = decide && (dec_end || dec_restart);
+  assign grant  = (state_r == ST_RUN) && !pend_r && !blocked_r && !stop && lag_ok
+      && (run_begun_r < i_cfg.iter_cap);
+  assign budget_cancel = pend_r && i_iter_wait && budget_valid && !budget_iter_ok;
+  assign cancel = pend_r && (budget_cancel || stop);
+
+  always_comb begin
+    o_iter_info           = '0;
+    o_iter_info.iter      = next_iter_r;
+    o_iter_info.epoch     = next_iter_r[tol_pkg::EPOCH_W-1:0];
+    o_iter_info.run_first = (run_begun_r == '0);
+    o_iter_info.copy_best = capture_r;
+    o_iter_info.best_src  = capture_src_r;
+  end
+
+  // An iteration still running when the run stops is cut at its next layer,
+  // unless it copies a best state that a later restart may read back.
+  logic in_flight;
+
+  assign in_flight = outstanding > ITER_W'(1'b1);
+
+  assign o_iter_start = grant;
+  assign o_iter_cancel = cancel;
+  assign o_iter_abort = decide && in_flight && (dec_converged || (dec_restart && !last_capture_r));
+  assign o_iter_flush = new_run;
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+  logic run_end;
+
+  // an iteration refused by the budget ends the run once the open decisions
+  // have not stopped it otherwise
+  assign run_end = (state_r == ST_RUN) && !pend_r && (outstanding == '0)
+      && (blocked_r || (i_cfg.iter_cap == '0));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      state_r     <= ST_IDLE;
+      done_r      <= 1'b0;
+      fix_valid_r <= 1'b0;
+    end else begin
+      done_r      <= 1'b0;
+      fix_valid_r <= (state_r == ST_DRAIN) && !pend_r && i_pipe_idle && restart_r;
+      case (state_r)
+        ST_IDLE: begin
+          if (i_start) begin
+            state_r <= ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (stop || run_end) begin
+            state_r <= ST_DRAIN;
+          end
+        end
+        ST_DRAIN: begin
+          if (!pend_r && i_pipe_idle) begin
+            state_r <= restart_r ? ST_FIX : ST_FINISH;
+          end
+        end
+        ST_FIX: begin
+          if (i_fix_done) begin
+            state_r <= ST_RUN;
+          end
+        end
+        ST_FINISH: begin
+          state_r <= ST_DONE;
+          done_r  <= 1'b1;
+        end
+        ST_DONE: begin
+          if (i_release) begin
+            state_r <= ST_IDLE;
+          end
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Iteration bookkeeping
+  // ===========================================================================
+  assign new_run = (state_r == ST_FIX) && i_fix_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      next_iter_r    <= '0;
+      decide_iter_r  <= '0;
+      last_begun_r   <= '0;
+      last_capture_r <= 1'b0;
+      pend_r         <= 1'b0;
+      pend_capture_r <= 1'b0;
+      run_begun_r    <= '0;
+      run_decided_r  <= '0;
+      iterations_r   <= '0;
+      restarts_r     <= '0;
+      restart_r      <= 1'b0;
+      blocked_r      <= 1'b0;
+      converged_r    <= 1'b0;
+      limited_r      <= 1'b0;
+      low_valid_r    <= 1'b0;
+      low_r          <= '0;
+      stale_r        <= '0;
+      watch_r        <= 1'b1;
+    end else begin
+      // grants, begins and cancels
+      if (grant) begin
+        pend_r         <= 1'b1;
+        pend_iter_r    <= next_iter_r;
+        pend_capture_r <= capture_r;
+        next_iter_r    <= next_iter_r + 1'b1;
+      end else if (i_iter_begin) begin
+        pend_r         <= 1'b0;
+        run_begun_r    <= run_begun_r + 1'b1;
+        last_begun_r   <= pend_iter_r;
+        last_capture_r <= pend_capture_r;
+      end else if (cancel) begin
+        pend_r      <= 1'b0;
+        next_iter_r <= pend_iter_r;
+        if (budget_cancel) begin
+          blocked_r <= 1'b1;
+        end
+      end
+      if (decide && dec_best) begin
+        pend_capture_r <= 1'b0;
+      end
+
+      // decisions
+      if (decide) begin
+        decide_iter_r <= decide_iter_r + 1'b1;
+        run_decided_r <= run_decided_r + 1'b1;
+        if (iterations_r != '1) begin
+          iterations_r <= iterations_r + 1'b1;
+        end
+        low_valid_r <= 1'b1;
+        low_r       <= dec_low;
+        stale_r     <= dec_stale;
+        if (dec_osc && !dec_restart) begin
+          watch_r <= 1'b0;
+        end
+        if (dec_converged) begin
+          converged_r <= 1'b1;
+        end
+        if (dec_refused) begin
+          limited_r <= 1'b1;
+        end
+        if (dec_restart) begin
+          restart_r  <= 1'b1;
+          fix_cand_r <= head.cand;
+          fix_copy_r <= decide_iter_r[0];
+        end
+      end
+
+      // the window ends with an iteration the budget refused
+      if (run_end && blocked_r) begin
+        limited_r <= 1'b1;
+      end
+
+      // next run after the fix, every epoch of the last one stale
+      if (new_run) begin
+        restart_r      <= 1'b0;
+        restarts_r     <= restarts_r + 1'b1;
+        next_iter_r    <= last_begun_r + ITER_W'(2'd2);
+        decide_iter_r  <= last_begun_r + ITER_W'(2'd2);
+        last_capture_r <= 1'b0;
+        blocked_r      <= 1'b0;
+        run_begun_r    <= '0;
+        run_decided_r  <= '0;
+        low_valid_r    <= 1'b0;
+        stale_r        <= '0;
+        watch_r        <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Best state
+  // ===========================================================================
+  // State i stays in copy i mod 2 until an iteration of the same parity
+  // begins. The priors state of a flooding run stays in the priors until
+  // the next restart fixes one of them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      best_valid_r    <= 1'b0;
+      best_count_r    <= '0;
+      best_prior_r    <= 1'b0;
+      best_iter_r     <= '0;
+      best_over_r     <= 1'b0;
+      best_captured_r <= 1'b0;
+      prior_intact_r  <= 1'b1;
+      capture_r       <= 1'b0;
+      capture_src_r   <= tol_pkg::SRC_PRIOR;
+    end else begin
+      if (grant) begin
+        capture_r <= 1'b0;
+      end else if (cancel && pend_capture_r) begin
+        capture_r <= 1'b1;
+      end
+
+      if (i_iter_begin) begin
+        if (pend_capture_r) begin
+          best_captured_r <= 1'b1;
+        end
+        if (!best_prior_r && (pend_iter_r[0] == best_iter_r[0]) && (pend_iter_r != best_iter_r)) begin
+          best_over_r <= 1'b1;
+        end
+      end
+
+      if (decide && dec_best) begin
+        best_valid_r    <= 1'b1;
+        best_count_r    <= head.count;
+        best_prior_r    <= dec_prior_state;
+        best_iter_r     <= dec_state_iter;
+        best_over_r     <= 1'b0;
+        best_captured_r <= 1'b0;
+        prior_intact_r  <= 1'b1;
+        capture_r       <= 1'b1;
+        if (dec_prior_state) begin
+          capture_src_r <= tol_pkg::SRC_PRIOR;
+        end else begin
+          capture_src_r <= dec_state_iter[0] ? tol_pkg::SRC_COPY1 : tol_pkg::SRC_COPY0;
+        end
+      end
+
+      if (new_run) begin
+        prior_intact_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      source_r <= tol_pkg::SRC_PRIOR;
+    end else if (state_r == ST_FINISH) begin
+      if (!best_valid_r) begin
+        source_r <= tol_pkg::SRC_PRIOR;
+      end else if (best_prior_r) begin
+        source_r <= prior_intact_r ? tol_pkg::SRC_PRIOR : tol_pkg::SRC_BEST;
+      end else if (!best_over_r) begin
+        source_r <= best_iter_r[0] ? tol_pkg::SRC_COPY1 : tol_pkg::SRC_COPY0;
+      end else begin
+        source_r <= tol_pkg::SRC_BEST;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Iteration results
+  // ===========================================================================
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || new_run) begin
+      result_r[0] <= '0;
+      result_r[1] <= '0;
+    end else begin
+      if (decide) begin
+        result_r[decide_iter_r[0]].count_valid  <= 1'b0;
+        result_r[decide_iter_r[0]].change_valid <= 1'b0;
+        result_r[decide_iter_r[0]].changed      <= 1'b0;
+        result_r[decide_iter_r[0]].cand_valid   <= 1'b0;
+      end
+      if (count_done) begin
+        result_r[rows_iter_r[0]].count_valid <= 1'b1;
+        result_r[rows_iter_r[0]].count_iter  <= rows_iter_r;
+        result_r[rows_iter_r[0]].count       <= row_sum;
+      end
+      if (change_any && i_wr_changed) begin
+        result_r[change_info.iter[0]].changed <= 1'b1;
+      end
+      if (change_done) begin
+        result_r[change_info.iter[0]].change_valid <= 1'b1;
+      end
+      if (i_cand_done) begin
+        result_r[i_cand_iter[0]].cand_valid <= 1'b1;
+        result_r[i_cand_iter[0]].cand_iter  <= i_cand_iter;
+        result_r[i_cand_iter[0]].cand_found <= i_cand_found;
+        result_r[i_cand_iter[0]].cand       <= i_cand;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  assign o_idle           = (state_r == ST_IDLE) && i_pipe_idle;
+  assign o_done           = done_r;
+  assign o_converged      = converged_r;
+  assign o_budget_limited = limited_r;
+  assign o_iterations     = iterations_r;
+  assign o_restarts       = restarts_r;
+  assign o_rd_source      = source_r;
+  assign o_fix_valid      = fix_valid_r;
+  assign o_fix_cand       = fix_cand_r;
+  assign o_fix_copy       = fix_copy_r ? tol_pkg::SRC_COPY1 : tol_pkg::SRC_COPY0;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  logic [tol_pkg::CYCLE_W-1:0] ref_limit;
+  logic [tol_pkg::CYCLE_W-1:0] ref_need;
+  logic [tol_pkg::CYCLE_W-1:0] ref_slack;
+  logic                        ref_late;
+  logic                        open_r;
+
+  assign ref_slack = ref_limit - ref_need;
+  assign ref_late  = ref_slack[tol_pkg::CYCLE_W-1];
+
+  always_comb begin
+    logic [tol_pkg::CYCLE_W-1:0] deadline_tail;
+    logic [tol_pkg::CYCLE_W-1:0] queue_tail;
+    logic [tol_pkg::CYCLE_W-1:0] diff;
+    deadline_tail = i_deadline - tol_pkg::CYCLE_W'(i_cfg.tail_cost);
+    queue_tail = i_queue_limit - tol_pkg::CYCLE_W'(i_cfg.tail_cost);
+    diff = queue_tail - deadline_tail;
+    ref_limit     = (diff[tol_pkg::CYCLE_W-1] ? queue_tail : deadline_tail)
+        - (32'(i_backlog) * 32'(i_cfg.backlog_step));
+    ref_need = i_cycle + tol_pkg::CYCLE_W'(iter_len_r);
+  end
+
+  // one done per start while the stream runs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      open_r <= 1'b0;
+    end else if (i_start) begin
+      open_r <= 1'b1;
+    end else if (done_r) begin
+      open_r <= 1'b0;
+    end
+  end
+
+  property p_budget_at_begin;
+    @(posedge i_clk) disable iff (!i_rst_n) i_iter_begin |-> !ref_late;
+  endproperty
+  property p_cap;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(run_begun_r) <= 32'(i_cfg.iter_cap);
+  endproperty
+  property p_done_once;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) done_r |-> open_r;
+  endproperty
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_start |-> (state_r == ST_IDLE);
+  endproperty
+  property p_begin_granted;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_iter_begin |-> pend_r;
+  endproperty
+  property p_best_captured;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      ((state_r == ST_FINISH) && best_valid_r && ((best_prior_r && !prior_intact_r)
+       || (!best_prior_r && best_over_r))) |-> best_captured_r;
+  endproperty
+  property p_result_free;
+    @(posedge i_clk) disable iff (!i_rst_n || flush)
+      count_done |-> !result_r[rows_iter_r[0]].count_valid;
+  endproperty
+  property p_fix_once;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) fix_valid_r |=> !fix_valid_r;
+  endproperty
+  property p_lag;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      i_iter_begin |-> (outstanding <= ITER_W'(1'b1));
+  endproperty
+  a_budget_at_begin :
+  assert property (p_budget_at_begin);
+  a_cap :
+  assert property (p_cap);
+  a_done_once :
+  assert property (p_done_once);
+  a_start_idle :
+  assert property (p_start_idle);
+  a_begin_granted :
+  assert property (p_begin_granted);
+  a_best_captured :
+  assert property (p_best_captured);
+  a_result_free :
+  assert property (p_result_free);
+  a_lag :
+  assert property (p_lag);
+  a_fix_once :
+  assert property (p_fix_once);
+`endif
+
+endmodule

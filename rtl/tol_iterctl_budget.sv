@@ -1,0 +1,152 @@
+// =============================================================================
+// tol_iterctl_budget.sv : cycle budget check of the iteration controller
+// =============================================================================
+
+module tol_iterctl_budget (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic [tol_pkg::CYCLE_W-1:0] i_cycle,
+    input  logic [tol_pkg::CYCLE_W-1:0] i_deadline,
+    input  logic [tol_pkg::CYCLE_W-1:0] i_queue_limit,
+    input  logic [                 4:0] i_backlog,
+    input  logic [                15:0] i_tail,
+    input  logic [                15:0] i_step,
+    input  logic [                15:0] i_iter_len,
+    output logic                        o_valid,
+    output logic                        o_iter_ok,
+    output logic                        o_restart_ok
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+  localparam int unsigned CYCLE_W = tol_pkg::CYCLE_W;
+  localparam int unsigned RESTART_EXTRA = 64;
+  localparam int unsigned SETTLE = 3;
+  localparam logic [CYCLE_W-1:0] ITER_AHEAD = 2;
+  localparam logic [CYCLE_W-1:0] RESTART_AHEAD = 2 + RESTART_EXTRA;
+  localparam logic [CYCLE_W-1:0] RESTART_ROOM = RESTART_EXTRA;
+
+  // modular a <= b for cycle numbers less than 2^31 apart
+  function automatic logic not_after(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
+    logic [CYCLE_W-1:0] diff;
+    diff = b - a;
+    return !diff[CYCLE_W-1];
+  endfunction
+
+  // ===========================================================================
+  // Limit pipeline
+  // ===========================================================================
+  // limit = min(D - TAIL, Q - TAIL) - BACKLOG * STEP, one add or one product
+  // per stage. The check is exact only once the inputs have been steady for
+  // the depth of the pipeline, so it reports not valid until then.
+  logic [CYCLE_W-1:0] deadline_tail_r;
+  logic [CYCLE_W-1:0] queue_tail_r;
+  logic [       20:0] product_r;
+  logic [       20:0] product2_r;
+  logic [CYCLE_W-1:0] nearest_r;
+  logic [CYCLE_W-1:0] limit_r;
+  logic [CYCLE_W-1:0] iter_add_r;
+  logic [CYCLE_W-1:0] restart_add_r;
+  logic [CYCLE_W-1:0] iter_need_r;
+  logic [CYCLE_W-1:0] restart_need_r;
+  logic               iter_ok_r;
+  logic               restart_ok_r;
+
+  always_ff @(posedge i_clk) begin
+    deadline_tail_r <= i_deadline - CYCLE_W'(i_tail);
+    queue_tail_r    <= i_queue_limit - CYCLE_W'(i_tail);
+    product_r       <= 21'(i_backlog) * 21'(i_step);
+    nearest_r       <= not_after(deadline_tail_r, queue_tail_r) ? deadline_tail_r : queue_tail_r;
+    product2_r      <= product_r;
+    limit_r         <= nearest_r - CYCLE_W'(product2_r);
+  end
+
+  // The need registers hold now + 1 + I, so the flags below are valid for
+  // the cycle in which they are read.
+  always_ff @(posedge i_clk) begin
+    iter_add_r     <= CYCLE_W'(i_iter_len) + ITER_AHEAD;
+    restart_add_r  <= CYCLE_W'(i_iter_len) + RESTART_AHEAD;
+    iter_need_r    <= i_cycle + iter_add_r;
+    restart_need_r <= i_cycle + restart_add_r;
+    iter_ok_r      <= not_after(iter_need_r, limit_r);
+    restart_ok_r   <= not_after(restart_need_r, limit_r);
+  end
+
+  // ===========================================================================
+  // Input steadiness
+  // ===========================================================================
+  logic [CYCLE_W-1:0] deadline_r;
+  logic [CYCLE_W-1:0] queue_limit_r;
+  logic [        4:0] backlog_r;
+  logic [       15:0] tail_r;
+  logic [       15:0] step_r;
+  logic [       15:0] iter_len_r;
+  logic [        2:0] steady_r;
+  logic               changed;
+
+  assign changed = (i_deadline != deadline_r) || (i_queue_limit != queue_limit_r)
+      || (i_backlog != backlog_r) || (i_tail != tail_r) || (i_step != step_r)
+      || (i_iter_len != iter_len_r);
+
+  always_ff @(posedge i_clk) begin
+    deadline_r    <= i_deadline;
+    queue_limit_r <= i_queue_limit;
+    backlog_r     <= i_backlog;
+    tail_r        <= i_tail;
+    step_r        <= i_step;
+    iter_len_r    <= i_iter_len;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || changed) begin
+      steady_r <= '0;
+    end else if (32'(steady_r) <= SETTLE) begin
+      steady_r <= steady_r + 1'b1;
+    end
+  end
+
+  assign o_valid      = (32'(steady_r) > SETTLE) && !changed;
+  assign o_iter_ok    = iter_ok_r;
+  assign o_restart_ok = restart_ok_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // the flags agree with the formula on the current inputs
+  logic [CYCLE_W-1:0] ref_limit;
+  logic [CYCLE_W-1:0] ref_deadline;
+  logic [CYCLE_W-1:0] ref_queue;
+
+  always_comb begin
+    ref_deadline = i_deadline - CYCLE_W'(i_tail);
+    ref_queue = i_queue_limit - CYCLE_W'(i_tail);
+    ref_limit = (not_after(ref_deadline, ref_queue) ? ref_deadline : ref_queue) -
+        (32'(i_backlog) * 32'(i_step));
+  end
+
+  property p_cycle_counts;
+    @(posedge i_clk) disable iff (!i_rst_n) ##1 (i_cycle == $past(
+        i_cycle
+    ) + 1'b1);
+  endproperty
+  property p_iter_flag;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_iter_ok == not_after(
+        i_cycle + CYCLE_W'(i_iter_len), ref_limit
+    ));
+  endproperty
+  property p_restart_flag;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_restart_ok == not_after(
+        i_cycle + CYCLE_W'(i_iter_len) + RESTART_ROOM, ref_limit
+    ));
+  endproperty
+  a_cycle_counts :
+  assert property (p_cycle_counts);
+  a_iter_flag :
+  assert property (p_iter_flag);
+  a_restart_flag :
+  assert property (p_restart_flag);
+`endif
+
+endmodule
