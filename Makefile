@@ -8,7 +8,7 @@ TOP_F       := rtl/tol_top.f
 WAIVERS     := rtl/lint/waivers.vlt
 SMALL_PARAMS := -GN_MAX=8 -GM_MAX=8 -GW_MAX=3 -GG_MAX=4 -GK_MAX=4 -GNCP=1 -GMSG_WORDS=64
 
-.PHONY: all lint elab test model mutants clean
+.PHONY: all lint elab elab-full test model mutants clean
 
 all: lint elab test
 
@@ -27,6 +27,10 @@ lint:
 elab:
 	mkdir -p $(BUILD)/elab
 	bash syn/elab.sh $(BUILD)/elab
+
+elab-full:
+	mkdir -p $(BUILD)/elab
+	ELAB_FULL=1 bash syn/elab.sh $(BUILD)/elab
 
 # -----------------------------------------------------------------------------
 # Tests: unit and top-level, fixed seeds

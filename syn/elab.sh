@@ -3,7 +3,8 @@
 # elab.sh : Yosys elaboration checks of the whole design
 # =============================================================================
 # Usage: elab.sh OUTDIR. Fails on a latch, a combinational loop, an undriven
-# or multiply driven net, for the small and the full-size parameters.
+# or multiply driven net. The small instance always runs; ELAB_FULL=1 adds
+# the full-size parameters, which take about ten minutes.
 set -euo pipefail
 out=${1:-build/elab}
 mkdir -p "$out"
@@ -27,6 +28,6 @@ run() {
 }
 
 run small "$small"
-if [ "${ELAB_FULL:-1}" = "1" ]; then
+if [ "${ELAB_FULL:-0}" = "1" ]; then
   run full ""
 fi
