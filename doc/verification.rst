@@ -143,3 +143,44 @@ named beside it.
      - ``test_top``
    * - counter write and event in one cycle, W1C and event in one cycle
      - ``test_csr_unit``
+
+4 Mutants
+=========
+
+``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. These are deliberate
+test bugs, each applied by ``make mutants`` to its own copy of ``rtl/`` and run
+against the test named in its row, never switched into the product. The lines
+are drawn with ``shuf`` from a fixed random source by ``dv/mutants/draw.py``,
+half from control logic and half from datapath logic, in proportion to each
+unit's lines, and each line gets the first operator of a fixed list that
+applies. A unit's rows are drawn when its RTL first lands with passing tests,
+and later draws only add rows. A row leaves the table only when its file does
+not elaborate or its line is gone. A mutant that survives needs a new test or
+an equivalence proof, and at most two are waived, each with its reason in
+``dv/mutants/waivers.tsv``. ``dv/mutants/ci_units.txt`` lists the units whose
+rows run in CI.
+
+5 Protocol models
+=================
+
+``make model`` runs both Murphi models with rumur and takes about five
+minutes on eight cores. Besides the models as specified, it runs each earlier
+draft rule once and requires the counterexample that rule produced, so the
+models are shown to fail where they should.
+
+The round-tag model uses 3-bit tags, two beats per round, three ring slots,
+W 2 and C 1, a bucket of two tokens and an idle timeout of three. It leaves
+out slot indices, the item FIFO delay, counters, malformed beats and noise
+swaps. Its ghost checks of true rounds cover runs with at most one fault. It
+found four faults in the first draft of the rules: a first beat with a wrong
+tag shifting every later round, a corrupted last beat entering the next round,
+a resynchronization without erased rounds, and a restart landing in the late
+window. Each is now a rule of section 4.3 and a directed test in
+``test_model`` and ``test_frontend_unit``.
+
+The posterior model uses one check processor, two lanes, six layers of two or
+three slots, latencies of one to four cycles and at most two subsets per slot.
+It leaves out data values, the flooding schedule, epochs, window starts and
+restarts. It found that the idle cycle of an odd iteration must come before
+the iteration's last slot, and that a pair must be writable in the cycle its
+last word arrives.

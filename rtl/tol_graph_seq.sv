@@ -97,6 +97,7 @@ module tol_graph_seq #(
     logic                 first;
     logic                 last;
     logic                 meas;
+    logic                 idle;        // odd iteration's last slot, one idle cycle before
     logic [2:0]           slot;
     logic [SLOTCNT_W-1:0] slots;
     logic [LEN_W-1:0]     predicted;   // expected read length of the layer
@@ -250,6 +251,9 @@ module tol_graph_seq #(
   logic        read_prep_w0;
   logic        row_read;
   logic        st_free;
+  logic        gen_odd_r;
+  logic        gen_before;
+  logic        iter_odd;
 
   assign cur_needs_w1 = cur_r.slots > 3'd3;
   assign cur_is_last  = (cur_slot_r == cur_r.slots - 1'b1);
@@ -357,6 +361,7 @@ module tol_graph_seq #(
   localparam int unsigned PAIR_W = 2 * COL_PITCH;
 
   logic               [LEN_W-1:0]              predicted;
+  logic               [LEN_W-1:0]              layer_predicted;
   logic               [  NCP-1:0][ PAIR_W-1:0] pair_r;
   logic               [  NCP-1:0][CHECK_W-1:0] check_r;
   tol_pkg::lane_req_t [NLANE-1:0]              lanes;
@@ -405,13 +410,30 @@ module tol_graph_seq #(
     end
   end
 
+  // slot parity of the iteration, exact in its last layer
+  assign gen_before = !(cur_r.first && (cur_slot_r == 3'd0)) && gen_odd_r;
+  assign iter_odd = gen_before ^ cur_r.slots[0] ^ cur_slot_r[0];
+
+  // the last layer of an odd iteration reads one cycle longer
+  assign layer_predicted = ((predicted > LEN_W'(cur_r.slots)) ? predicted : LEN_W'(cur_r.slots))
+      + LEN_W'(cur_r.last && iter_odd);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush) begin
+      gen_odd_r <= 1'b0;
+    end else if (gen_fire) begin
+      gen_odd_r <= !gen_before;
+    end
+  end
+
   always_comb begin
     meta.first      = (cur_slot_r == 3'd0);
     meta.last       = cur_is_last;
     meta.meas       = cur_is_last;
+    meta.idle       = cur_r.last && cur_is_last && iter_odd;
     meta.slot       = cur_slot_r;
     meta.slots      = cur_r.slots;
-    meta.predicted  = (predicted > LEN_W'(cur_r.slots)) ? predicted : LEN_W'(cur_r.slots);
+    meta.predicted  = layer_predicted;
     meta.group      = cur_r.group;
     meta.round      = cur_r.round;
     meta.layer_last = cur_r.last;
@@ -456,7 +478,8 @@ module tol_graph_seq #(
   tol_pkg::slot_info_t                         iter_info_r;
   logic                                        iter_started_r;
   logic                                        iter_last_loaded_r;
-  logic                                        iter_odd_r;
+  logic                                        gap_seen_r;
+  logic                                        idle_ok;
   logic                                        abort_r;
   logic                                        out_valid_r;
   // only the flags and the layer of the slot are read after acceptance
@@ -480,14 +503,18 @@ module tol_graph_seq #(
   assign out_free = !out_valid_r || out_accept;
   assign iter_end_accept = out_accept && out_meta_r.iter_end;
 
-  // The message memory pairs slot words, so an odd iteration leaves one
-  // cycle free before the next iteration's first slot.
-  assign prev_ended = !iter_valid_r || (iter_last_loaded_r && iter_end_accept && !iter_odd_r);
+  // The message memory pairs slot words, so the last slot of an odd
+  // iteration follows one cycle in which the memory was ready and offered
+  // nothing. It is logged in the last layer and replayed on the write side.
+  // Read-end padding before the slot counts as that cycle.
+  assign idle_ok = !st_r.idle || (!out_valid_r && (i_slot_ready || gap_seen_r));
+  assign prev_ended = !iter_valid_r || (iter_last_loaded_r && iter_end_accept);
   assign begin_ready = pend_valid_r && prev_ended && st_valid_r && st_r.iter_first && !abort_r;
   assign iter_begin = begin_ready && i_iter_go && !i_iter_cancel;
 
   assign iter_slot_ok = !st_r.iter_first || iter_begin || (iter_valid_r && !iter_started_r);
-  assign out_load = st_valid_r && out_free && iter_slot_ok && layer_ok && !(abort_r && st_r.first);
+  assign out_load = st_valid_r && out_free && iter_slot_ok && layer_ok && idle_ok
+      && !(abort_r && st_r.first);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush) begin
@@ -495,7 +522,7 @@ module tol_graph_seq #(
       iter_valid_r       <= 1'b0;
       iter_started_r     <= 1'b0;
       iter_last_loaded_r <= 1'b0;
-      iter_odd_r         <= 1'b0;
+      gap_seen_r         <= 1'b0;
       abort_r            <= 1'b0;
       iter_len_r         <= '0;
     end else begin
@@ -529,9 +556,7 @@ module tol_graph_seq #(
         end
       end
 
-      if (out_load && st_r.iter_end) begin
-        iter_odd_r <= !msg_next[0];
-      end
+      gap_seen_r <= !out_valid_r && (i_slot_ready || gap_seen_r);
     end
   end
 
@@ -558,7 +583,7 @@ module tol_graph_seq #(
 
   always_ff @(posedge i_clk) begin
     if (iter_end_accept) begin
-      cycles_r <= iter_len_r + 16'(iter_odd_r);
+      cycles_r <= iter_len_r;
     end
   end
 
@@ -672,6 +697,17 @@ module tol_graph_seq #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // a cycle since the last acceptance with the memory ready and no slot
+  logic a_gap_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || out_accept) begin
+      a_gap_r <= 1'b0;
+    end else if (i_slot_ready && !o_slot_valid) begin
+      a_gap_r <= 1'b1;
+    end
+  end
+
   property p_slot_stable;
     @(posedge i_clk) disable iff (!i_rst_n || flush)
       (o_slot_valid && !i_slot_ready) |=> (o_slot_valid && $stable(
@@ -691,8 +727,21 @@ module tol_graph_seq #(
   property p_begin_budget;
     @(posedge i_clk) disable iff (!i_rst_n) iter_begin |-> i_iter_go;
   endproperty
+  // the idle cycle of an odd iteration comes right before its last slot
+  property p_odd_idle;
+    @(posedge i_clk) disable iff (!i_rst_n || flush)
+      (out_accept && out_meta_r.iter_end && !o_slot_info.msg_addr[0]) |-> a_gap_r;
+  endproperty
+  property p_idle_parity;
+    @(posedge i_clk) disable iff (!i_rst_n || flush)
+      (out_load && st_r.iter_end) |-> (st_r.idle == !msg_next[0]);
+  endproperty
   a_slot_stable :
   assert property (p_slot_stable);
+  a_odd_idle :
+  assert property (p_odd_idle);
+  a_idle_parity :
+  assert property (p_idle_parity);
   a_one_grant :
   assert property (p_one_grant);
   a_meas_single :
