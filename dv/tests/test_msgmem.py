@@ -156,7 +156,8 @@ def vnp_read(word, msg, info, flooding):
     prev = (epoch - 1) % 4
     copies = (fields["copy0"], fields["copy1"])
     if flooding:
-        value = copies[prev % 2] if fields["epoch"] in (prev, epoch) else fields["prior"]
+        current = fields["epoch"] in (prev, epoch) and not info["run_first"]
+        value = copies[prev % 2] if current else fields["prior"]
     elif fields["epoch"] == epoch:
         value = copies[epoch % 2]
     elif fields["epoch"] == prev:
