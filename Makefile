@@ -36,7 +36,7 @@ elab-full:
 # Tests: unit and top-level, fixed seeds
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider dv/tests
+	$(PYTHON) -m pytest -q -p no:cacheprovider -n 4 --dist loadfile dv/tests
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
