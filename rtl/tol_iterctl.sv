@@ -602,6 +602,14 @@ module tol_iterctl #(
   // ===========================================================================
   // Iteration results
   // ===========================================================================
+  // A nonzero count is decided before the last writes of its iteration, and
+  // those are dropped instead of landing on iteration + 2 of the same parity.
+  logic [ITER_W-1:0] change_ahead;
+  logic              change_live;
+
+  assign change_ahead = change_info.iter - decide_iter_r;
+  assign change_live  = ((change_ahead == '0) && !decide) || (change_ahead == ITER_W'(1));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || flush || new_run) begin
       result_r[0] <= '0;
@@ -618,10 +626,10 @@ module tol_iterctl #(
         result_r[rows_iter_r[0]].count_iter  <= rows_iter_r;
         result_r[rows_iter_r[0]].count       <= row_sum;
       end
-      if (change_any && i_wr_changed) begin
+      if (change_any && i_wr_changed && change_live) begin
         result_r[change_info.iter[0]].changed <= 1'b1;
       end
-      if (change_done) begin
+      if (change_done && change_live) begin
         result_r[change_info.iter[0]].change_valid <= 1'b1;
       end
       if (i_cand_done) begin
