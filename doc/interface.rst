@@ -447,7 +447,11 @@ before the request, including overflowed rounds still waiting for the ring, as
 the drain point. A held beat and the resynchronization candidate are kept. Ordinary windows continue while more
 than W rounds up to the drain point remain uncommitted. The remaining R <= W
 rounds are then decoded as one final window of length R that commits all of
-them (C = R in its record). If R = 0 no final window runs. The final window's
+them (C = R in its record). If R = 0 no final window runs. The rule is applied when a window starts, so a window whose last round
+closed before the request but which had not started (because windows were
+queued behind a busy engine) can become the final window, and the split of
+the last rounds into windows depends on the backlog. Every round is committed
+exactly once either way. The final window's
 deadline is CFG_LATENCY.BOUND after the later of the drain request and the
 end of the readout of the window before it, which comes a few cycles before
 that window's last record beat. Beats accepted after the request

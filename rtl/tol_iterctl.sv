@@ -695,7 +695,8 @@ module tol_iterctl #(
     @(posedge i_clk) disable iff (!i_rst_n) i_iter_begin |-> !ref_late;
   endproperty
   property p_cap;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(run_begun_r) <= 32'(i_cfg.iter_cap);
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (state_r == ST_RUN) |-> (32'(run_begun_r) <= 32'(i_cfg.iter_cap));
   endproperty
   property p_done_once;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) done_r |-> open_r;

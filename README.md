@@ -77,4 +77,15 @@ expected failure with the reason below, so CI runs it and reports it.
 
 | Item | Reason |
 |---|---|
-KNOWN_ROWS
+| `test_top` cases `variants[w2_c1]` and `drain_with_backlog` (expected failures) | The model decodes each window in the cycle its last round closes, so under backlog at C = 1 it splits the last rounds before a drain into one more window than the design does. Both commit every round once, as section 5.3 allows, but the records differ. |
+| Latency at W 2, C 1 | Up to 7,121 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration, which measures 3,778 at most. |
+| `test_frontend_unit` case `ingest_full_rate_skips` (expected failure) | Long tag skips repeated at full rate fill the 32-item ingest queue, and the third skip is dropped as CORRUPT_TAG where the specification creates its rounds. |
+| Mutant rows of `tol_window` not in CI | Mutant M16 (reset of the queue-limit scan) survives `test_frontend_unit`, which has no flush while windows are queued. It needs that test before the unit's rows join CI. |
+| Decimation candidate in the model | The specification and the design break ties on min(\|L\|, 255), the model on the full \|L\|. They can differ when every candidate is at 255 or more, which no test has reached. |
+| Resynchronization after a rate-limited attempt | It inserts CONFIRM - 1 erased rounds whatever the number of candidate rounds dropped, so the time base ends one round short per failed attempt. |
+| Round-tag Murphi model | A rate-limited resynchronization keeps the old candidate in the model, the new one in the specification. |
+| Iteration length of odd slot counts in the compiler | `compiler.simulate` still places the idle cycle after the iteration and gives one cycle less (106 for the cube8 table, against 107). CFG_COST is then one low, and the budget uses the measured length from the first iteration on. |
+| Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. The latency bound is still met (4,215 at most). |
+| Restart overhead | Draining a running iteration before a restart can take more than the 64 cycles the budget reserves. |
+| Not run | synthesis and timing, layout (no make targets yet), coverage, formal proofs, the gate-level run, a ring-overflow test, the 2,000-round throughput soak (`TOL_LONG=1`), and the decoding-quality target with the design matched on 500 windows. The check processor's box-plus stage holds two 12-bit adds, the bank arbiter chains its requests, and the variable lanes keep about 131 kbit of delay line in flops; none of these has been timed. |
+| Table read-back | Reads of the check map, group and layer tables return only the defined fields, and a read of the active noise copy can wait as long as beats keep reading it. |
