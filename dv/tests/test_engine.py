@@ -246,8 +246,10 @@ def run_case(case):
     program_path = OUT / f"{case.name}.prog"
     log_path = OUT / f"{case.name}.log"
     program_path.write_text(program)
-    code, output = vsim.run(binary(case.ptype), [f"program={program_path}", f"log={log_path}"],
-                            timeout=1800)
+    # cycle watchdog: a hung engine fails in simulation, not on the wall clock
+    watchdog = 20_000 + 20_000 * len(windows)
+    code, output = vsim.run(binary(case.ptype), [f"program={program_path}", f"log={log_path}",
+                                                 f"max_cycles={watchdog}"], timeout=1800)
     (OUT / f"{case.name}.out").write_text(output)
     assert code == 0, f"tb_engine failed ({code}):\n{output[-3000:]}"
     assert "%Error" not in output and "Assertion failed" not in output, output[-3000:]

@@ -80,7 +80,7 @@ expected failure with the reason below, so CI runs it and reports it.
 | `test_top` cases `variants[w2_c1]` and `drain_with_backlog` (expected failures) | The model decodes each window in the cycle its last round closes, so under backlog at C = 1 it splits the last rounds before a drain into one more window than the design does. Both commit every round once, as section 5.3 allows, but the records differ. |
 | Latency at W 2, C 1 | Up to 7,121 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration, which measures 3,778 at most. |
 | `test_frontend_unit` case `ingest_full_rate_skips` (expected failure) | Long tag skips repeated at full rate fill the 32-item ingest queue, and the third skip is dropped as CORRUPT_TAG where the specification creates its rounds. |
-| Mutant rows of `tol_window` and `tol_decimate` not in CI | Mutant M16 (reset of the queue-limit scan) survives `test_frontend_unit`, which has no flush while windows are queued, and M31 (flush of the candidate tracker) survives the engine cases, which never flush. Each needs that test before its unit's rows join CI. |
+| Mutant rows of `tol_window`, `tol_decimate` and `tol_graph` not in CI | Mutant M16 (reset of the queue-limit scan) survives `test_frontend_unit`, which has no flush while windows are queued, and M31 (flush of the candidate tracker) survives the engine cases, which never flush. Each needs that test before its unit's rows join CI. Graph mutants M26 and M28 had not finished a run under the engine cases' cycle watchdog, so the graph rows wait for one. |
 | Decimation candidate in the model | The specification and the design break ties on min(\|L\|, 255), the model on the full \|L\|. They can differ when every candidate is at 255 or more, which no test has reached. |
 | Resynchronization after a rate-limited attempt | It inserts CONFIRM - 1 erased rounds whatever the number of candidate rounds dropped, so the time base ends one round short per failed attempt. |
 | Round-tag Murphi model | A rate-limited resynchronization keeps the old candidate in the model, the new one in the specification. |
