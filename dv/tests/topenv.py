@@ -1,0 +1,1121 @@
+# =============================================================================
+# topenv.py : top-level test helpers, scripts, model replay and checks
+# =============================================================================
+"""Helpers shared by the tol_top tests.
+
+A run writes a host script and a stimulus file, simulates ``tb_top`` and
+parses the port log. The log holds every transfer with the cycle of its
+handshake, so the model is driven by what the ports really did. The model
+is then replayed on those transactions and its records, register reads and
+responses are compared with the design's. Latency is measured per window
+from the model's close stamps and the cycles of the record beats.
+"""
+
+from __future__ import annotations
+
+import functools
+import json
+import os
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import galois
+import numpy as np
+
+import vsim
+
+sys.path.insert(0, str(vsim.ROOT / "dv" / "model"))
+
+from tolmodel import bitexact as bx  # noqa: E402
+from tolmodel import codes, compiler, gf2, image, stim  # noqa: E402
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+BUILD_NAME = "top"
+RUNS = vsim.BUILD / os.environ.get("TOL_BUILD_PREFIX", "") / BUILD_NAME / "runs"
+REPORT = vsim.BUILD / os.environ.get("TOL_BUILD_PREFIX", "") / BUILD_NAME / "report.txt"
+
+BOUND = 4608
+PERIOD = 768
+START = 32
+ITER_CYCLES = 144
+
+CTRL_ENABLE, CTRL_FLUSH, CTRL_DRAIN, CTRL_SWAP, CTRL_CRC_CLEAR = 1, 2, 4, 8, 16
+ALGO_FLOODING = 2
+
+OKAY, SLVERR, DECERR = bx.OKAY, bx.SLVERR, bx.DECERR
+
+# STATUS fields the model holds: everything except BUSY, RING_LEVEL and BACKLOG
+STATUS_MODELLED = 0x0020007F
+
+FINAL_READS = ([bx.REG_CTRL, bx.REG_STATUS, bx.REG_IRQ_STATUS, bx.REG_IRQ_ENABLE,
+                bx.REG_CRC_VALUE, bx.REG_WINDOWS, bx.REG_ROUNDS,
+                bx.REG_LATENCY_MAX, bx.REG_ITER_LEN]
+               + [bx.REG_COUNTER0 + 4 * i for i in range(len(bx.FAULTS))])
+
+ALL_REGISTERS = ([bx.REG_ID, bx.REG_VERSION, bx.REG_CTRL, bx.REG_STATUS,
+                  bx.REG_IRQ_STATUS, bx.REG_IRQ_ENABLE, bx.REG_CRC_EXPECT,
+                  bx.REG_CRC_VALUE, bx.REG_CODE_N, bx.REG_CODE_X, bx.REG_CODE_Z,
+                  bx.REG_CFG_WINDOW, bx.REG_CFG_ALGO, bx.REG_CFG_ITER,
+                  bx.REG_CFG_LATENCY, bx.REG_CFG_BUDGET, bx.REG_CFG_COST,
+                  bx.REG_CFG_INGEST, bx.REG_CFG_RATE, bx.REG_WINDOWS,
+                  bx.REG_ROUNDS, bx.REG_LATENCY_MAX, bx.REG_ITER_LEN]
+                 + [bx.REG_COUNTER0 + 4 * i for i in range(len(bx.FAULTS))])
+
+REGISTER_NAMES = {value: name[4:] for name, value in vars(bx).items()
+                  if name.startswith("REG_") and isinstance(value, int)}
+for _i, _name in enumerate(bx.FAULTS):
+    REGISTER_NAMES[bx.REG_COUNTER0 + 4 * _i] = f"COUNTER_{_name}"
+
+
+def register_name(addr):
+    return REGISTER_NAMES.get(addr, f"0x{addr:03X}")
+
+
+# =============================================================================
+# Build
+# =============================================================================
+
+def build_top():
+    """Verilate tb_top over rtl/tol_top.f into build/top; return the binary."""
+    sources = vsim.filelist("tol_top")
+    missing = [s for s in sources if not Path(s).exists()]
+    if missing:
+        raise FileNotFoundError("tol_top sources missing: "
+                                + ", ".join(Path(s).name for s in missing))
+    jobs = os.environ.get("TOL_BUILD_JOBS", str(min(8, os.cpu_count() or 1)))
+    REPORT.unlink(missing_ok=True)
+    started = time.time()
+    binary = vsim.build("tb_top", sources + [str(vsim.TB / "tb_top.sv")],
+                        BUILD_NAME, extra=["-j", jobs])
+    note(f"build of tb_top took {time.time() - started:.0f} s")
+    return binary
+
+
+def note(text):
+    """Append one line to the run report and echo it."""
+    REPORT.parent.mkdir(parents=True, exist_ok=True)
+    with open(REPORT, "a") as handle:
+        handle.write(text + "\n")
+    print(text)
+
+
+# =============================================================================
+# Codes, tables and images
+# =============================================================================
+
+@functools.lru_cache(maxsize=None)
+def code_of(name):
+    return codes.get(name)
+
+
+@functools.lru_cache(maxsize=None)
+def tables_of(name, w=12, c=6):
+    return compiler.compile_pair(code_of(name), w=w, c=c)
+
+
+@dataclass
+class Image:
+    """Table writes and the registers that go with them."""
+
+    code: str
+    w: int
+    c: int
+    sigma: float
+    writes: list
+    registers: list
+    crc: int
+
+    @property
+    def tables(self):
+        return tables_of(self.code, self.w, self.c)
+
+
+def make_image(name="gross", w=12, c=6, sigma=0.30, extra=()):
+    """Image of a registered code, with extra staged registers appended."""
+    code = code_of(name)
+    tx, tz = tables_of(name, w, c)
+    sigmas = [stim.sigma_array(code, p, sigma, sigma) for p in (0, 1)]
+    writes = image.build_image(tx, tz, sigmas[0], sigmas[1])
+    crc = image.crc_of(writes)
+    registers = image.register_values(tx, tz, crc=crc) + list(extra)
+    return Image(name, w, c, sigma, writes, registers, crc)
+
+
+def stream(name, rounds, seed, sigma=0.30, start=START, **options):
+    """Stimulus of a registered code; cycles count from the digitizer start."""
+    return stim.generate(code_of(name), rounds, seed, sigma_x=sigma,
+                         sigma_z=sigma, start_cycle=start, **options)
+
+
+def shifted(beats, offset):
+    return [stim.Beat(b.cycle + offset, b.tdata, b.tuser, b.tlast) for b in beats]
+
+
+# =============================================================================
+# Host script
+# =============================================================================
+
+class Script:
+    """Host command list for tb_top (see the command table in tb_top.sv)."""
+
+    def __init__(self):
+        self.lines = []
+        self.cycles = 0
+        self.go_at = 0
+
+    def add(self, line, cycles=4):
+        self.lines.append(line)
+        self.cycles += cycles
+        return self
+
+    def reg(self, addr, value):
+        return self.add(f"R {addr:03x} {value & 0xFFFFFFFF:08x}")
+
+    def reg_resp(self, addr, value, strobe, resp):
+        return self.add(f"S {addr:03x} {value & 0xFFFFFFFF:08x} {strobe:x} {resp:x}")
+
+    def check(self, addr, value, mask=0xFFFFFFFF):
+        return self.add(f"Q {addr:03x} {value & mask:08x} {mask:08x}")
+
+    def read(self, addr):
+        return self.add(f"L {addr:03x}")
+
+    def peek(self, addr):
+        """Read logged for the test itself, not compared with the model."""
+        return self.check(addr, 0, 0)
+
+    def poll(self, addr, mask, value):
+        return self.add(f"P {addr:03x} {mask:08x} {value:08x}", 64)
+
+    def table(self, addr, data, strobe=0xFF):
+        return self.add(f"T {addr:05x} {data:016x} {strobe:02x}", 2)
+
+    def table_write(self, addr, data, strobe, resp):
+        return self.add(f"X {addr:05x} {data:016x} {strobe:02x} {resp:x}", 8)
+
+    def table_burst_kind(self, addr, data, strobe, burst, size, resp):
+        return self.add(f"M {addr:05x} {data:016x} {strobe:02x} {burst:x} {size:x} {resp:x}", 8)
+
+    def table_check(self, addr, data, resp=OKAY):
+        return self.add(f"Y {addr:05x} {data:016x} {resp:x}", 8)
+
+    def table_read(self, addr):
+        return self.add(f"Z {addr:05x}", 8)
+
+    def wait(self, cycles):
+        return self.add(f"W {int(cycles)}", int(cycles))
+
+    def until(self, cycle):
+        self.cycles = max(self.cycles, self.go_at + int(cycle))
+        return self.add(f"U {int(cycle)}", 0)
+
+    def go(self):
+        self.go_at = self.cycles
+        return self.add("G", 1)
+
+    def end_stream(self):
+        return self.add("E", 0)
+
+    def records(self, count):
+        return self.add(f"N {int(count)}", 0)
+
+    def reset(self, cycles):
+        return self.add(f"K {int(cycles)}", int(cycles))
+
+    def irq(self, level):
+        return self.add(f"I {int(level)}", 0)
+
+    def backpressure(self, percent):
+        return self.add(f"B {int(percent)}", 0)
+
+    def stage(self, img):
+        """Write an image and its registers into the shadow, no swap."""
+        for address, data, strobe in img.writes:
+            self.table(address, data, strobe)
+        for address, value in img.registers:
+            self.reg(address, value)
+        return self
+
+    def load(self, img, ctrl=0, poll=True):
+        """Write an image and its registers, request the swap, wait for it."""
+        self.stage(img)
+        self.reg(bx.REG_CTRL, ctrl | CTRL_SWAP)
+        if poll:
+            self.poll(bx.REG_CTRL, CTRL_SWAP, 0)
+            self.read(bx.REG_STATUS)
+        return self
+
+    def start(self, img, ctrl=CTRL_ENABLE):
+        """Load, enable and start the digitizer."""
+        self.load(img)
+        self.reg(bx.REG_CTRL, ctrl)
+        return self.go()
+
+    def drain(self, at=None):
+        if at is not None:
+            self.until(at)
+        self.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+        return self
+
+    def finish(self, drain=True, settle=None):
+        """End of the stream, drain, settle time and final reads.
+
+        A drain completes once the final record has left, so only a short
+        settle follows it. Without a drain the windows get BOUND cycles.
+        """
+        self.end_stream()
+        self.wait(64)
+        if drain:
+            self.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+            self.poll(bx.REG_CTRL, CTRL_DRAIN, 0)
+        self.wait(settle if settle is not None else (64 if drain else BOUND + 1000))
+        for addr in FINAL_READS:
+            self.read(addr)
+        return self
+
+    def write(self, path):
+        Path(path).write_text("\n".join(self.lines) + "\n")
+
+
+# =============================================================================
+# Port log
+# =============================================================================
+
+@dataclass
+class TableBurst:
+    cycle: int
+    addr: int
+    length: int
+    size: int
+    burst: int
+    ident: int
+    resp: int
+    beats: list = field(default_factory=list)
+
+
+@dataclass
+class Log:
+    go: int = None
+    beats: list = field(default_factory=list)
+    reg_writes: list = field(default_factory=list)
+    reg_reads: list = field(default_factory=list)
+    logged: list = field(default_factory=list)
+    table_writes: list = field(default_factory=list)
+    table_reads: list = field(default_factory=list)
+    outputs: list = field(default_factory=list)
+    resets: list = field(default_factory=list)
+    runs: list = field(default_factory=list)
+    irq: list = field(default_factory=list)
+    done: dict = None
+    watchdog: bool = False
+    unparsed: list = field(default_factory=list)
+
+
+def parse_log(path):
+    """Parse the tb_top output file; every line must be understood."""
+    log = Log()
+    burst = None
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        f = line.split()
+        if not f:
+            continue
+        tag = f[0]
+        try:
+            if tag == "B":
+                log.beats.append((int(f[1]), int(f[2], 16), int(f[3], 16), int(f[4])))
+            elif tag == "O":
+                log.outputs.append((int(f[1]), int(f[2], 16), int(f[3])))
+            elif tag == "RW":
+                log.reg_writes.append((int(f[1]), int(f[2], 16), int(f[3], 16),
+                                       int(f[4], 16), int(f[5])))
+            elif tag == "RR":
+                log.reg_reads.append((int(f[1]), int(f[2], 16), int(f[3], 16), int(f[4])))
+            elif tag in ("L", "Q"):
+                log.logged.append((int(f[1]), int(f[2], 16), int(f[3], 16), int(f[4]),
+                                   tag))
+            elif tag == "TW":
+                burst = TableBurst(int(f[1]), int(f[2], 16), int(f[3]), int(f[4]),
+                                   int(f[5]), int(f[6], 16), int(f[7]))
+                log.table_writes.append(burst)
+            elif tag == "TB":
+                burst.beats.append((int(f[1]), int(f[2], 16), int(f[3], 16)))
+            elif tag == "TR":
+                log.table_reads.append(dict(cycle=int(f[1]), addr=int(f[2], 16),
+                                            length=int(f[3]), size=int(f[4]),
+                                            burst=int(f[5]), data=int(f[7], 16),
+                                            resp=int(f[8]), last=int(f[9])))
+            elif tag == "RST":
+                log.resets.append(int(f[1]))
+            elif tag == "RUN":
+                log.runs.append(int(f[1]))
+            elif tag == "IRQ":
+                log.irq.append((int(f[1]), int(f[2])))
+            elif tag == "G":
+                log.go = int(f[1])
+            elif tag in ("X", "Y", "I"):
+                pass
+            elif tag == "DONE":
+                log.done = dict(cycle=int(f[1]), errors=int(f[3]), records=int(f[5]),
+                                lost=int(f[7]))
+            elif tag == "WATCHDOG":
+                log.watchdog = True
+            else:
+                log.unparsed.append(f"{number}: {line}")
+        except (IndexError, ValueError, AttributeError):
+            log.unparsed.append(f"{number}: {line}")
+    return log
+
+
+# =============================================================================
+# Model
+# =============================================================================
+
+class TopModel(bx.BlockModel):
+    """BlockModel that also keeps what the latency and table checks need.
+
+    The window start keeps the close stamp of the window's last round and
+    the drain request cycle. With ``timed`` set a window holds the engines
+    for ITER_CYCLES per iteration of its longer engine, which puts a
+    pending swap or a flush on the same side of a window as in the design.
+    Table words written since reset are tracked per physical copy, because
+    the design's RAM holds unknown values where the model reads 0.
+    """
+
+    def __init__(self, params=None, budget=None, timed=False):
+        self.timed = timed
+        super().__init__(params, budget=budget)
+
+    def reset(self):
+        super().reset()
+        self.all_streams = []
+        self.written = set()
+        self.read_known = []
+        self.last_iterations = 0
+
+    def _start_stream(self, start):
+        super()._start_stream(start)
+        self.all_streams.append(self.stream)
+
+    def _start_window(self, stream, first, length, commit, final):
+        stamp = stream.rounds[first + length - 1].stamp
+        drain = stream.drain_cycle
+        super()._start_window(stream, first, length, commit, final)
+        view = self.in_flight[1] if self.in_flight else self.windows[-1]
+        view.stamp = stamp
+        view.drain_cycle = drain if final else None
+        view.last_round = first + length - 1
+
+    def _record(self, stream, view, results):
+        self.last_iterations = max(t["result"].iterations for t in results)
+        return super()._record(stream, view, results)
+
+    def _cycles(self, stream_number, window):
+        if not self.timed:
+            return 0
+        return ITER_CYCLES * self.last_iterations + 64
+
+    def _table_beat(self, addr, data, strobe):
+        response = super()._table_beat(addr, data, strobe)
+        if response == OKAY:
+            where = self._table_decode(addr)
+            self.written.add((1 - self.active,) + where[1:])
+        return response
+
+    def _table_read(self, txn):
+        super()._table_read(txn)
+        where = self._table_decode(txn.addr)
+        known = False
+        if where is not None:
+            copy, ptype, select, index = where
+            physical = self.active if copy else 1 - self.active
+            known = (physical, ptype, select, index) in self.written
+        self.read_known.append(known)
+
+
+def segments(log):
+    """Split the log at resets: a list of (start, end) cycle ranges."""
+    bounds = []
+    starts = list(log.runs)
+    for i, start in enumerate(starts):
+        later = [r for r in log.resets if r > start]
+        end = later[0] if later else None
+        bounds.append((start, end))
+    return bounds
+
+
+def inside(cycle, span):
+    start, end = span
+    return cycle >= start and (end is None or cycle < end)
+
+
+def transactions(log, span):
+    """Model transactions of the log within one reset segment."""
+    txns = []
+    for cycle, tdata, tuser, tlast in log.beats:
+        if inside(cycle, span):
+            txns.append(bx.StreamBeat(cycle, tdata, tuser, tlast))
+    for cycle, addr, data, strobe, _ in log.reg_writes:
+        if inside(cycle, span):
+            txns.append(bx.RegWrite(cycle, addr, data, strobe))
+    for cycle, addr, _, _ in log.reg_reads:
+        if inside(cycle, span):
+            txns.append(bx.RegRead(cycle, addr))
+    for burst in log.table_writes:
+        if not inside(burst.cycle, span):
+            continue
+        if burst.burst == bx.INCR and burst.size == 3 and burst.addr % 8 == 0:
+            for i, (cycle, data, strobe) in enumerate(burst.beats):
+                txns.append(bx.TableWrite(cycle, (burst.addr + 8 * i) & 0xFFFFF,
+                                          [(data, strobe)], ident=id(burst)))
+        else:
+            txns.append(bx.TableWrite(burst.beats[0][0], burst.addr,
+                                      [(d, s) for _, d, s in burst.beats],
+                                      burst=burst.burst, size=burst.size,
+                                      ident=id(burst)))
+    for read in log.table_reads:
+        if inside(read["cycle"], span):
+            txns.append(bx.TableRead(read["cycle"], read["addr"]))
+    return txns
+
+
+# =============================================================================
+# Records
+# =============================================================================
+
+@dataclass
+class Record:
+    beats: list
+    first: int
+    last: int
+    complete: bool
+
+
+def records_in(log, span):
+    """Records of one segment; a record cut by a reset is left incomplete."""
+    out, beats, first = [], [], None
+    for cycle, data, last in log.outputs:
+        if not inside(cycle, span):
+            continue
+        if not beats:
+            first = cycle
+        beats.append(data)
+        if last:
+            out.append(Record(beats, first, cycle, True))
+            beats = []
+    if beats:
+        out.append(Record(beats, first, None, False))
+    return out
+
+
+def sections(n, m_x, m_z):
+    nx = -(-n // 64)
+    parts = [("header 0", 1), ("header 1", 1), ("X net", nx), ("Z net", nx),
+             ("X boundary", -(-m_x // 64)), ("Z boundary", -(-m_z // 64)),
+             ("X logical", 1), ("Z logical", 1), ("X frame", 1), ("Z frame", 1)]
+    names = []
+    for name, count in parts:
+        names += [name if count == 1 else f"{name} word {i}" for i in range(count)]
+    return names
+
+
+def header(beats):
+    h0 = beats[0] if beats else 0
+    h1 = beats[1] if len(beats) > 1 else 0
+    return dict(window=h0 & 0xFFFFFFFF, tag=(h0 >> 32) & 0xFFFF,
+                commit=(h0 >> 48) & 0xF, length=(h0 >> 52) & 0xF,
+                final=(h0 >> 56) & 1, iter_x=h1 & 0xFF, iter_z=(h1 >> 8) & 0xFF,
+                restart_x=(h1 >> 16) & 0xF, restart_z=(h1 >> 20) & 0xF,
+                erased=(h1 >> 24) & 0xF, conv_x=(h1 >> 28) & 1,
+                conv_z=(h1 >> 29) & 1, unconv_x=(h1 >> 30) & 1,
+                unconv_z=(h1 >> 31) & 1, budget_x=(h1 >> 32) & 1,
+                budget_z=(h1 >> 33) & 1)
+
+
+def header_text(beats):
+    h = header(beats)
+    return (f"window {h['window']} tag {h['tag']} L {h['length']} C {h['commit']}"
+            f" final {h['final']} iter {h['iter_x']}/{h['iter_z']}"
+            f" restarts {h['restart_x']}/{h['restart_z']} erased {h['erased']}"
+            f" conv {h['conv_x']}{h['conv_z']} unconv {h['unconv_x']}{h['unconv_z']}"
+            f" budget {h['budget_x']}{h['budget_z']}")
+
+
+# =============================================================================
+# Run and compare
+# =============================================================================
+
+@dataclass
+class Outcome:
+    name: str
+    log: Log
+    models: list
+    failures: list = field(default_factory=list)
+    latencies: list = field(default_factory=list)
+    matched: list = field(default_factory=list)
+    budget_limited: int = 0
+    sim_seconds: float = 0.0
+    model_seconds: float = 0.0
+
+    def fail(self, text):
+        self.failures.append(text)
+
+    def reads(self, addr):
+        return [entry for entry in self.log.logged if entry[1] == addr]
+
+    def last_read(self, addr):
+        found = self.reads(addr)
+        if not found:
+            raise AssertionError(f"{self.name}: no logged read of {register_name(addr)}")
+        return found[-1][2]
+
+    def summary(self):
+        lat = [entry[2] for entry in self.latencies]
+        text = (f"{self.name}: {len(self.matched)} records, {self.budget_limited} "
+                f"budget-limited, {len(self.failures)} failures, sim {self.sim_seconds:.1f} s"
+                f" ({self.log.done['cycle'] if self.log.done else '?'} cycles), model "
+                f"{self.model_seconds:.1f} s")
+        if lat:
+            text += (f", latency min {min(lat)} mean {np.mean(lat):.0f} max {max(lat)}"
+                     f" cycles over {len(lat)} windows")
+        return text
+
+    def report(self, limit=25):
+        lines = [self.summary()] + self.failures[:limit]
+        if len(self.failures) > limit:
+            lines.append(f"... {len(self.failures) - limit} more")
+        return "\n".join(lines)
+
+
+def simulate(binary, name, script, beats=(), bp=0, seed=1, max_cycles=None,
+             timeout=1800):
+    """Run tb_top on a script and beats; return (log, seconds)."""
+    folder = RUNS / name
+    folder.mkdir(parents=True, exist_ok=True)
+    host_path = folder / "host.txt"
+    stim_path = folder / "stim.txt"
+    out_path = folder / "out.txt"
+    script.write(host_path)
+    stim.write_stim_file(stim_path, list(beats))
+    last = max((b.cycle for b in beats), default=0)
+    if max_cycles is None:
+        max_cycles = max(script.cycles, script.go_at + last) + 3 * BOUND + 10000
+    started = time.time()
+    code, text = vsim.run(binary, [f"host={host_path}", f"stim={stim_path}",
+                                   f"out={out_path}", f"bp={bp}", f"seed={seed}",
+                                   f"max_cycles={max_cycles}"],
+                          timeout=timeout, cwd=folder)
+    seconds = time.time() - started
+    (folder / "sim.log").write_text(text)
+    problems = []
+    if code != 0:
+        problems.append(f"simulator exit code {code}")
+    for line in text.splitlines():
+        if ("ERROR" in line or "%Error" in line or "Assertion failed" in line
+                or "WATCHDOG" in line or "%Fatal" in line):
+            problems.append(line.strip())
+    log = parse_log(out_path) if out_path.exists() else Log()
+    if log.watchdog:
+        problems.append("cycle watchdog")
+    if log.done is None:
+        problems.append("no DONE line in the output")
+    elif log.done["errors"]:
+        problems.append(f"testbench counted {log.done['errors']} errors")
+    if log.unparsed:
+        problems.append(f"{len(log.unparsed)} unparsed lines, first {log.unparsed[0]}")
+    return log, seconds, problems
+
+
+def replay(log, span, timed=False, budget=None):
+    """Model of one segment, finished at the segment's last cycle."""
+    model = TopModel(budget=budget, timed=timed)
+    model.run(transactions(log, span))
+    end = span[1] if span[1] is not None else (log.done["cycle"] if log.done else model.now)
+    model.finish(max(model.now, end - 1))
+    return model
+
+
+def pair_windows(records, views):
+    """(record, view) pairs matched in order on window number and first tag,
+    so a window present on one side only does not shift the rest."""
+    pairs = []
+    position = 0
+    for record in records:
+        h = header(record.beats)
+        for index in range(position, len(views)):
+            view = views[index]
+            tag = view.tags[0] if view.tags else 0
+            if view.number == h["window"] and tag == h["tag"]:
+                pairs.append((record, view))
+                position = index + 1
+                break
+    return pairs
+
+
+def replay_with_budget(log, span, timed=False, passes=6):
+    """Replay, taking the iteration counts of budget-limited windows from
+    the design as the model's budget input (see the model's notes)."""
+    budget = {}
+    model = None
+    dut = [r for r in records_in(log, span) if r.complete]
+    for _ in range(passes):
+        model = replay(log, span, timed, budget or None)
+        wanted = {}
+        for record, view in pair_windows(dut, model.windows):
+            h = header(record.beats)
+            if h["budget_x"] or h["budget_z"]:
+                wanted[(view.stream, view.number)] = (
+                    h["iter_x"] if h["budget_x"] else None,
+                    h["iter_z"] if h["budget_z"] else None)
+        if wanted == budget:
+            break
+        budget = wanted
+    return model, budget
+
+
+@dataclass
+class Plan:
+    """One simulation: its script, beats and settings, plus test data."""
+
+    name: str
+    script: Script
+    beats: list = field(default_factory=list)
+    bp: int = 0
+    seed: int = 1
+    extra: dict = field(default_factory=dict)
+
+
+class Batch:
+    """Simulations of the selected tests, run in parallel on first use.
+
+    The simulator is single threaded and far slower than the model, so
+    every planned run is started at once on a thread pool and each test
+    waits only for its own.
+    """
+
+    def __init__(self, binary, plans, jobs=None):
+        self.binary = binary
+        jobs = jobs or int(os.environ.get("TOL_SIM_JOBS", str(os.cpu_count() or 1)))
+        self.pool = ThreadPoolExecutor(max_workers=max(1, jobs))
+        self.futures = {}
+        for plan in plans:
+            self.submit(plan)
+
+    def submit(self, plan):
+        if plan.name not in self.futures:
+            self.futures[plan.name] = self.pool.submit(
+                simulate, self.binary, plan.name, plan.script, plan.beats, plan.bp,
+                plan.seed)
+        return self.futures[plan.name]
+
+    def run(self, plan, timed=False, latency_limit=None):
+        log, seconds, problems = self.submit(plan).result()
+        outcome = evaluate(plan.name, log, timed, latency_limit)
+        outcome.sim_seconds = seconds
+        outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
+        note(outcome.summary())
+        return outcome
+
+    def close(self):
+        self.pool.shutdown(wait=True, cancel_futures=True)
+
+
+def evaluate(name, log, timed=False, latency_limit=None):
+    """Replay the model on a parsed log and compare everything."""
+    outcome = Outcome(name, log, [])
+    if log.done is None or not log.runs:
+        outcome.fail(f"{name}: the run did not finish, nothing compared")
+        return outcome
+    started = time.time()
+    spans = segments(log)
+    for number, span in enumerate(spans):
+        cut = span[1] is not None
+        model, budget = replay_with_budget(log, span, timed)
+        outcome.models.append(model)
+        outcome.budget_limited += len(budget)
+        compare_records(outcome, model, log, span, cut, number)
+        compare_reads(outcome, model, log, span)
+        compare_responses(outcome, model, log, span)
+    outcome.model_seconds = time.time() - started
+    check_latency(outcome, latency_limit)
+    check_budget_stops(outcome)
+    check_drain_completion(outcome)
+    check_irq(outcome)
+    return outcome
+
+
+def compare_records(outcome, model, log, span, cut, segment):
+    """Every record beat by beat; a reset may cut the tail of the list."""
+    dut = records_in(log, span)
+    expected = model.records
+    cfg = model.config
+    names = sections(cfg.n, cfg.m[0], cfg.m[1]) if cfg else []
+    tag = f"{outcome.name} segment {segment}"
+    if cut:
+        complete = [r for r in dut if r.complete]
+        if len(complete) > len(expected):
+            outcome.fail(f"{tag}: {len(complete)} records before the reset, model "
+                         f"has only {len(expected)}")
+        reset_at = span[1]
+        for view in model.windows[len(complete):]:
+            if view.stamp is not None and reset_at - view.stamp > BOUND \
+                    and not view.final:
+                outcome.fail(f"{tag}: window {view.number} (stamp {view.stamp}) had "
+                             f"{reset_at - view.stamp} cycles before the reset and "
+                             f"left no record")
+                break
+    elif len(dut) != len(expected):
+        outcome.fail(f"{tag}: {len(dut)} records, model {len(expected)}")
+
+    for i, (record, beats) in enumerate(zip(dut, expected)):
+        view = model.windows[i]
+        where = (f"{tag}: record {i} (stream {view.stream} window {view.number}, "
+                 f"rounds {view.first}..{view.first + view.length - 1})")
+        if not record.complete and not cut:
+            outcome.fail(f"{where}: record without tlast")
+        if record.complete and len(record.beats) != len(beats):
+            outcome.fail(f"{where}: {len(record.beats)} beats, expected {len(beats)}")
+        wrong = [b for b, (got, want) in enumerate(zip(record.beats, beats)) if got != want]
+        if wrong:
+            detail = []
+            for b in wrong[:4]:
+                section = names[b] if b < len(names) else f"beat {b}"
+                detail.append(f"beat {b} ({section}) expected {beats[b]:016x} seen "
+                              f"{record.beats[b]:016x}")
+            outcome.fail(f"{where}: {len(wrong)} beats differ; expected header "
+                         f"[{header_text(beats)}], seen [{header_text(record.beats)}]; "
+                         + "; ".join(detail))
+        if record.complete:
+            outcome.matched.append((segment, i, record, view, model))
+
+
+def compare_reads(outcome, model, log, span):
+    """Logged register reads against the model read of the same cycle."""
+    expected = {}
+    for cycle, addr, value, resp in model.reads:
+        expected.setdefault((cycle, addr), (value, resp))
+    for cycle, addr, data, resp, tag in log.logged:
+        if not inside(cycle, span) or tag == "Q":
+            continue
+        value, want_resp = expected.get((cycle, addr), (None, None))
+        name = register_name(addr)
+        if want_resp is None:
+            outcome.fail(f"{outcome.name}: read of {name} at cycle {cycle} not modelled")
+            continue
+        if resp != want_resp:
+            outcome.fail(f"{outcome.name}: read of {name} at cycle {cycle} answered "
+                         f"{resp}, expected {want_resp}")
+        if value is None:
+            continue
+        mask = STATUS_MODELLED if addr == bx.REG_STATUS else 0xFFFFFFFF
+        if (data ^ value) & mask:
+            outcome.fail(f"{outcome.name}: {name} at cycle {cycle} read {data:08x}, "
+                         f"expected {value:08x} under mask {mask:08x}")
+
+
+def compare_responses(outcome, model, log, span):
+    """Register write, table write and table read responses and data."""
+    want = {}
+    for cycle, addr, resp in model.reg_responses:
+        want.setdefault((cycle, addr), resp)
+    for cycle, addr, data, strobe, resp in log.reg_writes:
+        if inside(cycle, span) and want.get((cycle, addr)) != resp:
+            outcome.fail(f"{outcome.name}: write of {register_name(addr)} = {data:08x} "
+                         f"at cycle {cycle} answered {resp}, expected "
+                         f"{want.get((cycle, addr))}")
+
+    by_burst = {}
+    for cycle, ident, worst, responses in model.table_responses:
+        by_burst.setdefault(ident, []).extend(responses)
+    for burst in log.table_writes:
+        if not inside(burst.cycle, span):
+            continue
+        responses = by_burst.get(id(burst), [])
+        worst = max(responses, key=bx.RESP_RANK.get, default=None)
+        if worst != burst.resp:
+            outcome.fail(f"{outcome.name}: table burst at {burst.addr:05x} (cycle "
+                         f"{burst.cycle}, {len(burst.beats)} beats) answered "
+                         f"{burst.resp}, expected {worst}")
+
+    reads = [r for r in log.table_reads if inside(r["cycle"], span)]
+    for read, modelled, known in zip(reads, model.table_reads, model.read_known):
+        _, addr, value, resp = modelled
+        if read["resp"] != resp:
+            outcome.fail(f"{outcome.name}: table read {addr:05x} answered "
+                         f"{read['resp']}, expected {resp}")
+        elif known and read["data"] != value:
+            outcome.fail(f"{outcome.name}: table read {addr:05x} gave "
+                         f"{read['data']:016x}, expected {value:016x}")
+
+
+def deadline_starts(outcome):
+    """(record, deadline start) per matched record, section 12."""
+    starts = []
+    previous_last = {}
+    for segment, i, record, view, model in outcome.matched:
+        key = (segment, view.stream)
+        if view.final:
+            start = max(view.drain_cycle, previous_last.get(key, view.drain_cycle))
+        else:
+            start = view.stamp
+        starts.append((record, view, start))
+        previous_last[key] = record.last
+    return starts
+
+
+def check_latency(outcome, limit):
+    """Latency of every window; fail above limit when one is given."""
+    for record, view, start in deadline_starts(outcome):
+        latency = record.last - start
+        outcome.latencies.append((view.stream, view.number, latency))
+        if limit is not None and latency > limit:
+            outcome.fail(f"{outcome.name}: window {view.number} of stream {view.stream} "
+                         f"left {latency} cycles after its deadline start {start}, "
+                         f"limit {limit}")
+
+
+def irq_level(log, cycle):
+    level = 0
+    for at, value in log.irq:
+        if at > cycle:
+            break
+        level = value
+    return level
+
+
+def check_irq_reads(outcome):
+    """o_irq in the cycle of every IRQ_STATUS read matches the read value."""
+    log = outcome.log
+    for span in segments(log):
+        enable = 0
+        writes = [w for w in log.reg_writes if inside(w[0], span)
+                  and w[1] == bx.REG_IRQ_ENABLE and w[4] == OKAY]
+        for cycle, addr, data, resp, _ in log.logged:
+            if addr != bx.REG_IRQ_STATUS or not inside(cycle, span):
+                continue
+            enable = 0
+            for at, _, value, strobe, _ in writes:
+                if at < cycle:
+                    mask = sum(0xFF << (8 * b) for b in range(4) if (strobe >> b) & 1)
+                    enable = ((enable & ~mask) | (value & mask)) & bx.IRQ_MASK
+            wanted = int(bool(data & enable))
+            if irq_level(log, cycle) != wanted:
+                outcome.fail(f"{outcome.name}: o_irq is {irq_level(log, cycle)} in cycle "
+                             f"{cycle} with IRQ_STATUS {data:05x} and IRQ_ENABLE "
+                             f"{enable:05x}")
+
+
+def check_irq(outcome):
+    """o_irq at the end equals IRQ_STATUS & IRQ_ENABLE of the model."""
+    check_irq_reads(outcome)
+    if not outcome.models or not outcome.log.irq:
+        return
+    model = outcome.models[-1]
+    level = outcome.log.irq[-1][1]
+    if level != int(model.irq):
+        outcome.fail(f"{outcome.name}: o_irq ends at {level}, model IRQ_STATUS "
+                     f"{model.irq_status:05x} enable {model.regs[bx.REG_IRQ_ENABLE]:05x}")
+
+
+def check_latency_max(outcome):
+    """LATENCY_MAX read at the end equals the largest measured latency."""
+    if not outcome.latencies:
+        outcome.fail(f"{outcome.name}: no window to measure")
+        return
+    seen = outcome.last_read(bx.REG_LATENCY_MAX)
+    largest = max(entry[2] for entry in outcome.latencies)
+    if seen != largest:
+        outcome.fail(f"{outcome.name}: LATENCY_MAX reads {seen}, largest measured "
+                     f"latency is {largest}")
+
+
+def check_budget_stops(outcome):
+    """Every budget stop is justified by the rule of section 6.6.
+
+    A stop is decided before the record's first beat leaves. The right side
+    of the rule only falls with time and the left side only grows, so if an
+    iteration fits at that beat, it fitted at the decision too. BACKLOG
+    counts every round stamped by then, which can only excuse a stop.
+    """
+    starts = {id(record): start for record, _, start in deadline_starts(outcome)}
+    for segment, i, record, view, model in outcome.matched:
+        h = header(record.beats)
+        if not (h["budget_x"] or h["budget_z"]):
+            continue
+        cfg = model.config
+        stream = model.all_streams[view.stream]
+        t = record.first
+        deadline = starts[id(record)] + cfg.latency_bound
+        limit = deadline - cfg.budget_tail
+        later = [v for v in model.windows if v.stream == view.stream
+                 and v.number > view.number and not v.final and v.stamp <= t]
+        for q, queued in enumerate(later, 1):
+            limit = min(limit, queued.stamp + cfg.latency_bound - cfg.budget_tail
+                        - q * cfg.cost_zero)
+        backlog = sum(1 for r in stream.rounds[view.last_round + 1:] if r.stamp <= t)
+        limit -= backlog * cfg.budget_step
+        for p in (0, 1):
+            if not (h["budget_x"], h["budget_z"])[p]:
+                continue
+            length = cfg.cost_iter
+            found = [e for e in outcome.log.logged if e[1] == bx.REG_ITER_LEN]
+            if found:
+                length = max(length, (found[-1][2] >> (16 * p)) & 0xFFFF)
+            need = length + (64 if cfg.decode.restarts else 0)
+            if t + need <= limit:
+                outcome.fail(f"{outcome.name}: window {view.number} type {'XZ'[p]} "
+                             f"flagged budget-limited after "
+                             f"{(h['iter_x'], h['iter_z'])[p]} iterations, but at its "
+                             f"first record beat (cycle {t}) an iteration of {need} cycles "
+                             f"still fits: limit {limit} (deadline {deadline}, backlog "
+                             f"{backlog}, {len(later)} queued)")
+
+
+def check_drain_completion(outcome):
+    """DRAIN reads pending until the final record's last beat has left."""
+    log = outcome.log
+    finals = [(record, view) for _, _, record, view, _ in outcome.matched if view.final]
+    for record, view in finals:
+        reads = [r for r in log.reg_reads if r[1] == bx.REG_CTRL
+                 and view.drain_cycle < r[0] < record.last]
+        early = [r for r in reads if not r[2] & CTRL_DRAIN]
+        if early:
+            outcome.fail(f"{outcome.name}: CTRL.DRAIN read 0 in cycle {early[0][0]}, before "
+                         f"the final record of window {view.number} left in cycle "
+                         f"{record.last}")
+
+
+# =============================================================================
+# GF(2) checks
+# =============================================================================
+
+def converged_windows_reproduce(outcome, code):
+    """Every window the design flagged converged solves its detectors.
+
+    Two checks per converged type: the model's full window state gives the
+    detectors (gf2.reproduces_detectors), and the design's own net
+    correction and boundary flips give the xor of the committed rounds'
+    detectors, H net + f(C-1) = sum over t < C of d(t).
+    """
+    field2 = galois.GF(2)
+    checked = 0
+    for segment, i, record, view, model in outcome.matched:
+        h = header(record.beats)
+        cfg = model.config
+        nx = -(-cfg.n // 64)
+        offsets = [2, 2 + nx]
+        boundary_at = [2 + 2 * nx, 2 + 2 * nx + -(-cfg.m[0] // 64)]
+        for p in (0, 1):
+            if not (h["conv_x"], h["conv_z"])[p]:
+                continue
+            m = cfg.m[p]
+            net = unpack(record.beats[offsets[p]:offsets[p] + nx], cfg.n)
+            boundary = unpack(record.beats[boundary_at[p]:boundary_at[p] + -(-m // 64)], m)
+            types = view.types[p]
+            matrix = code.h(p)
+            detectors = np.asarray(types["detectors"], dtype=np.uint8)
+            if not gf2.reproduces_detectors(matrix, view.length, types["e"], types["f"],
+                                            detectors):
+                outcome.fail(f"{outcome.name}: window {view.number} type {'XZ'[p]} "
+                             f"flagged converged but its state misses a detector")
+            folded = np.bitwise_xor.reduce(detectors[:view.commit], axis=0)
+            parity = np.asarray(field2(matrix) @ field2(net), dtype=np.uint8) ^ boundary
+            if not np.array_equal(parity, folded):
+                outcome.fail(f"{outcome.name}: window {view.number} type {'XZ'[p]}: the "
+                             f"record's net correction and boundary flips miss the "
+                             f"committed detectors")
+            checked += 1
+    return checked
+
+
+def unpack(words, count):
+    bits = np.zeros(count, dtype=np.uint8)
+    for w, word in enumerate(words):
+        for b in range(64):
+            if 64 * w + b < count:
+                bits[64 * w + b] = (word >> b) & 1
+    return bits
+
+
+def matrix_from_row_words(words_by_index, n, m, groups, ncp):
+    """Check matrix rebuilt from row table words (index -> word)."""
+    h = np.zeros((m, n), dtype=np.uint8)
+    for g in range(groups):
+        for k in range(ncp):
+            low = words_by_index.get(2 * (g * ncp + k), 0)
+            high = words_by_index.get(2 * (g * ncp + k) + 1, 0)
+            check = low & 0x3FF
+            if check == compiler.CHECK_NONE:
+                continue
+            columns = [(low >> (16 + 11 * i)) & 0x7FF for i in range(4)]
+            columns += [(high >> (16 + 11 * i)) & 0x7FF for i in range(4)]
+            for column in columns:
+                if column != compiler.COLUMN_NONE:
+                    h[check, column] ^= 1
+    return h
+
+
+# =============================================================================
+# Synthetic log for checking the checker
+# =============================================================================
+
+def synthetic_log(img, beats, delay=3000):
+    """Port log of an ideal run built without a simulator.
+
+    The image, swap and enable are placed on consecutive cycles, the beats
+    follow, a drain ends the stream, and every record the model produces
+    leaves ``delay`` cycles after its deadline start.
+    """
+    log = Log()
+    log.runs = [0]
+    cycle = 1
+    for address, data, strobe in img.writes:
+        burst = TableBurst(cycle, address, 0, 3, bx.INCR, 1, OKAY, [(cycle, data, strobe)])
+        log.table_writes.append(burst)
+        cycle += 1
+    for address, value in list(img.registers) + [(bx.REG_CTRL, CTRL_SWAP),
+                                                 (bx.REG_CTRL, CTRL_ENABLE)]:
+        log.reg_writes.append((cycle, address, value, 0xF, OKAY))
+        cycle += 1
+    log.go = cycle + 8
+    for beat in beats:
+        log.beats.append((log.go + beat.cycle, beat.tdata, beat.tuser, beat.tlast))
+    drain = log.beats[-1][0] + 2 * PERIOD
+    log.reg_writes.append((drain, bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN, 0xF, OKAY))
+    end = drain + 4 * BOUND
+    log.done = dict(cycle=end, errors=0, records=0, lost=0)
+
+    model = replay(log, (0, None))
+    previous = None
+    for beats_out, view in zip(model.records, model.windows):
+        start = view.stamp if not view.final else max(view.drain_cycle, previous or 0)
+        first = max(start + delay, (previous or 0) + 1)
+        for i, data in enumerate(beats_out):
+            log.outputs.append((first + i, data, int(i == len(beats_out) - 1)))
+        previous = first + len(beats_out) - 1
+    log.irq.append((0, 0))
+    for address in FINAL_READS:
+        end += 2
+        log.reg_reads.append((end, address, 0, OKAY))
+    final = replay(log, (0, None))
+    for cycle, address, value, resp in final.reads:
+        log.logged.append((cycle, address, value if value is not None else 0, resp, "L"))
+    log.done["cycle"] = end + 4
+    return log
+
+
+def save_summary(outcome, extra=None):
+    folder = RUNS / outcome.name
+    folder.mkdir(parents=True, exist_ok=True)
+    data = dict(name=outcome.name, failures=outcome.failures,
+                records=len(outcome.matched), budget_limited=outcome.budget_limited,
+                latencies=outcome.latencies, sim_seconds=outcome.sim_seconds,
+                model_seconds=outcome.model_seconds,
+                cycles=outcome.log.done["cycle"] if outcome.log.done else None)
+    data.update(extra or {})
+    (folder / "summary.json").write_text(json.dumps(data, indent=1))
