@@ -267,6 +267,7 @@ module tol_window #(
   assign start_ordinary = can_start && !final_case && (available >= SEQ_W'(i_cfg.w));
   assign start_final = can_start && final_case && (remaining != '0);
   assign window_start = start_ordinary || start_final;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       final_wait_r <= 1'b0;
