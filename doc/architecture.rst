@@ -49,9 +49,14 @@ ITEM_BEAT      eight samples of a round, ``typ`` and ``beat`` index, round
                ``tag`` and ``slot``, acceptance cycle in ``stamp``,
                ``noise_copy`` of the round, ``erase`` mask (clip, leak, or
                a lane at or beyond N+M). The first beat of a round opens it.
+               A first beat in a later slot than the next free one also
+               enters erased rounds in the slots it skips, with the tags
+               before its own and its stamp.
 ITEM_CLOSE     the open round closes before all its beats arrived (tlast,
                idle timeout, drain, or an overflowed next round)
 ITEM_ERASED    an erased round enters ``slot``, closed, ``stamp`` is now
+               (only when the round after it overflows, and for overflowed
+               rounds entering late)
 ITEM_DRAIN     drain point, after the items of every round before it
 =============  ==============================================================
 
@@ -62,10 +67,11 @@ slots are allocated by ``tol_ingest`` in round order (slot = round number
 modulo 24). ``tol_window`` reports the oldest round it still holds
 (``o_ring_head``) so that ``tol_ingest`` knows the free slots. The events of
 one beat (erased rounds, a close and two beats) are queued in a 32-item queue
-that drains one item per cycle. A tag skip that finds the queue without room
-for its erased rounds, and likewise a resynchronization, is dropped as CORRUPT_TAG, which differs from the
-specification only when long skips repeat faster than the queue drains (a
-listed known issue).
+that drains one item per cycle. Erased rounds created with a round that
+enters the ring are carried by that round's first beat, so skips and
+resynchronizations add no items. ERASED items are sent only when the new round
+overflows, and its beats are then dropped, so the queue empties before more
+items come. The ROUNDS count is paid out one round per cycle.
 
 2.2 tol_ingest ports
 --------------------

@@ -51,13 +51,11 @@ module tol_ingest #(
   localparam int unsigned FREE_W = $clog2(ROUNDS + 1);
   localparam int unsigned PENDING_W = CYCLE_W;
 
-  // The largest record is 14 erased rounds, two beats and a drain point. A
-  // round is created only while the queue has room for it and for two more
-  // drain points. This rate-limits skips and resyncs beyond the token bucket
-  // only when the queue cannot drain, that is when rounds longer than
-  // CFG_RATE.INTERVAL arrive back to back with tags skipped again and again.
+  // Erased rounds take item slots only when the round opened with them
+  // overflows. Its beats, and those of every round up to the next entry, are
+  // then dropped, so the queue empties before more items come. One cycle adds
+  // at most 14 ERASED items or two beats, and a drain point.
   localparam int unsigned ITEM_LIMIT = 32;
-  localparam int unsigned DRAIN_RESERVE = 2;
   localparam int unsigned LEVEL_W = $clog2(ITEM_LIMIT + 1);
 
   // ===========================================================================
@@ -205,7 +203,6 @@ module tol_ingest #(
   logic [          3:0]           tokens_need;
   logic [          3:0]           erased_req;
   logic [    TAG_W-1:0]           erased_tag;
-  logic                           room;
   logic                           create;
   logic                           confirm_fail;
   logic                           held_below;
@@ -273,8 +270,7 @@ module tol_ingest #(
     return (32'(sum) >= ROUNDS) ? SLOT_W'(32'(sum) - ROUNDS) : SLOT_W'(sum);
   endfunction
 
-  assign room = (32'(level) + 32'(erased_req) + 2 + DRAIN_RESERVE) <= ITEM_LIMIT;
-  assign create = wanted && (tokens_avail >= tokens_need) && room;
+  assign create = wanted && (tokens_avail >= tokens_need);
   assign confirm_fail = confirm && !create;
 
   always_comb begin
@@ -757,9 +753,9 @@ module tol_ingest #(
   property p_pending_blocks;
     @(posedge i_clk) disable iff (!i_rst_n || !run_r) (pending_r != '0) |-> !new_enters;
   endproperty
-  property p_room;
+  property p_erased_items;
     @(posedge i_clk) disable iff (!i_rst_n || !run_r)
-      create |-> (32'(level) + 32'(erased_enter) + 2) <= ITEM_LIMIT;
+      (erased_enter != '0) && !new_enters |-> (pending_nxt != '0);
   endproperty
   property p_tokens;
     @(posedge i_clk) disable iff (!i_rst_n || !run_r) create |-> tokens_avail >= tokens_need;
@@ -790,8 +786,8 @@ module tol_ingest #(
   assert property (p_ring_not_overwritten);
   a_pending_blocks :
   assert property (p_pending_blocks);
-  a_room :
-  assert property (p_room);
+  a_erased_items :
+  assert property (p_erased_items);
   a_tokens :
   assert property (p_tokens);
   a_drain_order :

@@ -37,6 +37,7 @@ module tol_ingest_items #(
   localparam int unsigned TAG_W = tol_pkg::TAG_W;
   localparam int unsigned ROUNDS = tol_pkg::RING_ROUNDS;
   localparam int unsigned POS_W = 5;
+  localparam int unsigned OWED_W = 8;
 
   typedef struct packed {
     logic                               close;
@@ -63,6 +64,11 @@ module tol_ingest_items #(
   // A record holds what one cycle of tol_ingest produced: an explicit close,
   // erased rounds, up to two beats and a drain point. Every record carries at
   // least one item, so ITEM_LIMIT records always fit.
+  //
+  // Erased rounds ahead of a round that opens in the same record send no
+  // ERASED item. The opening beat names the slot after them and tol_window
+  // fills the skipped slots. A skip or resync then costs no item cycle, and a
+  // stream at one beat per cycle does not back up.
   record_t                record_in;
   record_t                head;
   logic    [RECORD_W-1:0] head_data;
@@ -119,6 +125,7 @@ module tol_ingest_items #(
   logic               [ POS_W-1:0] items_end;
   logic                            emit;
   logic                            last_item;
+  logic               [ POS_W-1:0] erased_items;
   logic               [ POS_W-1:0] erased_index;
   logic                            beat_index;
   logic               [  SLOT_W:0] slot_sum;
@@ -131,8 +138,9 @@ module tol_ingest_items #(
     return (32'(sum) >= ROUNDS) ? SLOT_W'(32'(sum) - ROUNDS) : SLOT_W'(sum);
   endfunction
 
+  assign erased_items = head.opens ? '0 : POS_W'(head.erased);
   assign close_end    = POS_W'(head.close);
-  assign erased_end   = close_end + POS_W'(head.erased);
+  assign erased_end   = close_end + erased_items;
   assign beats_end    = erased_end + POS_W'(head.beats);
   assign items_end    = beats_end + POS_W'(head.drain);
   assign emit         = head_valid;
@@ -186,21 +194,34 @@ module tol_ingest_items #(
   // Output and item count
   // ===========================================================================
   logic               item_valid_r;
-  logic               rounds_inc_r;
   tol_pkg::ing_item_t item_r;
 
-  assign push_items = LEVEL_W'(i_close) + LEVEL_W'(i_erased) + LEVEL_W'(i_beats)
+  assign push_items = LEVEL_W'(i_close) + LEVEL_W'(i_opens ? '0 : i_erased) + LEVEL_W'(i_beats)
       + LEVEL_W'(i_drain);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       item_valid_r <= 1'b0;
-      rounds_inc_r <= 1'b0;
       level_r      <= '0;
     end else begin
       item_valid_r <= emit;
-      rounds_inc_r <= emit && opens_nxt;
       level_r      <= level_r + (i_push ? push_items : '0) - LEVEL_W'(emit);
+    end
+  end
+
+  // An opening beat also enters the rounds skipped before it, up to 15 rounds
+  // in one item, so the round count is paid out one round a cycle. Rounds
+  // that have left stay counted through a flush.
+  logic [OWED_W-1:0] owed_r;
+  logic [       4:0] owed_add;
+
+  assign owed_add = (emit && opens_nxt) ? 5'd1 + (head.opens ? 5'(head.erased) : '0) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + OWED_W'(owed_add) - OWED_W'(owed_r != '0);
     end
   end
 
@@ -213,7 +234,7 @@ module tol_ingest_items #(
   assign o_level      = level_r;
   assign o_item_valid = item_valid_r;
   assign o_item       = item_r;
-  assign o_rounds_inc = rounds_inc_r;
+  assign o_rounds_inc = (owed_r != '0);
 
   // ===========================================================================
   // Assertions
@@ -241,6 +262,12 @@ module tol_ingest_items #(
   property p_erased_range;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> (i_erased != 4'd15);
   endproperty
+  property p_opens_beat;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push && i_opens |-> (i_beats != '0);
+  endproperty
+  property p_owed_room;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(owed_r) + 32'(owed_add) < (1 << OWED_W);
+  endproperty
   a_push_room :
   assert property (p_push_room);
   a_level_bound :
@@ -255,6 +282,10 @@ module tol_ingest_items #(
   assert property (p_beats_range);
   a_erased_range :
   assert property (p_erased_range);
+  a_opens_beat :
+  assert property (p_opens_beat);
+  a_owed_room :
+  assert property (p_owed_room);
 `endif
 
 endmodule

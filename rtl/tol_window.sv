@@ -129,6 +129,7 @@ module tol_window #(
   logic               beat_opens;
   logic               close_round;
   logic               new_round;
+  logic [ SLOT_W-1:0] skipped;
   logic               is_drain;
   logic [ SLOT_W-1:0] beat_slot;
   logic [ SLOT_W-1:0] close_slot;
@@ -156,6 +157,7 @@ module tol_window #(
       .o_open      (beat_opens),
       .o_close     (close_round),
       .o_new_round (new_round),
+      .o_skipped   (skipped),
       .o_drain     (is_drain),
       .o_beat_slot (beat_slot),
       .o_close_slot(close_slot),
@@ -236,10 +238,8 @@ module tol_window #(
   logic       [ SLOT_W-1:0] last_slot;
   logic       [CYCLE_W-1:0] start_stamp;
   logic                     grant_r;
-  logic                     load_busy_x;
-  logic                     load_busy_z;
-  logic                     read_busy_x;
-  logic                     read_busy_z;
+  logic                     load_busy       [2];
+  logic                     read_busy       [2];
   logic                     loaded;
   logic                     both_done;
   logic                     hdr_fire;
@@ -312,12 +312,12 @@ module tol_window #(
         end
       end
       WIN_READ_X: begin
-        if (!read_busy_x) begin
+        if (!read_busy[0]) begin
           state_nxt = WIN_READ_Z;
         end
       end
       WIN_READ_Z: begin
-        if (!read_busy_z) begin
+        if (!read_busy[1]) begin
           state_nxt = WIN_IDLE;
         end
       end
@@ -327,7 +327,7 @@ module tol_window #(
     endcase
   end
 
-  assign release_pulse = (state_r == WIN_READ_Z) && !read_busy_z;
+  assign release_pulse = (state_r == WIN_READ_Z) && !read_busy[1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -392,7 +392,7 @@ module tol_window #(
     end
   end
 
-  assign loaded = (state_r == WIN_LOAD) && !load_busy_x && !load_busy_z && (walk_left_r == '0);
+  assign loaded = (state_r == WIN_LOAD) && !load_busy[0] && !load_busy[1] && (walk_left_r == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -463,152 +463,130 @@ module tol_window #(
   // ===========================================================================
   // Ring, load and readout per type
   // ===========================================================================
-  logic                                read_start_x;
-  logic                                read_start_z;
-  logic                                carry_valid_x;
-  logic                                carry_valid_z;
-  logic                  [CARRY_W-1:0] carry_index_x;
-  logic                  [CARRY_W-1:0] carry_index_z;
-  logic                  [  NLANE-1:0] carry_bits_x;
-  logic                  [  NLANE-1:0] carry_bits_z;
-  logic                                word_valid_x;
-  logic                                word_valid_z;
-  tol_pkg::commit_word_t               word_x;
-  tol_pkg::commit_word_t               word_z;
+  logic                                         beat_wr     [2];
+  logic                  [  tol_pkg::CHECK_W:0] check_count [2];
+  logic                                         read_start  [2];
+  logic                                         carry_valid [2];
+  logic                  [         CARRY_W-1:0] carry_index [2];
+  logic                  [           NLANE-1:0] carry_bits  [2];
+  logic                                         word_valid  [2];
+  tol_pkg::commit_word_t                        word        [2];
+  logic                                         ld_valid    [2];
+  logic                                         ld_ready    [2];
+  logic                                         ld_meas     [2];
+  logic                  [         ROUND_W-1:0] ld_round    [2];
+  logic                  [tol_pkg::QUBIT_W-1:0] ld_base     [2];
+  tol_pkg::llr_t         [           NLANE-1:0] ld_prior    [2];
+  logic                  [           NLANE-1:0] ld_det      [2];
+  logic                  [           NLANE-1:0] ld_lane     [2];
+  logic                                         rd_valid    [2];
+  logic                                         rd_ready    [2];
+  logic                                         rd_meas     [2];
+  logic                  [         ROUND_W-1:0] rd_round    [2];
+  logic                  [tol_pkg::QUBIT_W-1:0] rd_base     [2];
+  logic                                         answer_valid[2];
+  logic                  [           NLANE-1:0] answer_bits [2];
 
-  assign read_start_x = hdr_fire;
-  assign read_start_z = (state_r == WIN_READ_X) && !read_busy_x;
+  assign beat_wr      = '{beat_x, beat_z};
+  assign check_count  = '{i_cfg.m_x, i_cfg.m_z};
+  assign read_start   = '{hdr_fire, (state_r == WIN_READ_X) && !read_busy[0]};
+  assign ld_ready     = '{i_ldx_ready, i_ldz_ready};
+  assign rd_ready     = '{i_rdx_ready, i_rdz_ready};
+  assign answer_valid = '{i_rdx_valid, i_rdz_valid};
+  assign answer_bits  = '{i_rdx_bits, i_rdz_bits};
 
-  tol_window_ring #(
-      .N_MAX(N_MAX),
-      .M_MAX(M_MAX),
-      .NLANE(NLANE)
-  ) u_ring_x (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (i_run),
-      .i_n          (i_cfg.n),
-      .i_m          (i_cfg.m_x),
-      .i_wr_valid   (beat_x),
-      .i_wr_slot    (beat_slot),
-      .i_wr_beat    (i_item.head.beat),
-      .i_wr_llr     (i_item.llr),
-      .i_open       (beat_opens),
-      .i_close      (close_round),
-      .i_close_slot (close_slot),
-      .i_erased     (erased_r),
-      .i_load_start (window_start),
-      .i_load_slot  (base_slot_r),
-      .i_load_length(start_length),
-      .i_load_first (first_r),
-      .o_load_busy  (load_busy_x),
-      .o_ld_valid   (o_ldx_valid),
-      .i_ld_ready   (i_ldx_ready),
-      .o_ld_meas    (o_ldx_meas),
-      .o_ld_round   (o_ldx_round),
-      .o_ld_base    (o_ldx_base),
-      .o_ld_prior   (o_ldx_prior),
-      .o_ld_det     (o_ldx_det),
-      .o_ld_lane    (o_ldx_lane),
-      .i_carry_valid(carry_valid_x),
-      .i_carry_index(carry_index_x),
-      .i_carry_bits (carry_bits_x)
-  );
+  for (genvar typ = 0; typ < 2; typ++) begin : g_type
+    tol_window_ring #(
+        .N_MAX(N_MAX),
+        .M_MAX(M_MAX),
+        .NLANE(NLANE)
+    ) u_ring (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (i_run),
+        .i_n          (i_cfg.n),
+        .i_m          (check_count[typ]),
+        .i_wr_valid   (beat_wr[typ]),
+        .i_wr_slot    (beat_slot),
+        .i_wr_beat    (i_item.head.beat),
+        .i_wr_llr     (i_item.llr),
+        .i_open       (beat_opens),
+        .i_close      (close_round),
+        .i_close_slot (close_slot),
+        .i_erased     (erased_r),
+        .i_load_start (window_start),
+        .i_load_slot  (base_slot_r),
+        .i_load_length(start_length),
+        .i_load_first (first_r),
+        .o_load_busy  (load_busy[typ]),
+        .o_ld_valid   (ld_valid[typ]),
+        .i_ld_ready   (ld_ready[typ]),
+        .o_ld_meas    (ld_meas[typ]),
+        .o_ld_round   (ld_round[typ]),
+        .o_ld_base    (ld_base[typ]),
+        .o_ld_prior   (ld_prior[typ]),
+        .o_ld_det     (ld_det[typ]),
+        .o_ld_lane    (ld_lane[typ]),
+        .i_carry_valid(carry_valid[typ]),
+        .i_carry_index(carry_index[typ]),
+        .i_carry_bits (carry_bits[typ])
+    );
 
-  tol_window_ring #(
-      .N_MAX(N_MAX),
-      .M_MAX(M_MAX),
-      .NLANE(NLANE)
-  ) u_ring_z (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (i_run),
-      .i_n          (i_cfg.n),
-      .i_m          (i_cfg.m_z),
-      .i_wr_valid   (beat_z),
-      .i_wr_slot    (beat_slot),
-      .i_wr_beat    (i_item.head.beat),
-      .i_wr_llr     (i_item.llr),
-      .i_open       (beat_opens),
-      .i_close      (close_round),
-      .i_close_slot (close_slot),
-      .i_erased     (erased_r),
-      .i_load_start (window_start),
-      .i_load_slot  (base_slot_r),
-      .i_load_length(start_length),
-      .i_load_first (first_r),
-      .o_load_busy  (load_busy_z),
-      .o_ld_valid   (o_ldz_valid),
-      .i_ld_ready   (i_ldz_ready),
-      .o_ld_meas    (o_ldz_meas),
-      .o_ld_round   (o_ldz_round),
-      .o_ld_base    (o_ldz_base),
-      .o_ld_prior   (o_ldz_prior),
-      .o_ld_det     (o_ldz_det),
-      .o_ld_lane    (o_ldz_lane),
-      .i_carry_valid(carry_valid_z),
-      .i_carry_index(carry_index_z),
-      .i_carry_bits (carry_bits_z)
-  );
+    tol_window_readout #(
+        .N_MAX(N_MAX),
+        .M_MAX(M_MAX),
+        .NLANE(NLANE),
+        .TYPE (1'(typ))
+    ) u_readout (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (i_run),
+        .i_start      (read_start[typ]),
+        .i_commit     (window_commit_r),
+        .i_n          (i_cfg.n),
+        .i_m          (check_count[typ]),
+        .o_busy       (read_busy[typ]),
+        .o_rd_valid   (rd_valid[typ]),
+        .i_rd_ready   (rd_ready[typ]),
+        .o_rd_meas    (rd_meas[typ]),
+        .o_rd_round   (rd_round[typ]),
+        .o_rd_base    (rd_base[typ]),
+        .i_rd_valid   (answer_valid[typ]),
+        .i_rd_bits    (answer_bits[typ]),
+        .o_word_valid (word_valid[typ]),
+        .o_word       (word[typ]),
+        .o_carry_valid(carry_valid[typ]),
+        .o_carry_index(carry_index[typ]),
+        .o_carry_bits (carry_bits[typ])
+    );
+  end
 
-  tol_window_readout #(
-      .N_MAX(N_MAX),
-      .M_MAX(M_MAX),
-      .NLANE(NLANE),
-      .TYPE (1'b0)
-  ) u_readout_x (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (i_run),
-      .i_start      (read_start_x),
-      .i_commit     (window_commit_r),
-      .i_n          (i_cfg.n),
-      .i_m          (i_cfg.m_x),
-      .o_busy       (read_busy_x),
-      .o_rd_valid   (o_rdx_valid),
-      .i_rd_ready   (i_rdx_ready),
-      .o_rd_meas    (o_rdx_meas),
-      .o_rd_round   (o_rdx_round),
-      .o_rd_base    (o_rdx_base),
-      .i_rd_valid   (i_rdx_valid),
-      .i_rd_bits    (i_rdx_bits),
-      .o_word_valid (word_valid_x),
-      .o_word       (word_x),
-      .o_carry_valid(carry_valid_x),
-      .o_carry_index(carry_index_x),
-      .o_carry_bits (carry_bits_x)
-  );
+  // engine ports
+  assign o_ldx_valid  = ld_valid[0];
+  assign o_ldx_meas   = ld_meas[0];
+  assign o_ldx_round  = ld_round[0];
+  assign o_ldx_base   = ld_base[0];
+  assign o_ldx_prior  = ld_prior[0];
+  assign o_ldx_det    = ld_det[0];
+  assign o_ldx_lane   = ld_lane[0];
+  assign o_ldz_valid  = ld_valid[1];
+  assign o_ldz_meas   = ld_meas[1];
+  assign o_ldz_round  = ld_round[1];
+  assign o_ldz_base   = ld_base[1];
+  assign o_ldz_prior  = ld_prior[1];
+  assign o_ldz_det    = ld_det[1];
+  assign o_ldz_lane   = ld_lane[1];
+  assign o_rdx_valid  = rd_valid[0];
+  assign o_rdx_meas   = rd_meas[0];
+  assign o_rdx_round  = rd_round[0];
+  assign o_rdx_base   = rd_base[0];
+  assign o_rdz_valid  = rd_valid[1];
+  assign o_rdz_meas   = rd_meas[1];
+  assign o_rdz_round  = rd_round[1];
+  assign o_rdz_base   = rd_base[1];
 
-  tol_window_readout #(
-      .N_MAX(N_MAX),
-      .M_MAX(M_MAX),
-      .NLANE(NLANE),
-      .TYPE (1'b1)
-  ) u_readout_z (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_run        (i_run),
-      .i_start      (read_start_z),
-      .i_commit     (window_commit_r),
-      .i_n          (i_cfg.n),
-      .i_m          (i_cfg.m_z),
-      .o_busy       (read_busy_z),
-      .o_rd_valid   (o_rdz_valid),
-      .i_rd_ready   (i_rdz_ready),
-      .o_rd_meas    (o_rdz_meas),
-      .o_rd_round   (o_rdz_round),
-      .o_rd_base    (o_rdz_base),
-      .i_rd_valid   (i_rdz_valid),
-      .i_rd_bits    (i_rdz_bits),
-      .o_word_valid (word_valid_z),
-      .o_word       (word_z),
-      .o_carry_valid(carry_valid_z),
-      .o_carry_index(carry_index_z),
-      .o_carry_bits (carry_bits_z)
-  );
-
-  assign o_word_valid = word_valid_x || word_valid_z;
-  assign o_word       = word_valid_x ? word_x : word_z;
+  assign o_word_valid = word_valid[0] || word_valid[1];
+  assign o_word       = word_valid[0] ? word[0] : word[1];
   assign o_release    = release_pulse;
 
   // ===========================================================================
@@ -669,7 +647,8 @@ module tol_window #(
   // ===========================================================================
 `ifndef SYNTHESIS
   property p_ring_free;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run) new_round |-> (32'(held) < ROUNDS);
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      new_round |-> (32'(held) + 32'(skipped) < ROUNDS);
   endproperty
   property p_one_drain;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) is_drain |-> !drain_valid_r;
@@ -697,7 +676,7 @@ module tol_window #(
       o_word_valid |-> (state_r == WIN_READ_X) || (state_r == WIN_READ_Z);
   endproperty
   property p_one_word;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run) !(word_valid_x && word_valid_z);
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) !(word_valid[0] && word_valid[1]);
   endproperty
   property p_swap_grant;
     @(posedge i_clk) disable iff (!i_rst_n) o_swap_grant |-> !o_busy || !i_run;

@@ -23,6 +23,7 @@ module tol_window_rounds #(
     output logic                                           o_open,
     output logic                                           o_close,
     output logic                                           o_new_round,
+    output logic                [     tol_pkg::SLOT_W-1:0] o_skipped,
     output logic                                           o_drain,
     output logic                [     tol_pkg::SLOT_W-1:0] o_beat_slot,
     output logic                [     tol_pkg::SLOT_W-1:0] o_close_slot,
@@ -47,6 +48,11 @@ module tol_window_rounds #(
 
   function automatic logic [SLOT_W-1:0] slot_next(input logic [SLOT_W-1:0] slot);
     return (32'(slot) == ROUNDS - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_distance(input logic [SLOT_W-1:0] to,
+                                                      input logic [SLOT_W-1:0] from);
+    return (to >= from) ? to - from : SLOT_W'(32'(to) + ROUNDS - 32'(from));
   endfunction
 
   // ===========================================================================
@@ -85,7 +91,9 @@ module tol_window_rounds #(
   // the next round. The open round closes on its last beat, on ITEM_CLOSE, or
   // when a beat of another round, an erased round or the drain point follows.
   // Consecutive received rounds never share a tag, because every advance and
-  // resynchronization moves the tag.
+  // resynchronization moves the tag. An opening beat in a later slot than the
+  // next free one implies erased rounds for the slots it skips, with the tags
+  // before its own and its stamp.
   logic [  SEQ_W-1:0] created_r;
   logic [ SLOT_W-1:0] created_slot_r;
   logic [  SEQ_W-1:0] closed_r;
@@ -105,6 +113,10 @@ module tol_window_rounds #(
   logic               new_round;
   logic [CYCLE_W-1:0] close_stamp;
   logic [  SEQ_W-1:0] closed_step;
+  logic [ SLOT_W-1:0] skipped;
+  logic [  TAG_W-1:0] skip_tag;
+  logic [ SLOT_W-1:0] slot_offset    [ROUNDS];
+  logic [ ROUNDS-1:0] skip_fill;
 
   always_ff @(posedge i_clk) begin
     round_beats_r <= BEATS_W'((32'(i_n) + 32'(i_m_x) + 7) >> 3)
@@ -117,7 +129,16 @@ module tol_window_rounds #(
   assign close_round   = close_implied || (is_close && open_r) || (beat_complete && !beat_opens);
   assign new_round     = beat_opens || is_erased;
   assign close_stamp   = close_implied ? last_stamp_r : i_head.stamp;
-  assign closed_step   = SEQ_W'(close_round) + SEQ_W'(is_erased);
+  assign skipped       = beat_opens ? slot_distance(i_head.slot, created_slot_r) : '0;
+  assign skip_tag      = i_head.tag - TAG_W'(skipped);
+  assign closed_step   = SEQ_W'(close_round) + SEQ_W'(is_erased) + SEQ_W'(skipped);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < ROUNDS; slot++) begin
+      slot_offset[slot] = slot_distance(SLOT_W'(slot), created_slot_r);
+      skip_fill[slot]   = slot_offset[slot] < skipped;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -127,8 +148,8 @@ module tol_window_rounds #(
       open_r         <= 1'b0;
     end else begin
       if (new_round) begin
-        created_r      <= created_r + 1'b1;
-        created_slot_r <= slot_next(created_slot_r);
+        created_r      <= created_r + 1'b1 + SEQ_W'(skipped);
+        created_slot_r <= slot_next(i_head.slot);
       end
       closed_r <= closed_r + closed_step;
       if (beat_opens) begin
@@ -144,19 +165,26 @@ module tol_window_rounds #(
   // ===========================================================================
   always_ff @(posedge i_clk) begin
     if (beat_opens) begin
-      open_slot_r <= created_slot_r;
+      open_slot_r <= i_head.slot;
       open_tag_r  <= i_head.tag;
     end
     if (is_beat) begin
       open_beats_r <= (beat_opens ? '0 : open_beats_r) + 1'b1;
       last_stamp_r <= i_head.stamp;
     end
+    for (int unsigned slot = 0; slot < ROUNDS; slot++) begin
+      if (skip_fill[slot]) begin
+        tag_r[slot]    <= skip_tag + TAG_W'(slot_offset[slot]);
+        erased_r[slot] <= 1'b1;
+        stamp_r[slot]  <= i_head.stamp;
+      end
+    end
     if (new_round) begin
-      tag_r[created_slot_r]    <= i_head.tag;
-      erased_r[created_slot_r] <= is_erased;
+      tag_r[i_head.slot]    <= i_head.tag;
+      erased_r[i_head.slot] <= is_erased;
     end
     if (is_erased) begin
-      stamp_r[created_slot_r] <= i_head.stamp;
+      stamp_r[i_head.slot] <= i_head.stamp;
     end
     if (close_round) begin
       stamp_r[open_slot_r] <= close_stamp;
@@ -167,9 +195,10 @@ module tol_window_rounds #(
   assign o_beat_z     = is_beat && i_head.typ;
   assign o_open       = beat_opens;
   assign o_close      = close_round;
-  assign o_new_round  = new_round;
   assign o_drain      = is_drain;
-  assign o_beat_slot  = beat_opens ? created_slot_r : open_slot_r;
+  assign o_new_round  = new_round;
+  assign o_skipped    = skipped;
+  assign o_beat_slot  = beat_opens ? i_head.slot : open_slot_r;
   assign o_close_slot = open_slot_r;
   assign o_created    = created_r;
   assign o_closed     = closed_r;
@@ -189,7 +218,13 @@ module tol_window_rounds #(
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) is_close |-> open_r;
   endproperty
   property p_item_slot;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run) new_round |-> (i_head.slot == created_slot_r);
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) is_erased |-> (i_head.slot == created_slot_r);
+  endproperty
+  property p_slot_range;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) new_round |-> (32'(i_head.slot) < ROUNDS);
+  endproperty
+  property p_skip_limit;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) 32'(skipped) < 15;
   endproperty
   property p_beat_slot;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
@@ -204,6 +239,10 @@ module tol_window_rounds #(
   assert property (p_close_open);
   a_item_slot :
   assert property (p_item_slot);
+  a_slot_range :
+  assert property (p_slot_range);
+  a_skip_limit :
+  assert property (p_skip_limit);
   a_beat_slot :
   assert property (p_beat_slot);
   a_round_beats :

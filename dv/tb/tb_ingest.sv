@@ -133,11 +133,13 @@ module tb_ingest #(
   // ===========================================================================
   int unsigned not_ready;
   logic        noise_pending_r;
+  logic [1:0]  run_history;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       not_ready       <= 0;
       noise_pending_r <= 1'b0;
+      run_history     <= '0;
     end else begin
       if (!s_tready) begin
         not_ready <= not_ready + 1;
@@ -156,6 +158,12 @@ module tb_ingest #(
           $fwrite(log_fd, " %0d", item.x[lane]);
         end
         $fwrite(log_fd, "\n");
+      end
+
+      // X follows the last item of a stream that i_run low ended
+      run_history <= {run_history[0], run};
+      if (run_history == 2'b10) begin
+        $fwrite(log_fd, "X %0d\n", cycle);
       end
       for (int unsigned index = 0; index < FAULTS; index++) begin
         if (fault_inc[index] != '0) begin

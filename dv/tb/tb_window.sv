@@ -20,12 +20,18 @@ module tb_window #(
   //   3 level ..                                set i_run
   //   4 ..                                      request a swap, wait for done
   //   5 ..                                      end
+  //   6 event count ..                          wait until event has been seen
+  //                                             count times in this stream
+  // Events: 0 load beat (either type), 1 start, 2 header, 3 readout word,
+  // 4 release, 5 drain done.
   localparam int OP_ITEM = 0;
   localparam int OP_IDLE = 1;
   localparam int OP_QUIET = 2;
   localparam int OP_RUN = 3;
   localparam int OP_SWAP = 4;
   localparam int OP_END = 5;
+  localparam int OP_WAIT = 6;
+  localparam int EVENTS = 6;
   localparam int FIELDS = 15;
   localparam int LATENCY = 3;
   localparam int unsigned CYCLE_W = tol_pkg::CYCLE_W;
@@ -327,6 +333,43 @@ module tb_window #(
   end
 
   // ===========================================================================
+  // Stream events and flush log
+  // ===========================================================================
+  // X marks the first cycle with i_run low. In every later cycle of the flush
+  // a Z line holds the outputs that the flush defines.
+  int unsigned events    [EVENTS];
+  int unsigned event_step[EVENTS];
+  logic        run_seen;
+
+  always_comb begin
+    event_step[0] = 32'(ld_valid[0] && ld_ready[0]) + 32'(ld_valid[1] && ld_ready[1]);
+    event_step[1] = 32'(start);
+    event_step[2] = 32'(hdr_valid && hdr_ready);
+    event_step[3] = 32'(word_valid);
+    event_step[4] = 32'(release_pulse);
+    event_step[5] = 32'(drain_done);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < EVENTS; index++) begin
+      events[index] <= (rst_n && run) ? events[index] + event_step[index] : 0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    run_seen <= rst_n && run;
+    if (rst_n && !run) begin
+      if (run_seen) begin
+        $fwrite(log_fd, "X %0d\n", cycle);
+      end else begin
+        $fwrite(log_fd, "Z %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cycle, queue_limit,
+                deadline, ring_level, backlog, busy, drain_pending, start, hdr_valid, word_valid,
+                release_pulse);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
   int          fields  [FIELDS];
@@ -399,6 +442,9 @@ module tb_window #(
           swap_pending <= 1'b0;
           @(posedge clk);
           swap_done <= 1'b0;
+        end
+        OP_WAIT: begin
+          while (events[fields[1]] < fields[2]) @(posedge clk);
         end
         default: begin
           $fwrite(log_fd, "E %0d\n", cycle);

@@ -10,6 +10,7 @@ models below, written from the interface specification, never from the design.
 
 import random
 import sys
+from collections import namedtuple
 from pathlib import Path
 
 import numpy as np
@@ -32,7 +33,8 @@ RTL_WINDOW = [
 ]
 
 ITEM_BEAT, ITEM_OPEN, ITEM_CLOSE, ITEM_ERASED, ITEM_DRAIN = range(5)
-OP_ITEM, OP_IDLE, OP_QUIET, OP_RUN, OP_SWAP, OP_END = range(6)
+OP_ITEM, OP_IDLE, OP_QUIET, OP_RUN, OP_SWAP, OP_END, OP_WAIT = range(7)
+EVENT_LOAD, EVENT_START, EVENT_HEADER, EVENT_WORD, EVENT_RELEASE, EVENT_DRAIN = range(6)
 RING_ROUNDS = 24
 LLR_MAX = 511
 MASK32 = 0xFFFFFFFF
@@ -70,6 +72,12 @@ def answer_bit(window, typ, meas, rnd, lane):
     return (mix & MASK32) >> 13 & 1
 
 
+# fate: None for a window that completes, otherwise the step a flush abandons
+# it in ("load", "decode" or "readout")
+Window = namedtuple("Window", "base length commit final stream drain_stamp rounds fate",
+                    defaults=(None,))
+
+
 class Round:
     def __init__(self, tag, stamp, erased, samples):
         self.tag = tag
@@ -89,7 +97,7 @@ class WindowStream:
         self.rng = random.Random(seed)
         self.lines = []
         self.rounds = []
-        self.windows = []          # (base, length, commit, final, stream, drain stamp)
+        self.windows = []          # Window, or ("drain_done", stream)
         self.base = 0
         self.head = 0
         self.stream = 0
@@ -191,6 +199,35 @@ class WindowStream:
     def swap(self):
         self._line(OP_SWAP)
 
+    def wait(self, event, count):
+        """Hold the stimulus until event has been seen count times in this stream."""
+        self._line(OP_WAIT, event, count)
+
+    def stream_events(self, skip_last=False):
+        """Load beats, starts, headers, words and releases of this stream's windows."""
+        counts = [0] * 5
+        windows = [w for w in self.windows if w[0] != "drain_done" and w.stream == self.stream]
+        for window in windows[:-1] if skip_last else windows:
+            counts[EVENT_LOAD] += sum(window.length * (-(-self.n // self.nlane)
+                                                       + -(-self.m[typ] // self.nlane))
+                                      for typ in range(2))
+            counts[EVENT_START] += 1
+            counts[EVENT_HEADER] += 1
+            counts[EVENT_WORD] += sum(window.commit * -(-self.n // 64) + -(-self.m[typ] // 64)
+                                      for typ in range(2))
+            counts[EVENT_RELEASE] += 1
+        return counts
+
+    def flush(self, fate):
+        """i_run low while the last window is in fate; it and the drain are abandoned."""
+        last = max(index for index, window in enumerate(self.windows)
+                   if window[0] != "drain_done")
+        assert self.windows[last].stream == self.stream
+        self.windows[last] = self.windows[last]._replace(fate=fate)
+        del self.windows[last + 1:]
+        self.hold = False
+        self.run(0)
+
     def run(self, level):
         self._line(OP_RUN, level)
         if not level:
@@ -225,8 +262,8 @@ class WindowStream:
         return
 
     def _window(self, length, commit, final):
-        self.windows.append((self.base, length, commit, final, self.stream,
-                             self.drain_stamp if final else None, list(self.rounds)))
+        self.windows.append(Window(self.base, length, commit, final, self.stream,
+                                   self.drain_stamp if final else None, list(self.rounds)))
         self.head = self.base
         self.base += commit
 
@@ -282,59 +319,116 @@ def parse_log(path):
     return rows
 
 
-def check_window_log(stream, log_path):
-    """Compare the testbench log with the window model; return counts."""
-    rows = parse_log(log_path)
-    nlane = stream.nlane
-    expected = [w for w in stream.windows if w[0] != "drain_done"]
-    drains = [w for w in stream.windows if w[0] == "drain_done"]
-    starts = [r for r in rows if r[0] == "S"]
-    headers = [r for r in rows if r[0] == "H"]
-    releases = [r for r in rows if r[0] == "R"]
-    assert len(starts) == len(expected), (len(starts), len(expected))
-    assert len(headers) == len(expected)
-    assert len(releases) == len(expected)
-    assert len([r for r in rows if r[0] == "D"]) == len(drains)
-    assert rows[-1][0] == "E"
+def window_groups(rows, nlane):
+    """Split the log into one group per window: loads, start, header, words, release.
 
-    # loads, grouped by window in log order
-    loads = {}
-    window_index = -1
-    words_by_window = {}
-    current = -1
+    Load beats come before the window's start line and the rest after it. A
+    flush line ends the window in progress and any load that has not started.
+    """
+    groups = []
+    pending = None
+    current = None
+
+    def group():
+        return dict(loads={0: {}, 1: {}}, start=None, header=None, words={}, release=None,
+                    flushed=False)
+
     for kind, fields in rows:
-        if kind == "S":
-            window_index += 1
         if kind == "L":
+            pending = pending or group()
             _, typ, _, meas, rnd, base = (int(x) for x in fields[:6])
-            key = (window_index + 1, typ)
             entry = (unpack_lanes(fields[6], nlane, 10), unpack_lanes(fields[7], nlane, 1),
                      [bool(x) for x in unpack_lanes(fields[8], nlane, 1)])
-            per = loads.setdefault(key, {})
-            assert (meas, rnd, base) not in per, ("duplicate load beat", key, meas, rnd, base)
+            per = pending["loads"][typ]
+            assert (meas, rnd, base) not in per, ("duplicate load beat", len(groups), typ, meas,
+                                                  rnd, base)
             per[(meas, rnd, base)] = entry
-        if kind == "H":
-            current += 1
-            words_by_window[current] = {}
-        if kind == "W":
-            typ, meas, rnd, index = (int(x) for x in fields[:4])
-            key = (typ, meas, rnd, index)
-            assert key not in words_by_window[current], ("duplicate word", key)
-            words_by_window[current][key] = int(fields[4], 16)
+        elif kind == "S":
+            pending = pending or group()
+            pending["start"] = fields
+            groups.append(pending)
+            current, pending = pending, None
+        elif kind == "H":
+            assert current is not None and current["header"] is None, ("header", fields)
+            current["header"] = [int(x) for x in fields]
+        elif kind == "W":
+            assert current is not None and current["header"] is not None, ("word", fields)
+            key = tuple(int(x) for x in fields[:4])
+            assert key not in current["words"], ("duplicate word", key)
+            current["words"][key] = int(fields[4], 16)
+        elif kind == "R":
+            assert current is not None and current["header"] is not None, ("release", fields)
+            current["release"] = [int(x) for x in fields]
+            current = None
+        elif kind == "X":
+            for open_group in (pending, current):
+                if open_group is not None:
+                    open_group["flushed"] = True
+            if pending is not None:
+                groups.append(pending)
+            pending = current = None
+    assert pending is None, "load beats without a start"
+    return groups
+
+
+def check_flush_rows(stream, rows):
+    """While i_run is low nothing is queued or decoded and the ring is empty."""
+    flushes = [fields for kind, fields in rows if kind == "X"]
+    assert len(flushes) == stream.stream, (len(flushes), stream.stream)
+    held = [[int(x) for x in fields] for kind, fields in rows if kind == "Z"]
+    assert len(held) >= len(flushes)
+    for cycle, limit, deadline, *rest in held:
+        # the queue limit of an empty queue is the window's own deadline
+        assert limit == deadline, ("queue limit in flush", cycle, limit, deadline)
+        assert rest == [0] * 8, ("level, backlog, busy, drain, start, header, word, release",
+                                 cycle, rest)
+
+
+def check_window_log(stream, log_path):
+    """Compare the testbench log with the window model; return the load beats checked."""
+    rows = parse_log(log_path)
+    expected = [w for w in stream.windows if w[0] != "drain_done"]
+    drains = [w for w in stream.windows if w[0] == "drain_done"]
+    groups = window_groups(rows, stream.nlane)
+    assert len(groups) == len(expected), (len(groups), len(expected))
+    assert len([r for r in rows if r[0] == "D"]) == len(drains)
+    assert rows[-1][0] == "E"
+    check_flush_rows(stream, rows)
 
     carry = [[0] * stream.m[0], [0] * stream.m[1]]
     last_stream = None
     release_cycle = None
     number = 0
     checked_beats = 0
-    for index, (base, length, commit, final, stream_id, drain_stamp, rounds) in enumerate(expected):
+    first = True
+    for index, (window, group) in enumerate(zip(expected, groups)):
+        base, length, commit, final, stream_id, drain_stamp, rounds, fate = window
         if stream_id != last_stream:
             carry = [[0] * stream.m[0], [0] * stream.m[1]]
             first = True
             number = 0
             release_cycle = None
             last_stream = stream_id
-        start = starts[index][1]
+        assert group["flushed"] == (fate is not None), ("flushed", index, fate)
+
+        # loads, all of them unless the flush came during the load
+        for typ in range(2):
+            want = expected_loads(stream, rounds, base, length, first, carry[typ], typ)
+            got = group["loads"][typ]
+            if fate == "load":
+                assert set(got) <= set(want), ("load beat set", index, typ)
+            else:
+                assert set(got) == set(want), ("load beat set", index, typ,
+                                               sorted(set(want) ^ set(got))[:6])
+            for key, value in got.items():
+                assert value == want[key], ("load beat", index, typ, key, value, want[key])
+                checked_beats += 1
+        if fate == "load":
+            assert group["start"] is None and any(group["loads"].values()), ("load", index)
+            continue
+
+        start = group["start"]
+        assert start is not None, ("start", index)
         assert int(start[2]) == length, ("length", index, start)
         if final:
             begin = drain_stamp
@@ -344,23 +438,19 @@ def check_window_log(stream, log_path):
         else:
             begin = rounds[base + length - 1].stamp
         assert int(start[3]) == (begin + stream.bound) & MASK32, ("deadline", index, start, begin)
+        if fate == "decode":
+            assert group["header"] is None and not group["words"] and group["release"] is None, \
+                ("abandoned in decode", index, group["header"])
+            continue
 
-        for typ in range(2):
-            want = expected_loads(stream, rounds, base, length, first, carry[typ], typ)
-            got = loads.get((index, typ), {})
-            assert set(got) == set(want), ("load beat set", index, typ,
-                                           sorted(set(want) ^ set(got))[:6])
-            for key, value in want.items():
-                assert got[key] == value, ("load beat", index, typ, key, got[key], value)
-                checked_beats += 1
-
-        header = [int(x) for x in headers[index][1]]
+        header = group["header"]
         erased = sum(rounds[base + t].erased for t in range(length))
         want_header = [number, rounds[base].tag, commit, length, int(final), erased, begin,
                        (number * 5) & 255, (number * 5 + 1) & 255, number & 15,
                        (number + 1) & 15, number & 1, (number + 1) & 1,
                        (number >> 1) & 1, ((number >> 1) + 1) & 1]
-        assert header[1:] == want_header, ("header", index, header[1:], want_header)
+        assert header is not None and header[1:] == want_header, ("header", index, header,
+                                                                  want_header)
 
         words = {}
         for typ in range(2):
@@ -375,12 +465,17 @@ def check_window_log(stream, log_path):
                             bits |= answer_bit(number, typ, meas, rnd, lane) << bit
                     words[(typ, meas, rnd, word)] = bits
             carry[typ] = [answer_bit(number, typ, 1, commit - 1, j) for j in range(stream.m[typ])]
-        got_words = words_by_window[index]
+        got_words = group["words"]
+        if fate == "readout":
+            assert got_words and set(got_words) < set(words), ("words", index, len(got_words))
+            assert all(got_words[key] == words[key] for key in got_words), ("words", index)
+            assert group["release"] is None, ("abandoned in readout", index)
+            continue
         assert got_words == words, ("words", index, sorted(set(got_words) ^ set(words))[:4],
                                     [(k, hex(words[k]), hex(got_words.get(k, 0)))
                                      for k in words if got_words.get(k) != words[k]][:4])
 
-        release = [int(x) for x in releases[index][1]]
+        release = group["release"]
         assert release[1] == base, ("ring head at release", index, release, base)
         release_cycle = release[0]
         first = False
@@ -390,8 +485,7 @@ def check_window_log(stream, log_path):
 
 def queue_limit_expected(stream, window_index):
     """Queue limit while window window_index decodes, every round closed."""
-    base, _, commit, _, _, _, _ = [w for w in stream.windows
-                                   if w[0] != "drain_done"][window_index]
+    base, _, commit = [w for w in stream.windows if w[0] != "drain_done"][window_index][:3]
     rounds = stream.rounds
     limit = None
     q = 1
@@ -539,6 +633,91 @@ def test_window_flush_restarts(tmp_path):
     stream.quiet()
     stream.end()
     run_window(tmp_path, "mid", stream)
+
+
+FLUSH_PLUSARGS = {
+    "queued": dict(DECODE_MIN=500, DECODE_MAX=500),
+    "load": dict(LD_READY=6, DECODE_MIN=50, DECODE_MAX=50),
+    "readout": dict(RD_READY=4, DECODE_MIN=50, DECODE_MAX=50),
+    "drain": dict(DECODE_MIN=500, DECODE_MAX=500),
+}
+
+
+@pytest.mark.parametrize("point", list(FLUSH_PLUSARGS))
+def test_window_flush_points(tmp_path, point):
+    """i_run low with windows queued, in a load, a readout or a drain, then a new stream.
+
+    The window in progress leaves no record, queued windows never start, a
+    pending drain never completes, and the next stream starts at round 0 with
+    window number 0 and no carry-in.
+    """
+    stream = WindowStream("mid", 24, 16, 12, 3, 2, bound=3000, zero=300, seed=61)
+    stamp, tag = 1000, 0x700
+
+    def feed(count):
+        nonlocal stamp, tag
+        for _ in range(count):
+            stream.round(tag, stamp, missing=0.1)
+            tag += 1
+            stamp += 40
+
+    # window 0 completes, so the abandoned window has a carry-in
+    feed(3)
+    stream.quiet()
+    if point == "drain":
+        # window 1 completes, the final window of rounds 4 and 5 is abandoned
+        feed(3)
+        stream.quiet()
+        stream.drain(stamp)
+        stream.wait(EVENT_START, stream.stream_events()[EVENT_START])
+        stream.idle(30)
+        stream.flush("decode")
+    else:
+        # window 1 starts, windows 2 to 4 queue behind it
+        feed(2)
+        stream.busy(True)
+        feed(6)
+        before = stream.stream_events(skip_last=True)
+        if point == "queued":
+            stream.wait(EVENT_START, before[EVENT_START] + 1)
+            stream.idle(30)
+            stream.flush("decode")
+        elif point == "load":
+            stream.wait(EVENT_LOAD, before[EVENT_LOAD] + 4)
+            stream.flush("load")
+        else:
+            stream.wait(EVENT_WORD, before[EVENT_WORD] + 1)
+            stream.flush("readout")
+    stream.idle(30)
+    stream.run(1)
+
+    tag = 0x100
+    feed(8)
+    stream.quiet()
+    if point == "drain":
+        feed(2)
+        stream.quiet()
+        stream.drain(stamp + 5)
+        stream.quiet()
+    stream.end()
+    fates = [w.fate for w in stream.windows if w[0] != "drain_done" and w.fate]
+    assert fates == ["load" if point == "load" else "readout" if point == "readout"
+                     else "decode"]
+    _, log = run_window(tmp_path, "mid", stream, **FLUSH_PLUSARGS[point])
+
+    if point == "queued":
+        # the queue limit of the new stream, every round closed by the first done
+        rows = parse_log(log)
+        last_flush = max(i for i, row in enumerate(rows) if row[0] == "X")
+        dones = {}
+        for kind, fields in rows[last_flush:]:
+            if kind == "Q":
+                dones.setdefault(int(fields[1]), fields)
+        windows = [w for w in stream.windows if w[0] != "drain_done"]
+        fresh = [i for i, w in enumerate(windows) if w.stream == stream.stream]
+        assert sorted(dones) == list(range(len(fresh))) and len(fresh) == 3
+        for number, index in enumerate(fresh):
+            assert int(dones[number][2]) == queue_limit_expected(stream, index), number
 
 
 def test_window_queue_limit(tmp_path):
@@ -947,12 +1126,18 @@ def build_ingest(n_max=1152, m_max=576):
 
 
 def parse_ingest_log(path, model):
-    """Rebuild the ring trace from the item log with the window's rules."""
+    """Rebuild the ring trace from the item log with the window's rules.
+
+    A beat that opens a round in a later slot than the next one implies erased
+    rounds for the slots between, with the tags before its own and its stamp.
+    """
     items, faults, rounds_inc, swaps_done, end = [], {name: 0 for name in FAULT_NAMES}, 0, 0, None
     for line in Path(path).read_text().splitlines():
         parts = line.split()
         if parts[0] == "I":
             items.append([int(x) for x in parts[1:]])
+        elif parts[0] == "X":
+            items.append(None)
         elif parts[0] == "F":
             faults[FAULT_NAMES[int(parts[2])]] += int(parts[3])
         elif parts[0] == "R":
@@ -964,12 +1149,23 @@ def parse_ingest_log(path, model):
     total = model.beats_per_type(0) + model.beats_per_type(1)
     trace = []
     current = None
+    next_slot = 0
     for fields in items:
+        if fields is None:
+            # flush: the next stream starts at slot 0
+            current = None
+            next_slot = 0
+            continue
         _, kind, slot, typ, beat, copy, tag, stamp, erase = fields[:9]
         x = [value - (1 << 13) if value >> 12 else value for value in fields[9:]]
         if kind == ITEM_BEAT and (current is None or current["closed"] or current["tag"] != tag):
             if current is not None:
                 current["closed"] = True
+            skipped = (slot - next_slot) % RING_ROUNDS
+            for index in range(skipped):
+                trace.append(dict(kind="erased", slot=(next_slot + index) % RING_ROUNDS,
+                                  tag=(tag - skipped + index) & 0xFFFF, stamp=stamp, closed=True))
+            next_slot = (slot + 1) % RING_ROUNDS
             current = dict(kind="round", slot=slot, tag=tag, copy=copy, beats={}, closed=False,
                            erased=False, stamp=None)
             trace.append(current)
@@ -987,6 +1183,8 @@ def parse_ingest_log(path, model):
             assert stamp == current["stamp"], ("close stamp", fields, current["stamp"])
             current["closed"] = True
         elif kind == ITEM_ERASED:
+            assert slot == next_slot, ("erased round slot", fields, next_slot)
+            next_slot = (slot + 1) % RING_ROUNDS
             if current is not None:
                 current["closed"] = True
             current = None
@@ -1433,16 +1631,11 @@ def test_ingest_random_restarts(tmp_path, seed):
     assert stream.model.faults["RESYNC"] > 0 and stream.model.faults["MISSING"] > 0
 
 
-@pytest.mark.xfail(strict=True, reason="known issue: the item queue room guard rate-limits "
-                   "skipped tags that arrive back to back at one beat per cycle")
 def test_ingest_full_rate_skips(tmp_path):
     """Full-size rounds at one beat per cycle, each skipping 14 tags.
 
-    Every skip queues 14 erased rounds that only drain in cycles without a
-    beat item. The third skip finds the item queue too full, its first pair of
-    beats is dropped as CORRUPT_TAG where the specification creates the rounds,
-    and the next pair creates them two cycles late (erased round stamp 868
-    instead of 866).
+    The ring head lags 20 rounds, so later skips overflow the ring and their
+    rounds enter as erased rounds when slots free.
     """
     stream = IngestStream(1152, 576, 576, seed=29, gap=15, interval=20, burst=15)
     tag = 0
@@ -1452,3 +1645,22 @@ def test_ingest_full_rate_skips(tmp_path):
         tag += 15
     stream.idle(60)
     run_ingest(tmp_path, stream)
+
+
+def test_ingest_full_rate_skips_sustained(tmp_path):
+    """Skips of 14 tags in every full-size round at one beat per cycle, ring head close behind.
+
+    The bucket refills 21 tokens a round, so every skip creates its rounds
+    and none overflows.
+    """
+    stream = IngestStream(1152, 576, 576, seed=30, gap=15, interval=20, burst=15)
+    tag = 0x8000
+    for r in range(12):
+        stream.send(stream.round_beats(tag))
+        stream.set_head(max(0, stream.model.entered - 4))
+        tag += 15
+    stream.idle(60)
+    assert run_ingest(tmp_path, stream) == 1 + 11 * 15
+    faults = stream.model.faults
+    assert faults["MISSING"] == 11 * 14 and faults["OVERFLOW"] == 0
+    assert faults["CORRUPT_TAG"] == 0
