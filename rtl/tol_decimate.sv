@@ -204,10 +204,16 @@ module tol_decimate #(
         seen, 3
     )));
   endproperty
+  // no candidate and no result outlive a flush or a window start
+  property p_flush_clears;
+    @(posedge i_clk) disable iff (!i_rst_n) i_flush |=> !acc_r.valid && !o_done;
+  endproperty
   a_last_rows_together :
   assert property (p_last_rows_together);
   a_found_matches :
   assert property (p_found_matches);
+  a_flush_clears :
+  assert property (p_flush_clears);
 `endif
 
 endmodule

@@ -356,6 +356,18 @@ module tol_vnp #(
   endproperty
   a_edge_in_range :
   assert property (p_edge_in_range);
+
+  // a flush drops every lane in flight on both sides
+  property p_flush_drops_reads;
+    @(posedge i_clk) disable iff (!i_rst_n) i_flush |=> (o_cnp_valid == '0) ##1 (o_cnp_valid == '0);
+  endproperty
+  property p_flush_drops_writes;
+    @(posedge i_clk) disable iff (!i_rst_n) i_flush |=> (o_wr_valid == '0) ##1 (o_wr_valid == '0);
+  endproperty
+  a_flush_drops_reads :
+  assert property (p_flush_drops_reads);
+  a_flush_drops_writes :
+  assert property (p_flush_drops_writes);
 `endif
 
 endmodule

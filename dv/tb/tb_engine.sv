@@ -22,11 +22,18 @@ module tb_engine;
   //   R meas round base                           readout request
   //   X                                           release
   //   W cycles                                    idle
+  //   K event count delay hold                    arm a flush of the next window
+  //   Y                                           wait for the flush to end
   //   E                                           end
   // log file, one result a line:
   //   Q sel index copy data(hex)
   //   D start done iterations restarts converged limited stalls iter_len
   //   B meas round base bits(hex)
+  //   F event count first last                    i_run low from first to last
+  // flush events, counted from the K line:
+  //   0 load beat accepted      1 slot issued        2 replay cycle
+  //   3 decimation result       4 restart fix        5 new run
+  //   6 iteration begins
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -188,6 +195,87 @@ module tb_engine;
   end
 
   // ===========================================================================
+  // Flush control
+  // ===========================================================================
+  // An armed flush drops i_run in the cycle after the delay-th cycle that
+  // follows the count-th event, and raises it again hold cycles later. The
+  // window it hits is abandoned, so the driver skips its remaining loads and
+  // start and logs no record for it.
+  logic        flush_armed;
+  logic        flush_fired;
+  logic        flush_over;
+  int unsigned flush_event;
+  int unsigned flush_count;
+  int unsigned flush_delay;
+  int unsigned flush_hold;
+
+  function automatic logic flush_event_seen(input int unsigned kind);
+    case (kind)
+      0:       return ld_valid && ld_ready;
+      1:       return u_dut.slot_valid && u_dut.slot_ready;
+      2:       return u_dut.wr_replay != '0;
+      3:       return u_dut.cand_done;
+      4:       return u_dut.fix_valid;
+      5:       return u_dut.iter_flush;
+      6:       return u_dut.iter_begin;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  initial begin : flusher
+    int unsigned seen;
+    int unsigned first;
+    flush_armed = 1'b0;
+    flush_fired = 1'b0;
+    flush_over  = 1'b0;
+    forever begin
+      wait (flush_armed && !flush_over);
+      seen = 0;
+      while (seen < flush_count) begin
+        @(negedge clk);
+        settle();
+        if (flush_event_seen(flush_event)) begin
+          seen = seen + 1;
+        end
+      end
+      repeat (flush_delay + 1) @(negedge clk);
+      run         = 1'b0;
+      flush_fired = 1'b1;
+      first       = cycle;
+      repeat (flush_hold) @(negedge clk);
+      run = 1'b1;
+      $fwrite(log_file, "F %0d %0d %0d %0d\n", flush_event, flush_count, first, cycle - 1);
+      flush_over = 1'b1;
+    end
+  end
+
+  task automatic do_flush_arm();
+    void'($fscanf(program_file, "%d %d %d %d", flush_event, flush_count, flush_delay,
+                  flush_hold));
+    if (flush_armed) begin
+      $fatal(1, "tb_engine: flush armed twice");
+    end
+    if (flush_count == 0 || flush_hold == 0) begin
+      $fatal(1, "tb_engine: flush count and hold must be at least 1");
+    end
+    flush_fired = 1'b0;
+    flush_over  = 1'b0;
+    flush_armed = 1'b1;
+  endtask
+
+  task automatic do_flush_wait();
+    if (!flush_armed) begin
+      $fatal(1, "tb_engine: Y without K");
+    end
+    while (!flush_over) begin
+      @(negedge clk);
+    end
+    flush_armed = 1'b0;
+    flush_fired = 1'b0;
+    flush_over  = 1'b0;
+  endtask
+
+  // ===========================================================================
   // Program driver
   // ===========================================================================
   task automatic do_config();
@@ -281,6 +369,9 @@ module tb_engine;
       void'($fscanf(program_file, "%d", prior));
       ld_prior[l] = tol_pkg::llr_t'(prior);
     end
+    if (flush_fired) begin
+      return;
+    end
     ld_valid = 1'b1;
     ld_meas  = meas[0];
     ld_round = tol_pkg::ROUND_W'(round);
@@ -288,7 +379,7 @@ module tb_engine;
     ld_lane  = lanes;
     ld_det   = dets;
     settle();
-    while (!ld_ready) begin
+    while (!ld_ready && !flush_fired) begin
       @(negedge clk);
       settle();
     end
@@ -303,8 +394,14 @@ module tb_engine;
     int rounds_behind;
     int unsigned start_cycle;
     void'($fscanf(program_file, "%d %d %d %d", rounds, rel_deadline, rel_queue, rounds_behind));
-    while (!idle) begin
+    if (flush_fired) begin
+      return;
+    end
+    while (!idle && !flush_fired) begin
       @(negedge clk);
+    end
+    if (flush_fired) begin
+      return;
     end
     start_cycle = cycle;
     start       = 1'b1;
@@ -314,8 +411,14 @@ module tb_engine;
     backlog     = 5'(rounds_behind);
     @(negedge clk);
     start = 1'b0;
-    while (!done) begin
+    while (!done && !flush_fired) begin
       @(negedge clk);
+    end
+    if (flush_armed) begin
+      if (!flush_fired) begin
+        $fatal(1, "tb_engine: window done at cycle %0d before its flush", cycle);
+      end
+      return;
     end
     $fwrite(log_file, "D %0d %0d %0d %0d %0d %0d %0d %0d\n", start_cycle, cycle, iterations,
             restarts, converged, limited, u_dut.dep_stalls, iter_len);
@@ -404,6 +507,8 @@ module tb_engine;
           void'($fscanf(program_file, "%d", value));
           repeat (value) @(negedge clk);
         end
+        "K":     do_flush_arm();
+        "Y":     do_flush_wait();
         "E": begin
           while (reads_back != reads_sent) begin
             @(negedge clk);

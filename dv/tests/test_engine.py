@@ -13,6 +13,11 @@ released. Decisions, iterations, restarts and the converged and
 budget-limited flags must equal the model. Cycle counts and dependency
 stall cycles of every window are written to ``report.txt`` in the build
 folder and printed.
+
+A flush case drops ``i_run`` in some of its windows, at a chosen event of
+the load or the decode, and holds it low for a number of cycles. Such a
+window is abandoned without a record, and every window after it must still
+equal the model.
 """
 
 import os
@@ -43,6 +48,9 @@ FAR = 1 << 24
 
 TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER = range(4)
 
+# flush events of tb_engine
+ON_LOAD, ON_SLOT, ON_REPLAY, ON_CAND, ON_FIX, ON_RUN, ON_ITER = range(7)
+
 # bits kept by the engine tables, the rest reads back as 0
 STORED = {
     TAB_ROW: (1 << 64) - 1,
@@ -55,6 +63,15 @@ STORED = {
 # =============================================================================
 # Cases
 # =============================================================================
+@dataclass(frozen=True)
+class Flush:
+    window: int
+    event: int
+    count: int
+    delay: int = 0
+    hold: int = 1
+
+
 @dataclass(frozen=True)
 class Case:
     name: str
@@ -76,6 +93,7 @@ class Case:
     deadline: int = FAR
     seed: int = 1
     readback: bool = False
+    flushes: tuple = ()
 
 
 CASES = [
@@ -101,6 +119,20 @@ CASES = [
     Case("odd_slots_flooding", code="cube8", w=3, flooding=True, sigma=0.35, windows=4,
          seed=19),
     Case("toric8_z", code="toric8", w=5, ptype=1, sigma=0.3, windows=4, seed=20),
+    Case("flush_load", sigma=0.25, windows=5, seed=21,
+         flushes=(Flush(1, ON_LOAD, 7), Flush(3, ON_LOAD, 59, delay=6, hold=40))),
+    Case("flush_layered", sigma=0.35, windows=6, seed=22,
+         flushes=(Flush(1, ON_SLOT, 200), Flush(2, ON_REPLAY, 90), Flush(3, ON_ITER, 2),
+                  Flush(4, ON_REPLAY, 200, hold=64))),
+    Case("flush_flooding", flooding=True, sigma=0.35, windows=5, seed=23,
+         flushes=(Flush(1, ON_SLOT, 170), Flush(3, ON_REPLAY, 60, hold=30))),
+    Case("flush_restart", sigma=0.42, cap=2, restarts=3, windows=6, seed=24,
+         flushes=(Flush(1, ON_CAND, 2, delay=2), Flush(3, ON_FIX, 1, hold=8),
+                  Flush(4, ON_RUN, 1, delay=20))),
+    Case("flush_decimate", sigma=0.42, cap=1, restarts=2, windows=6, seed=25,
+         flushes=(Flush(1, ON_SLOT, 100), Flush(3, ON_SLOT, 60, hold=20))),
+    Case("flush_odd_slots", code="cube8", w=3, sigma=0.35, windows=5, seed=26,
+         flushes=(Flush(1, ON_REPLAY, 5), Flush(3, ON_SLOT, 4, hold=12))),
 ]
 
 
@@ -193,8 +225,12 @@ def program_of(case, table, windows):
                 readback.append((select, index, expected))
         lines.append(f"T {TAB_ROW} 1 1 {image.row_words(table)[1]:016x} ff")
     lines.append("A 1")
+    flushed = {flush.window: flush for flush in case.flushes}
     reads = []
-    for prior, det in windows:
+    for k, (prior, det) in enumerate(windows):
+        flush = flushed.get(k)
+        if flush:
+            lines.append(f"K {flush.event} {flush.count} {flush.delay} {flush.hold}")
         for t in range(length):
             for base in bases(n):
                 lanes = [base + l < n for l in range(NLANE)]
@@ -210,6 +246,9 @@ def program_of(case, table, windows):
                 dmask = sum(1 << l for l in range(NLANE) if dets[l])
                 lines.append(f"L 1 {t} {base} {mask:x} {dmask:x} " + " ".join(map(str, values)))
         lines.append(f"S {length} {case.deadline} {case.deadline} 0")
+        if flush:
+            lines.append("Y")
+            continue
         window_reads = []
         for t in range(length):
             for base in bases(n):
@@ -259,9 +298,13 @@ def run_case(case):
 
 
 def check_case(case):
-    table, windows, reads, readback, lines = run_case(case)
+    table, all_windows, reads, readback, lines = run_case(case)
     n, m, length = table.n, table.m, length_of(case)
+    flushed = {flush.window for flush in case.flushes}
+    windows = [window for k, window in enumerate(all_windows) if k not in flushed]
+    numbers = [k for k in range(len(all_windows)) if k not in flushed]
     done = [line for line in lines if line[0] == "D"]
+    flushes = [line for line in lines if line[0] == "F"]
     bits = [int(line[1], 16) for line in lines if line[0] == "B"]
     values = [int(line[1], 16) for line in lines if line[0] == "V"]
     errors = []
@@ -273,10 +316,15 @@ def check_case(case):
             errors.append(f"table {select} word {index}: read {value:016x} "
                           f"expected {expected:016x}")
 
+    assert len(flushes) == len(case.flushes), "every armed flush taken"
+    for flush, line in zip(sorted(case.flushes, key=lambda f: f.window), flushes):
+        first, last = int(line[3]), int(line[4])
+        assert last - first + 1 == flush.hold, f"flush of window {flush.window} held"
+        report.append(f"{case.name} window {flush.window}: flushed in cycles {first} to {last}")
     assert len(done) == len(windows), "one done per window"
     assert len(bits) == sum(len(r) for r in reads), "one answer per readout request"
     cursor = 0
-    for k, ((prior, det), window_reads, record) in enumerate(zip(windows, reads, done)):
+    for k, (prior, det), window_reads, record in zip(numbers, windows, reads, done):
         start, finish, iterations, restarts, converged, limited, stalls, iter_len = \
             map(int, record[1:])
         budget = iterations if limited else None
