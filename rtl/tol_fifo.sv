@@ -76,14 +76,57 @@ module tol_fifo #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // reference queue and count of accepted items
+  logic [  WIDTH-1:0] model_q  [$];
+  logic [LEVEL_W-1:0] count_r;
+  logic [  WIDTH-1:0] oldest;
+  logic               model_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      model_q.delete();
+      count_r <= '0;
+    end else begin
+      if (pop) begin
+        void'(model_q.pop_front());
+      end
+      if (push) begin
+        model_q.push_back(i_data);
+      end
+      count_r <= count_r + LEVEL_W'(push) - LEVEL_W'(pop);
+    end
+  end
+
+  always_comb begin
+    model_empty = (model_q.size() == 0);
+    oldest      = model_empty ? '0 : model_q[0];
+  end
+
   property p_no_overflow;
     @(posedge i_clk) disable iff (!i_rst_n) 32'(level_r) <= DEPTH;
+  endproperty
+  property p_flags;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (o_level == count_r) && (o_valid == (count_r != '0)) && (o_ready == (32'(count_r) < DEPTH));
+  endproperty
+  property p_no_duplicate;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) o_valid |-> !model_empty;
+  endproperty
+  property p_no_loss;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) !model_empty |-> o_valid;
+  endproperty
+  property p_order;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) pop |-> (o_data == oldest);
   endproperty
   property p_hold_data;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (o_valid && !i_ready) |=> (o_valid && $stable(o_data));
   endproperty
   a_no_overflow : assert property (p_no_overflow);
+  a_flags : assert property (p_flags);
+  a_no_duplicate : assert property (p_no_duplicate);
+  a_no_loss : assert property (p_no_loss);
+  a_order : assert property (p_order);
   a_hold_data : assert property (p_hold_data);
 `endif
 

@@ -236,6 +236,143 @@ module tol_msgmem_arb #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // bank loads and history of the operation being issued
+  localparam int unsigned BANK_SEL_W = (NBANK > 1) ? $clog2(NBANK) : 1;
+
+  logic [NLANE-1:0]                 valid_lanes;
+  logic [NBANK-1:0][   COUNT_W-1:0] load;
+  logic [ COUNT_W-1:0]              load_max;
+  logic [NLANE-1:0][   COUNT_W-1:0] lane_load;
+  logic [NLANE-1:0]                 served_r;
+  logic [NLANE-1:0]                 served;
+  logic [NLANE-1:0][  SUBSET_W-1:0] granted_at_r;
+  logic [NLANE-1:0][  SUBSET_W-1:0] log_subset;
+  logic [NLANE-1:0][  SUBSET_W-1:0] log_subset_r;
+  logic                             bank_clash;
+  logic                             route_ok;
+  logic                             log_ok;
+
+  assign served = busy_r ? served_r : '0;
+
+  always_comb begin
+    load       = '0;
+    load_max   = COUNT_W'(1);
+    lane_load  = '0;
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      valid_lanes[l] = lane[l].valid;
+      log_subset[l]  = grant[l] ? subset : granted_at_r[l];
+      if (lane[l].valid && 32'(lane[l].bank) < NBANK) begin
+        load[BANK_SEL_W'(lane[l].bank)] = load[BANK_SEL_W'(lane[l].bank)] + 1'b1;
+      end
+    end
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      if (32'(lane[l].bank) < NBANK) begin
+        lane_load[l] = load[BANK_SEL_W'(lane[l].bank)];
+      end
+    end
+    for (int unsigned b = 0; b < NBANK; b++) begin
+      if (load[b] > load_max) begin
+        load_max = load[b];
+      end
+    end
+  end
+
+  // banks of the granted lanes, before and after the issue register
+  logic [NBANK-1:0] bank_taken;
+  logic [NBANK-1:0] bank_used;
+
+  always_comb begin
+    bank_taken = '0;
+    bank_used  = '0;
+    bank_clash = 1'b0;
+    route_ok   = 1'b1;
+    log_ok     = 1'b1;
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      if (grant[l] && 32'(lane[l].bank) < NBANK) begin
+        if (bank_taken[BANK_SEL_W'(lane[l].bank)]) begin
+          bank_clash = 1'b1;
+        end
+        bank_taken[BANK_SEL_W'(lane[l].bank)] = 1'b1;
+      end
+      if (o_iss_grant[l] && 32'(o_iss_lane[l].bank) < NBANK) begin
+        bank_used[BANK_SEL_W'(o_iss_lane[l].bank)] = 1'b1;
+        if (32'(o_bank_lane[BANK_SEL_W'(o_iss_lane[l].bank)]) != l) begin
+          route_ok = 1'b0;
+        end
+      end
+      if (o_log_lane[l].valid && o_log_lane[l].subset != log_subset_r[l]) begin
+        log_ok = 1'b0;
+      end
+    end
+    if (o_bank_en != bank_used) begin
+      route_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush || done) begin
+      served_r <= '0;
+    end else if (issue) begin
+      served_r <= served | grant;
+    end
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      if (issue && grant[l]) begin
+        granted_at_r[l] <= subset;
+      end
+    end
+    log_subset_r <= log_subset;
+  end
+
+  // one lane per bank in a subset, each bank routed to its lane
+  property p_bank_exclusive;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) issue |-> !bank_clash;
+  endproperty
+  property p_bank_route;
+    @(posedge i_clk) disable iff (!i_rst_n) o_iss_valid |-> route_ok;
+  endproperty
+
+  // every valid lane granted exactly once per operation
+  property p_exactly_once;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      issue |-> ((grant & ~valid_lanes) == '0) && ((grant & served) == '0) &&
+                (!done || ((served | grant) == valid_lanes));
+  endproperty
+
+  // a lane waits less than the load of its bank, an operation takes the
+  // largest bank load in subsets
+  property p_lane_wait;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      issue |-> lane_wait_ok(grant, subset, lane_load);
+  endproperty
+  property p_slot_length;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      issue |-> (COUNT_W'(subset) < load_max) && (done == (COUNT_W'(subset) == load_max - 1'b1));
+  endproperty
+
+  // the operation is held unchanged across its subsets
+  property p_held;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (issue && !done) |=> (kind == $past(kind)) && (lane == $past(lane)) && (info == $past(info));
+  endproperty
+
+  // the log entry counts the subsets and names the subset of every lane
+  property p_log;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (done && kind == tol_msgmem_pkg::KIND_SLOT)
+      |=> o_log_valid && (32'(o_log_count) == 32'($past(subset)) + 1) && log_ok;
+  endproperty
+
+  function automatic logic lane_wait_ok(input logic [NLANE-1:0] granted,
+                                        input logic [SUBSET_W-1:0] at,
+                                        input logic [NLANE-1:0][COUNT_W-1:0] bound);
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      if (granted[l] && COUNT_W'(at) >= bound[l]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // every lane of an operation is served within NLANE - 1 cycles
   property p_wait_bound;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) busy_r |-> (32'(subset_r) < NLANE);
@@ -268,6 +405,20 @@ module tol_msgmem_arb #(
   assert property (p_gap_range);
   a_bank_in_range :
   assert property (p_bank_in_range);
+  a_bank_exclusive :
+  assert property (p_bank_exclusive);
+  a_bank_route :
+  assert property (p_bank_route);
+  a_exactly_once :
+  assert property (p_exactly_once);
+  a_lane_wait :
+  assert property (p_lane_wait);
+  a_slot_length :
+  assert property (p_slot_length);
+  a_held :
+  assert property (p_held);
+  a_log :
+  assert property (p_log);
 `endif
 
 endmodule

@@ -56,14 +56,49 @@ module tol_rr_arbiter #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // Grants to others are counted for one watched requester at a time, which
+  // moves on when its wait ends. A counter per requester would triple the
+  // simulation model of the 64 bank arbiters of an engine.
+  localparam int unsigned WAIT_W = $clog2(NREQ + 1);
+
+  logic [IDX_W-1:0]  watch_r;
+  logic [WAIT_W-1:0] wait_r;
+  logic              wait_end;
+
+  assign wait_end = !i_request[watch_r] || (i_advance && o_grant[watch_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_r <= '0;
+      wait_r  <= '0;
+    end else if (wait_end) begin
+      watch_r <= (32'(watch_r) == NREQ - 1) ? '0 : watch_r + 1'b1;
+      wait_r  <= '0;
+    end else if (i_advance && found && wait_r != '1) begin
+      wait_r <= wait_r + 1'b1;
+    end
+  end
+
   property p_onehot_grant;
     @(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant);
   endproperty
   property p_grant_requested;
     @(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_request) == '0;
   endproperty
+  property p_grant_index;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_grant_valid == (i_request != '0)) &&
+      (o_grant == (o_grant_valid ? (NREQ'(1) << o_grant_index) : '0));
+  endproperty
   a_onehot_grant : assert property (p_onehot_grant);
   a_grant_requested : assert property (p_grant_requested);
+  a_grant_index : assert property (p_grant_index);
+
+  // a waiting requester sees at most NREQ - 1 grants to others
+  a_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_request[watch_r] && !o_grant[watch_r] && i_advance && o_grant_valid)
+    |-> (32'(wait_r) < NREQ - 1));
 `endif
 
 endmodule
