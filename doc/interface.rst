@@ -1013,7 +1013,8 @@ transfer. Reset clears every control state, empties the ring, every FIFO and
 the output, sets every register to its reset value, clears the counters, the
 frame and the CRC, and marks both table copies invalid, because RAM contents
 are not reset. Every port accepts a transfer in the first cycle after reset
-ends.
+ends, except the AXI4 write data channel, which accepts the beats of a burst
+from the cycle after the burst's address was accepted.
 
 11.2 Flush
 ----------

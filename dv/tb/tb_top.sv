@@ -237,6 +237,12 @@ module tb_top #(
   // beats in consecutive cycles never race with the clearing of tvalid.
   int unsigned next_beat;
 
+  // beat armed by the host for the first cycle after the next reset
+  beat_t       first_beat;
+  bit          first_beat_armed;
+  int unsigned first_beat_due;
+  int unsigned first_beat_sent;
+
   initial begin
     s_tvalid    = 1'b0;
     s_tdata     = '0;
@@ -248,9 +254,22 @@ module tb_top #(
     load_stim();
   end
 
+  initial begin
+    first_beat_armed = 1'b0;
+    first_beat_due   = 0;
+  end
+
+  initial first_beat_sent = 0;
+
   always @(posedge clk) begin
     if (s_tvalid && !(rst_n && s_tready)) beats_lost++;
-    if (stream_go && next_beat < beats.size()
+    if (first_beat_due != first_beat_sent) begin
+      s_tvalid        <= 1'b1;
+      s_tdata         <= first_beat.data;
+      s_tuser         <= first_beat.user;
+      s_tlast         <= first_beat.last;
+      first_beat_sent <= first_beat_due;
+    end else if (stream_go && next_beat < beats.size()
         && cycle + 1 >= go_cycle + beats[next_beat].at) begin
       s_tvalid  <= 1'b1;
       s_tdata   <= beats[next_beat].data;
@@ -652,6 +671,7 @@ module tb_top #(
   //   E              wait until every beat has been sent
   //   N n            wait until n records have been received
   //   K n            reset for n cycles, then continue at once
+  //   A d u l        input beat in the first cycle after the next reset
   //   I v            o_irq must be v
   //   B p            output backpressure of p percent from now on
   task automatic flush_burst(input logic [19:0] base);
@@ -793,8 +813,17 @@ module tb_top #(
         "K": begin
           void'($fscanf(fd, "%d\n", count));
           rst_n = 1'b0;
-          repeat (int'(count)) next_fall();
+          repeat (int'(count) - 1) next_fall();
+          if (first_beat_armed) begin
+            first_beat_due++;
+            first_beat_armed = 1'b0;
+          end
+          next_fall();
           rst_n = 1'b1;
+        end
+        "A": begin
+          void'($fscanf(fd, "%h %h %d\n", first_beat.data, first_beat.user, first_beat.last));
+          first_beat_armed = 1'b1;
         end
         "I": begin
           void'($fscanf(fd, "%h\n", v));

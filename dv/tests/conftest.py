@@ -10,15 +10,7 @@ table.
 
 import pytest
 
-DRAIN_SPLIT = ("the model decodes a window in the cycle its last round closes, so under "
-               "backlog at C = 1 it starts the window before the drain point as an "
-               "ordinary window, where the design, whose windows are still queued, "
-               "makes it the final window; both commit every round once (interface "
-               "section 5.3), but the records differ")
-
 KNOWN_ISSUES = {
-    "test_top.py::test_variants[w2_c1]": DRAIN_SPLIT,
-    "test_top.py::test_drain_with_backlog": DRAIN_SPLIT,
 }
 
 

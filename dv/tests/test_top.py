@@ -115,6 +115,13 @@ def test_checker_catches_each_fault():
     outcome = te.evaluate("checker_ideal", ideal, latency_limit=BOUND)
     assert not outcome.failures, outcome.report()
     assert len(outcome.matched) == 5 and len(outcome.latencies) == 5
+    assert [(d["first"], d["rule"], d["seen"]) for d in outcome.drains] == [(18, False, False)]
+
+    # records of the final window at round 18, as if it had started after the drain
+    final_at_18 = te.synthetic_log(img, source.beats,
+                                   drain_start=lambda stream, first: first == 18 or None)
+    assert [te.header(r.beats)["final"] for r in te.records_in(final_at_18, (0, None))] \
+        == [0, 0, 0, 1]
 
     def planted(change):
         log = copy.deepcopy(ideal)
@@ -142,8 +149,23 @@ def test_checker_catches_each_fault():
         at = [e for e in log.logged if e[1] == bx.REG_IRQ_STATUS][0][0]
         log.irq.append((at - 1, 1))
 
+    def final_too_early(log):
+        log.outputs = list(final_at_18.outputs)
+
+    def ordinary_too_late(log):
+        request = [w[0] for w in log.reg_writes
+                   if w[1] == bx.REG_CTRL and w[2] & te.CTRL_DRAIN][0]
+        ends = [i for i, entry in enumerate(log.outputs) if entry[2]]
+        shift = request + te.READOUT_LAG + 1 - log.outputs[ends[2]][0]
+        log.outputs[ends[1] + 1:] = [(c + shift, d, last)
+                                     for c, d, last in log.outputs[ends[1] + 1:]]
+
     for change in (flip, drop_record, late_record, counter, irq_level):
         assert planted(change), f"planted fault {change.__name__} was not caught"
+    for change in (final_too_early, ordinary_too_late):
+        failures = planted(change)
+        assert any("wrong split" in f for f in failures), \
+            f"planted split {change.__name__} was not caught: {failures[:3]}"
 
 
 # =============================================================================
@@ -313,6 +335,8 @@ def test_drain_with_backlog(sims):
         outcome.fail(f"final windows {finals}")
     if outcome.last_read(bx.REG_CTRL) & te.CTRL_DRAIN:
         outcome.fail("the drain never completed")
+    if [d["rule"] for d in outcome.drains] != [True]:
+        outcome.fail(f"the backlog did not decide the split at the drain: {outcome.drains}")
     backlog = max(((entry[2] >> 16) & 0x1F for entry in outcome.reads(bx.REG_STATUS)),
                   default=None)
     te.note(f"{outcome.name}: largest BACKLOG read {backlog}")
@@ -341,6 +365,64 @@ def test_late_drain(sims):
             outcome.fail(f"final window L {h['length']} C {h['commit']}, expected 8 and 8")
         if h["budget_x"] or h["budget_z"] or h["iter_x"] == 0 or h["iter_z"] == 0:
             outcome.fail(f"final window did not decode freely: {h}")
+    check(outcome)
+
+
+# =============================================================================
+# Ring overflow
+# =============================================================================
+
+# Every window runs to the iteration cap, so window 1 cannot load before the
+# stream has ended. Rounds 0 to 23 fill the ring, no slot frees while the
+# digitizer sends, and every later round overflows.
+OVERFLOW = dict(rounds=28, sigma=0.40, cap=96)
+
+
+@functools.lru_cache(maxsize=None)
+def plan_ring_overflow():
+    rounds, sigma, cap = OVERFLOW["rounds"], OVERFLOW["sigma"], OVERFLOW["cap"]
+    extra = [(bx.REG_CFG_ITER, cap), (bx.REG_CFG_LATENCY, 0xFFFF), (bx.REG_CFG_BUDGET, 0)]
+    img = te.make_image("gross", 12, 6, sigma, extra)
+    source = te.stream("gross", rounds, stim.SEEDS["stats"], sigma)
+    script = te.Script().start(img)
+    script.finish()
+    longest = START + rounds * PERIOD + 5 * cap * te.ITER_CYCLES + 3 * BOUND + 10000
+    return te.Plan("ring_overflow", script, source.beats,
+                   max_cycles=script.go_at + longest)
+
+
+def test_ring_overflow(sims):
+    rounds = OVERFLOW["rounds"]
+    overflowed = list(range(te.RING_ROUNDS, rounds))
+    outcome = sims.run(plan_ring_overflow(),
+                       overflow=lambda segment, stream, number: number >= te.RING_ROUNDS)
+    if not outcome.models or not outcome.models[0].windows:
+        outcome.fail("the model decoded no window")
+        check(outcome)
+    model = outcome.models[0]
+
+    # Window 1 loads no earlier than window 0's start plus its iterations, and
+    # window 0 starts no earlier than the close of round 11.
+    stream = model.all_streams[0]
+    first = model.windows[0]
+    iterations = max(t["result"].iterations for t in first.types)
+    freed = stream.rounds[11].closed_at + iterations * te.ITER_CYCLES
+    last_beat = max(b[0] for b in outcome.log.beats)
+    if freed <= last_beat:
+        outcome.fail(f"window 1 may load in cycle {freed}, before the last beat in cycle "
+                     f"{last_beat}, so the overflowed rounds are not decided")
+    if len(stream.rounds) != rounds:
+        outcome.fail(f"model created {len(stream.rounds)} rounds, expected {rounds}")
+    seen = [r.number for r in stream.rounds if r.overflow]
+    if seen != overflowed:
+        outcome.fail(f"model overflowed rounds {seen}, expected {overflowed}")
+    if model_counters(outcome)["OVERFLOW"] != len(overflowed):
+        outcome.fail(f"model counted {model_counters(outcome)['OVERFLOW']} OVERFLOW")
+    if outcome.log.done and counters(outcome)["OVERFLOW"] != len(overflowed):
+        outcome.fail(f"OVERFLOW reads {counters(outcome)['OVERFLOW']}, expected "
+                     f"{len(overflowed)} for rounds {overflowed[0]}..{overflowed[-1]}")
+    if not any(h["erased"] for h in headers(outcome)):
+        outcome.fail("no record shows the overflowed rounds as erased")
     check(outcome)
 
 
@@ -517,24 +599,45 @@ def test_flush_and_size_change(sims):
 # 5 Reset
 # =============================================================================
 
+FLUSHED_COUNTER = bx.REG_COUNTER0 + 4 * bx.FAULT["FLUSHED"]
+
+
 @functools.lru_cache(maxsize=None)
 def plan_reset_in_traffic():
     img = te.make_image("gross", 12, 6, 0.30)
     source = te.stream("gross", 40, stim.SEEDS["nominal"], 0.30)
+    beat = source.beats[0]
     script = te.Script().start(img)
-    script.until(close_of(source, 17) + 300).reset(5)
+
+    # each reset is followed by an input beat and one access in its first cycle
+    script.until(close_of(source, 17) + 300).first_beat(beat).reset(5)
     script.read(bx.REG_ID)
     for addr in te.FINAL_READS:
         script.read(addr)
-    script.reset(3).reg(bx.REG_IRQ_ENABLE, 0x3FFFF).read(bx.REG_IRQ_ENABLE)
-    script.reset(3).table_read(image.table_address(0, image.TAB_ROW, 0))
-    script.reset(3).table_write(image.table_address(0, image.TAB_GROUP, 0), 0x401, 0xFF,
-                                te.OKAY)
+    script.first_beat(beat).reset(3).reg(bx.REG_IRQ_ENABLE, 0x3FFFF)
+    script.read(bx.REG_IRQ_ENABLE).read(FLUSHED_COUNTER)
+    script.first_beat(beat).reset(3).table_read(image.table_address(0, image.TAB_ROW, 0))
+    script.read(FLUSHED_COUNTER)
+    script.first_beat(beat).reset(3)
+    script.table_write(image.table_address(0, image.TAB_GROUP, 0), 0x401, 0xFF, te.OKAY)
+    script.read(FLUSHED_COUNTER)
     script.reg(bx.REG_CTRL, te.CTRL_CRC_CLEAR)
     script.load(img)
     script.until(START + 24 * PERIOD + 400).reg(bx.REG_CTRL, CTRL_ENABLE)
     script.finish()
     return te.Plan("reset_in_traffic", script, source.beats)
+
+
+def first_cycle_transfers(log, run):
+    """Transfers of each port whose handshake fell in cycle run."""
+    return {
+        "stream beat": [b for b in log.beats if b[0] == run],
+        "AXI4-Lite write": [w for w in log.reg_writes if w[0] == run],
+        "AXI4-Lite read": [r for r in log.reg_reads if r[0] == run],
+        "AXI4 write address": [b for b in log.table_writes if b.cycle == run],
+        "AXI4 write data": [b for b in log.table_writes if b.beats and b.beats[0][0] == run],
+        "AXI4 read": [r for r in log.table_reads if r["cycle"] == run],
+    }
 
 
 def test_reset_in_traffic(sims):
@@ -543,6 +646,33 @@ def test_reset_in_traffic(sims):
         outcome.fail(f"{len(outcome.models)} reset segments, expected 5")
     elif not outcome.models[-1].records:
         outcome.fail("no record after the reset")
+
+    # first cycle after each reset: the armed beat and the scripted access;
+    # AXI4 write data follows its address by one cycle (interface 11.1)
+    wanted = [("AXI4-Lite read",), ("AXI4-Lite write",), ("AXI4 read",),
+              ("AXI4 write address",)]
+    for number, (run, ports) in enumerate(zip(outcome.log.runs[1:], wanted), 1):
+        seen = first_cycle_transfers(outcome.log, run)
+        for port in ("stream beat",) + ports:
+            if len(seen[port]) != 1:
+                outcome.fail(f"segment {number}: {len(seen[port])} {port} transfers in "
+                             f"cycle {run}, the first after the reset, expected 1")
+        if "AXI4 write address" in ports:
+            data = first_cycle_transfers(outcome.log, run + 1)["AXI4 write data"]
+            if len(data) != 1:
+                outcome.fail(f"segment {number}: {len(data)} AXI4 write data transfers in "
+                             f"cycle {run + 1}, the second after the reset, expected 1")
+        if number < len(outcome.models):
+            flushed = [e for e in outcome.models[number].events
+                       if e[0] == run and e[1] == "FLUSHED"]
+            if not flushed:
+                outcome.fail(f"segment {number}: the model counted no FLUSHED beat in "
+                             f"cycle {run}")
+            if not [e for e in outcome.log.logged
+                    if e[1] == FLUSHED_COUNTER and outcome.log.runs[number] <= e[0]
+                    and (number + 1 >= len(outcome.log.runs)
+                         or e[0] < outcome.log.runs[number + 1])]:
+                outcome.fail(f"segment {number}: FLUSHED was not read back")
     check(outcome)
 
 

@@ -44,6 +44,14 @@ BOUND = 4608
 PERIOD = 768
 START = 32
 ITER_CYCLES = 144
+RING_ROUNDS = 24
+
+# Slack of the drain split check. The readout of a window ends a few cycles
+# before its last record beat, and a window starts a few cycles after its
+# start conditions hold; neither figure is given as a number, so both bounds
+# are wide and a request that falls between them is left undecided.
+READOUT_LAG = 32
+START_SLACK = 64
 
 CTRL_ENABLE, CTRL_FLUSH, CTRL_DRAIN, CTRL_SWAP, CTRL_CRC_CLEAR = 1, 2, 4, 8, 16
 ALGO_FLOODING = 2
@@ -228,6 +236,10 @@ class Script:
     def reset(self, cycles):
         return self.add(f"K {int(cycles)}", int(cycles))
 
+    def first_beat(self, beat):
+        """Input beat in the first cycle after the next reset."""
+        return self.add(f"A {beat.tdata:032x} {beat.tuser:012x} {int(beat.tlast)}", 0)
+
     def irq(self, level):
         return self.add(f"I {int(level)}", 0)
 
@@ -387,9 +399,11 @@ class TopModel(bx.BlockModel):
     the design's RAM holds unknown values where the model reads 0.
     """
 
-    def __init__(self, params=None, budget=None, timed=False):
+    def __init__(self, params=None, budget=None, timed=False, overflow=None,
+                 drain_start=None):
         self.timed = timed
-        super().__init__(params, budget=budget)
+        super().__init__(params, budget=budget, overflow=overflow,
+                         drain_start=drain_start)
 
     def reset(self):
         super().reset()
@@ -397,6 +411,18 @@ class TopModel(bx.BlockModel):
         self.written = set()
         self.read_known = []
         self.last_iterations = 0
+        self.drains = []
+
+    def _request_drain(self):
+        stream = self.stream
+        open_round = stream.current is not None and not stream.current.closed
+        self.drains.append((stream.number, self.now, len(stream.rounds) - 1, open_round))
+        super()._request_drain()
+
+    def _close(self, round_):
+        if not round_.closed:
+            round_.closed_at = self.now
+        super()._close(round_)
 
     def _start_stream(self, start):
         super()._start_stream(start)
@@ -558,6 +584,7 @@ class Outcome:
     failures: list = field(default_factory=list)
     latencies: list = field(default_factory=list)
     matched: list = field(default_factory=list)
+    drains: list = field(default_factory=list)
     budget_limited: int = 0
     sim_seconds: float = 0.0
     model_seconds: float = 0.0
@@ -631,9 +658,9 @@ def simulate(binary, name, script, beats=(), bp=0, seed=1, max_cycles=None,
     return log, seconds, problems
 
 
-def replay(log, span, timed=False, budget=None):
+def replay(log, span, timed=False, budget=None, **hooks):
     """Model of one segment, finished at the segment's last cycle."""
-    model = TopModel(budget=budget, timed=timed)
+    model = TopModel(budget=budget, timed=timed, **hooks)
     model.run(transactions(log, span))
     end = span[1] if span[1] is not None else (log.done["cycle"] if log.done else model.now)
     model.finish(max(model.now, end - 1))
@@ -657,14 +684,14 @@ def pair_windows(records, views):
     return pairs
 
 
-def replay_with_budget(log, span, timed=False, passes=6):
+def replay_with_budget(log, span, timed=False, passes=6, **hooks):
     """Replay, taking the iteration counts of budget-limited windows from
     the design as the model's budget input (see the model's notes)."""
     budget = {}
     model = None
     dut = [r for r in records_in(log, span) if r.complete]
     for _ in range(passes):
-        model = replay(log, span, timed, budget or None)
+        model = replay(log, span, timed, budget or None, **hooks)
         wanted = {}
         for record, view in pair_windows(dut, model.windows):
             h = header(record.beats)
@@ -688,6 +715,7 @@ class Plan:
     bp: int = 0
     seed: int = 1
     extra: dict = field(default_factory=dict)
+    max_cycles: int = None
 
 
 class Batch:
@@ -710,12 +738,12 @@ class Batch:
         if plan.name not in self.futures:
             self.futures[plan.name] = self.pool.submit(
                 simulate, self.binary, plan.name, plan.script, plan.beats, plan.bp,
-                plan.seed)
+                plan.seed, plan.max_cycles)
         return self.futures[plan.name]
 
-    def run(self, plan, timed=False, latency_limit=None):
+    def run(self, plan, timed=False, latency_limit=None, overflow=None):
         log, seconds, problems = self.submit(plan).result()
-        outcome = evaluate(plan.name, log, timed, latency_limit)
+        outcome = evaluate(plan.name, log, timed, latency_limit, overflow)
         outcome.sim_seconds = seconds
         outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
         note(outcome.summary())
@@ -725,8 +753,12 @@ class Batch:
         self.pool.shutdown(wait=True, cancel_futures=True)
 
 
-def evaluate(name, log, timed=False, latency_limit=None):
-    """Replay the model on a parsed log and compare everything."""
+def evaluate(name, log, timed=False, latency_limit=None, overflow=None):
+    """Replay the model on a parsed log and compare everything.
+
+    ``overflow`` names the rounds that overflow the ring, as
+    ``overflow(segment, stream, round) -> bool``.
+    """
     outcome = Outcome(name, log, [])
     if log.done is None or not log.runs:
         outcome.fail(f"{name}: the run did not finish, nothing compared")
@@ -735,7 +767,14 @@ def evaluate(name, log, timed=False, latency_limit=None):
     spans = segments(log)
     for number, span in enumerate(spans):
         cut = span[1] is not None
-        model, budget = replay_with_budget(log, span, timed)
+        hooks = {}
+        if overflow is not None:
+            hooks["overflow"] = functools.partial(overflow, number)
+        model, budget = replay_with_budget(log, span, timed, **hooks)
+        choices = drain_splits(outcome, model, log, span, number)
+        if any(model_choice(model, *key) != choice for key, choice in choices.items()):
+            hooks["drain_start"] = lambda stream, first: choices.get((stream, first))
+            model, budget = replay_with_budget(log, span, timed, **hooks)
         outcome.models.append(model)
         outcome.budget_limited += len(budget)
         compare_records(outcome, model, log, span, cut, number)
@@ -747,6 +786,100 @@ def evaluate(name, log, timed=False, latency_limit=None):
     check_drain_completion(outcome)
     check_irq(outcome)
     return outcome
+
+
+# =============================================================================
+# Drain split
+# =============================================================================
+
+def model_choice(model, stream, first):
+    """True when the model made the window at round first a final window."""
+    for view in model.windows + ([model.in_flight[1]] if model.in_flight else []):
+        if view.stream == stream and view.first == first:
+            return view.final
+    return None
+
+
+def drain_splits(outcome, model, log, span, segment):
+    """Split of the last rounds at every drain, decided from the ports.
+
+    Section 5.3 leaves one window open to both splits: the window that ends
+    at the drain point, when that round closed before the request. It is an
+    ordinary window if it started before the request and the final window
+    otherwise. The window starts once its last round has closed and the
+    readout of the window before it has ended, and that readout ends shortly
+    before the previous record's last beat, so the start lies in
+    [lo, hi] below. The rule decides when the request is outside that range.
+    A decided split that the design did not take is a failure. Returns
+    {(stream, first round): started after the request} for the model.
+    """
+    dut = [r for r in records_in(log, span) if r.complete]
+    by_window = {(view.stream, view.number): record
+                 for record, view in pair_windows(dut, model.windows)}
+    width = model.config.w if model.config else 0
+    choices = {}
+    for stream_number, request, point, closed_by_drain in model.drains:
+        stream = model.all_streams[stream_number]
+        views = [v for v in model.windows if v.stream == stream_number
+                 and v.first + v.length - 1 == point
+                 and (not v.final or v.length == width)]
+        if not views:
+            continue
+        view = views[0]
+        closed = getattr(stream.rounds[point], "closed_at", request)
+        previous = by_window.get((stream_number, view.number - 1))
+        if closed_by_drain:
+            lo = hi = closed
+        elif view.number == 0:
+            lo, hi = closed, closed + START_SLACK
+        elif previous is None:
+            lo, hi = None, None
+        else:
+            lo = max(closed, previous.last - READOUT_LAG)
+            hi = max(closed, previous.last) + START_SLACK
+        if closed_by_drain:
+            rule = True
+        elif lo is None:
+            rule = None
+        else:
+            rule = True if lo > request else False if hi < request else None
+
+        # the design's choice, from the header of its record of this window
+        seen = None
+        tag = view.tags[0] if view.tags else 0
+        for record in dut:
+            h = header(record.beats)
+            if h["window"] == view.number and h["tag"] == tag \
+                    and record.first > stream.start:
+                if h["final"] and h["length"] == width:
+                    seen = True
+                elif not h["final"] and h["length"] == width:
+                    seen = False
+                break
+
+        where = (f"{outcome.name} segment {segment}: drain of stream {stream_number} "
+                 f"requested in cycle {request}, window {view.number} (rounds "
+                 f"{view.first}..{point}, last round closed in cycle {closed})")
+        span_text = "unknown" if lo is None else f"{lo}..{hi}"
+        if rule is not None and seen is not None and seen != rule:
+            outcome.fail(f"{where}: wrong split, the design made it "
+                         f"{'the final' if seen else 'an ordinary'} window, but it "
+                         f"could start only in cycles {span_text}, "
+                         f"{'after' if rule else 'before'} the request, so the "
+                         f"window must be {'final' if rule else 'ordinary'}")
+        choice = rule if rule is not None else seen
+        if choice is not None:
+            choices[(stream_number, view.first)] = choice
+        outcome.drains.append(dict(segment=segment, stream=stream_number,
+                                   window=view.number, first=view.first,
+                                   request=request, start=(lo, hi), rule=rule,
+                                   seen=seen))
+        if rule is None:
+            note(f"{where}: start in cycles {span_text}, the split is not decided "
+                 f"by the request, the design's "
+                 f"{'none' if seen is None else 'final' if seen else 'ordinary'} "
+                 f"choice is taken")
+    return choices
 
 
 def compare_records(outcome, model, log, span, cut, segment):
@@ -1064,12 +1197,13 @@ def matrix_from_row_words(words_by_index, n, m, groups, ncp):
 # Synthetic log for checking the checker
 # =============================================================================
 
-def synthetic_log(img, beats, delay=3000):
+def synthetic_log(img, beats, delay=3000, drain_start=None):
     """Port log of an ideal run built without a simulator.
 
     The image, swap and enable are placed on consecutive cycles, the beats
     follow, a drain ends the stream, and every record the model produces
-    leaves ``delay`` cycles after its deadline start.
+    leaves ``delay`` cycles after its deadline start. ``drain_start`` is
+    handed to the model that makes the records.
     """
     log = Log()
     log.runs = [0]
@@ -1090,7 +1224,7 @@ def synthetic_log(img, beats, delay=3000):
     end = drain + 4 * BOUND
     log.done = dict(cycle=end, errors=0, records=0, lost=0)
 
-    model = replay(log, (0, None))
+    model = replay(log, (0, None), drain_start=drain_start)
     previous = None
     for beats_out, view in zip(model.records, model.windows):
         start = view.stamp if not view.final else max(view.drain_cycle, previous or 0)
@@ -1102,7 +1236,7 @@ def synthetic_log(img, beats, delay=3000):
     for address in FINAL_READS:
         end += 2
         log.reg_reads.append((end, address, 0, OKAY))
-    final = replay(log, (0, None))
+    final = replay(log, (0, None), drain_start=drain_start)
     for cycle, address, value, resp in final.reads:
         log.logged.append((cycle, address, value if value is not None else 0, resp, "L"))
     log.done["cycle"] = end + 4

@@ -45,7 +45,7 @@ Tables are held as 64-bit words exactly as written, and the decoder tables,
 masks and noise entries are decoded from those words at every accepted
 swap, so the model checks the word formats independently of the compiler.
 
-Three quantities depend on decoder timing and are inputs here:
+Four quantities depend on decoder timing and are inputs here:
 
 ``budget``
     Iterations the cycle budget lets a window run. The default None never
@@ -68,6 +68,14 @@ Three quantities depend on decoder timing and are inputs here:
     which a pending swap is performed, which windows a flush abandons and
     the cycle of the UNCONVERGED and WINDOW events. Latency, LATENCY_MAX,
     ITER_LEN, BUSY, RING_LEVEL and BACKLOG are not modelled.
+``drain_start``
+    Callable ``drain_start(stream, first) -> bool or None`` for the window
+    that starts at round ``first`` and ends at the drain point. True means
+    it started after the drain request, so it is the final window of a
+    drain, and the model holds it back until the request. False means it
+    started before the request as an ordinary window, even where the
+    model's own engines were still busy then. None, the default, leaves
+    the choice to the model's own timing.
 
 A RAM word that was never written reads 0 in the model, whereas the design
 holds an unknown value.
@@ -543,11 +551,12 @@ class BlockModel:
     """Bit-exact transaction-level model of tol_top (see module notes)."""
 
     def __init__(self, params=None, budget=None, overflow=None,
-                 window_cycles=None, debug=True):
+                 window_cycles=None, drain_start=None, debug=True):
         self.sizes = Sizes.of(params)
         self.budget = budget
         self.overflow = overflow
         self.window_cycles = window_cycles
+        self.drain_start = drain_start
         self.debug = debug
         self.reset()
 
@@ -932,17 +941,24 @@ class BlockModel:
         stream = self.stream
         cfg = self.config
         first = stream.next_first
+        started = self._drain_start(stream, first)
         if stream.drain_point is not None:
             left = stream.drain_point + 1 - first
-            if left > cfg.w:
+            if left > cfg.w or (left == cfg.w and started is False):
                 return first, cfg.w, cfg.c, False
             if left > 0:
                 return first, left, left, True
             return None
         last = first + cfg.w - 1
-        if last < len(stream.rounds) and stream.rounds[last].closed:
-            return first, cfg.w, cfg.c, False
-        return None
+        if started or last >= len(stream.rounds) \
+                or not stream.rounds[last].closed:
+            return None
+        return first, cfg.w, cfg.c, False
+
+    def _drain_start(self, stream, first):
+        if self.drain_start is None:
+            return None
+        return self.drain_start(stream.number, first)
 
     def _schedule(self):
         """Perform a pending swap and start windows while the engines idle."""
