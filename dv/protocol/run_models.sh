@@ -6,7 +6,7 @@ set -u
 
 HERE=$(cd "$(dirname "$0")" && pwd)
 ROOT=$(cd "$HERE/../.." && pwd)
-BUILD=$ROOT/build/protocol
+BUILD=$ROOT/build/${TOL_BUILD_PREFIX:+$TOL_BUILD_PREFIX/}protocol
 LIMIT=300
 
 # tools
@@ -95,6 +95,10 @@ check round_tag_draft_first      tol_round_tag.m "good round lost"              
 check round_tag_draft_pair       tol_round_tag.m "round holds samples of another"   ORDERED_PAIR=false
 check round_tag_draft_resync     tol_round_tag.m "round holds samples of another"   RESYNC_FILL=false
 check round_tag_draft_late       tol_round_tag.m "dropped without an erased round"  CANDIDATE_FIRST=false
+
+# round-tag rules with a slower refill, where a resynchronization can be rate limited
+check round_tag_rate_limited     tol_round_tag.m pass                               RATE=3
+check round_tag_rate_limit_cover tol_round_tag.m "rate-limited resynchronization reached" RATE=3 COVER_RATE_LIMIT=true
 
 # posterior pipeline, with bank conflicts and at full rate
 check posterior_pipe             tol_posterior_pipe.m pass

@@ -31,6 +31,9 @@ const
   RESYNC_FILL     : true;
   CANDIDATE_FIRST : true;
 
+  -- true stops at the first rate-limited resynchronization, to show it is reached
+  COVER_RATE_LIMIT : false;
+
   GHOST_OLD  : -7;
 
 type
@@ -320,25 +323,32 @@ var count : 0..CONFIRM;
 var need  : 1..CONFIRM;
 begin
   -- candidate update
+  -- The count saturates at CONFIRM, which a rate-limited attempt can leave
+  -- behind. Every count from CONFIRM up acts the same.
   if candidate.valid & t = candidate.tag then
     count := candidate.count;
   elsif candidate.valid & t = (candidate.tag + 1) % TAGS then
-    count := candidate.count + 1;
+    if candidate.count < CONFIRM then
+      count := candidate.count + 1;
+    else
+      count := CONFIRM;
+    end;
   else
     count := 1;
   end;
+  candidate.valid := true;
+  candidate.tag := t;
+  candidate.count := count;
 
   if count < CONFIRM then
-    candidate.valid := true;
-    candidate.tag := t;
-    candidate.count := count;
     drop_held();
     return;
   end;
 
-  -- resynchronize, rate limit leaves the candidate as it was
+  -- resynchronize, rate limit keeps the new candidate
   if RESYNC_FILL then need := CONFIRM; else need := 1; end;
   if tokens < need then
+    assert !COVER_RATE_LIMIT "rate-limited resynchronization reached";
     drop_held();
     return;
   end;

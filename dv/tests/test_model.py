@@ -384,7 +384,7 @@ def ref_decode(checks, prior, detectors, cfg):
                 hard = [value < 0 for value in values]
                 if d ^ (sum(hard) & 1):
                     count += 1
-                    unsat_edges += [(abs(value), v)
+                    unsat_edges += [(min(abs(value), 255), v)
                                     for value, v in zip(values, edges)]
                 new = _ref_check(q, d, cfg)
                 damped = [_clamp(r + (((8 - cfg.beta) * (rn - r)) >> 3), 127)
@@ -506,6 +506,41 @@ def test_decoder_matches_reference_on_gross(gross_tables, gross):
 # Section 6 rules on directed cases
 # =============================================================================
 
+# The min-sum iterations run in the compiled kernel. The block code, which
+# still runs sum-product, must give the same windows.
+@pytest.mark.parametrize("config", [CONFIGS[0], CONFIGS[2], CONFIGS[4],
+                                    CONFIGS[6], CONFIGS[9]],
+                         ids=["layered", "flooding", "restarts",
+                              "flooding_restarts", "osc"])
+def test_kernel_matches_block_code(small_tables, config, monkeypatch):
+    rng = np.random.default_rng(stim.SEEDS["faults"] + 1)
+    compared = 0
+    for ptype in (0, 1):
+        engine = decoder.engine_table_from_compiled(small_tables[ptype])
+        for length in (1, 2, 3):
+            graph = decoder.WindowGraph(engine, length)
+            for spread in (12, 80, 400):
+                prior = rng.integers(-spread, spread + 1, graph.size)
+                det = rng.random(length * graph.m) < 0.3
+                results = []
+                for use in (True, False):
+                    monkeypatch.setattr(decoder, "USE_KERNEL", use)
+                    results.append((
+                        decoder.decode(graph, prior, det, config),
+                        floatmodel.decode_float(graph, prior.astype(float),
+                                                det, config)))
+                for kernel, block in zip(*results):
+                    assert kernel.counts == block.counts
+                    assert kernel.decimated == block.decimated
+                    assert (kernel.iterations, kernel.restarts,
+                            kernel.converged, kernel.best_count) == \
+                        (block.iterations, block.restarts, block.converged,
+                         block.best_count)
+                    assert np.array_equal(kernel.state, block.state)
+                    compared += 1
+    assert compared == 36
+
+
 def _find_zero_count_change(small_tables, flooding=False):
     rng = np.random.default_rng(12345)
     table = small_tables[0]
@@ -557,6 +592,40 @@ def test_flooding_credits_state_before_iteration(small_tables):
     assert np.array_equal(got.state, prior < 0)
     layered = decoder.decode(graph, prior, det.ravel(), decoder.DecodeConfig())
     assert layered.converged and layered.iterations == 1
+
+
+# One check over data variables 0 and 1 and measurement variable 2, window
+# length 1, detector 1, cap 1 and one restart. Every edge is read at its prior,
+# so the only check stays unsatisfied and each edge is a candidate. Ranks are
+# min(|L|, 255), the lowest index wins a tie.
+DECIMATION_CASES = [
+    ((300, 260, 400), 0),
+    ((255, 511, 256), 0),
+    ((460, 270, 255), 0),
+    ((300, 254, 400), 1),
+    ((511, 256, 254), 2),
+]
+
+
+@pytest.mark.parametrize("prior, candidate", DECIMATION_CASES,
+                         ids=[f"{a}_{b}_{c}" for (a, b, c), _ in
+                              DECIMATION_CASES])
+def test_decimation_rank_is_capped_at_255(prior, candidate):
+    engine = decoder.EngineTable(n=2, m=1, groups=[[(0, 0, (0, 1))]],
+                                 layers=[(0, 0)])
+    graph = decoder.WindowGraph(engine, 1)
+    config = decoder.DecodeConfig(cap=1, restarts=1)
+    got = decoder.decode(graph, np.array(prior), np.array([True]), config)
+    assert got.runs[0]["counts"] == [1]
+    assert got.runs[0]["candidate"] == candidate
+    # every hard decision is 0 after the first run, so the prior goes to -511
+    assert got.decimated == [(candidate, -511)]
+
+    # with one prior negative the check is satisfied and the restart converges
+    expected = np.zeros(3, dtype=bool)
+    expected[candidate] = True
+    assert got.restarts == 1 and got.converged and got.iterations == 2
+    assert np.array_equal(got.state, expected)
 
 
 def test_budget_override_limits_iterations(small_tables):

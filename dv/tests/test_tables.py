@@ -253,13 +253,45 @@ def test_timing_padding_and_stall():
     assert timing.idle == 0
 
 
+# Nine slots, so the last layer reads for 4 cycles with the idle one. (0, 1)
+# reads 9..13 behind the writes of (0, 2) and writes until 17, where the next
+# (0, 0) may start. Stalls are 3 before (0, 0) and 3 before (0, 1), and the
+# padding of (0, 0) to 13 + 4 - 3 = 14 is hidden by its stall.
 def test_timing_odd_slot_idle():
     sequence = [(0, 0), (0, 2), (0, 1)]
     timing = compiler.simulate(sequence, [3], [3], lat=0)
     assert timing.idle == 1
-    assert timing.first == 15
-    assert timing.cycles == 15
-    assert timing.stall == 5
+    assert timing.first == 17
+    assert timing.cycles == 17
+    assert timing.stall == 6
+    assert timing.padding == 1
+
+
+# Three independent one-slot layers of 3 cycles. The last one reads 6..10 with
+# the idle cycle, and the next read may end no earlier than 10 + 4, so the
+# next iteration starts at 11.
+def test_timing_odd_slot_idle_padding():
+    sequence = [(0, 0), (1, 2), (2, 4)]
+    timing = compiler.simulate(sequence, [3, 3, 3], [1, 1, 1], lat=0)
+    assert timing.idle == 1
+    assert timing.first == 11
+    assert timing.cycles == 11
+    assert timing.stall == 0
+    assert timing.padding == 1
+
+
+# cube8 X at W = 3: one group of 5 slots and 5 read cycles, LAT 40. Round 2
+# reads 100..106 with the idle cycle, round 0 of the next iteration waits for
+# the writes of round 1 (100) and is padded to 106 + 6 - 5.
+def test_cube8_odd_slot_iteration_length():
+    table = compiler.compile_table(codes.cube8(), 0, 3, 1)
+    assert table.slots == [5]
+    assert table.layers == [(0, 0), (0, 1), (0, 2)]
+    assert table.timing.idle == 1
+    assert table.timing.cycles == 107
+    assert table.timing.first == 107
+    registers = dict(image.register_values(table, table))
+    assert registers[image.REG_CFG_COST] & 0xFFFF == 107
 
 
 def test_timing_dependency_latency():

@@ -48,8 +48,10 @@ Timing
     previous read length (padding). The write phase of a layer starts LAT
     cycles after its read end and lasts as long as its read phase, and a
     layer dependent on an earlier layer starts reading only once that write
-    phase has ended (stall). An iteration whose slot count is odd ends with
-    one idle cycle. The steady-state iteration length goes to CFG_COST.
+    phase has ended (stall). An iteration whose slot count is odd gets one
+    idle cycle before its last slot, so the last layer's read phase, its
+    write phase and the padding of the next layer are one cycle longer. The
+    steady-state iteration length goes to CFG_COST.
 
 Test options
     ``order="conflict"`` gives a table with a bank conflict in every data
@@ -592,9 +594,9 @@ def simulate(sequence, read_cycles, slots, lat, iterations=8,
         stall = padding = 0
         for place, layer in enumerate(sequence):
             length = read_cycles[layer[0]]
+            if place == len(sequence) - 1:
+                length += idle
             earliest = prev_end
-            if place == 0 and iteration > 0:
-                earliest += idle
             padded = max(earliest, prev_end + prev_length - length)
             ready = max((end for other, end in write_end.items()
                          if dependent(layer, other)), default=0)

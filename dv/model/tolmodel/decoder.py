@@ -29,6 +29,7 @@ from .fixed import LLR_MAX, SP_FRAC, SP_RES, lse_table, sat8, sat10
 
 COLUMN_NONE = 0x7FF
 CHECK_NONE = 0x3FF
+RANK_MAX = 255
 
 
 # =============================================================================
@@ -162,6 +163,7 @@ class IntegerArithmetic:
 
     dtype = np.int64
     fixed = LLR_MAX
+    kernel_mode = 0
 
     def __init__(self, config):
         self.config = config
@@ -183,6 +185,9 @@ class IntegerArithmetic:
 
     def accumulate(self, total, message):
         return sat10(total + message)
+
+    def rank(self, magnitude):
+        return np.minimum(magnitude, RANK_MAX)
 
 
 # =============================================================================
@@ -221,6 +226,35 @@ class WindowGraph:
                 continue
             self.layer_keys.append((g, t))
             self.blocks.append(self._layer_blocks(g, t, len(self.blocks)))
+
+    def flat(self):
+        """Rows in processing order as arrays for the compiled kernel.
+
+        Returns (edge start per row and one past the last, edge variables,
+        detector index per row, message offset per row). Blocks with the
+        same layer and rows share their messages, as in ``_Run``.
+        """
+        if getattr(self, "_flat", None) is None:
+            starts, variables, detectors, offsets = [0], [], [], []
+            bases = {}
+            size = 0
+            for layer_blocks in self.blocks:
+                for block in layer_blocks:
+                    key = (self.layer_keys[block.layer], tuple(block.rows))
+                    degree = block.variables.shape[1]
+                    if key not in bases:
+                        bases[key] = size
+                        size += block.variables.size
+                    for i, row in enumerate(block.variables):
+                        variables.extend(int(v) for v in row)
+                        starts.append(len(variables))
+                        detectors.append(int(block.detector_index[i]))
+                        offsets.append(bases[key] + i * degree)
+            self._flat = (np.array(starts, dtype=np.int64),
+                          np.array(variables, dtype=np.int64),
+                          np.array(detectors, dtype=np.int64),
+                          np.array(offsets, dtype=np.int64), size)
+        return self._flat
 
     def _row_edges(self, check, columns, t):
         n, m, length = self.n, self.m, self.length
@@ -286,6 +320,11 @@ class _Run:
     def __init__(self, graph, prior, arithmetic):
         self.posterior = prior.copy()
         self.messages = {}
+        self.flat = None
+        if _use_kernel(arithmetic):
+            size = graph.flat()[4]
+            self.flat = np.zeros(size, dtype=arithmetic.dtype)
+            return
         for layer_blocks in graph.blocks:
             for block in layer_blocks:
                 key = (graph.layer_keys[block.layer], tuple(block.rows))
@@ -294,8 +333,192 @@ class _Run:
                                                   dtype=arithmetic.dtype)
 
 
+# =============================================================================
+# Compiled kernel
+# =============================================================================
+
+# Min-sum iterations run in a numba kernel when numba is present. It walks
+# the rows one at a time in processing order, which gives the same values as
+# the block code because the rows of one block never share a variable.
+USE_KERNEL = True
+_KERNEL = None
+_FINITE = 1.0e12
+
+
+def _build_kernel(integer):
+    import numba
+
+    jit = numba.njit(cache=False)
+    if integer:
+        @jit
+        def extrinsic_of(value):
+            return min(max(value, -511), 511)
+
+        @jit
+        def message_of(value):
+            return min(max(value, -127), 127)
+
+        @jit
+        def scale(alpha, other):
+            return (alpha * other) >> 4
+
+        @jit
+        def damp(old, new, beta):
+            return min(max(old + (((8 - beta) * (new - old)) >> 3), -127),
+                       127)
+
+        @jit
+        def rank_of(value):
+            return min(abs(value), 255)
+    else:
+        @jit
+        def extrinsic_of(value):
+            return min(max(value, -_FINITE), _FINITE)
+
+        @jit
+        def message_of(value):
+            return value
+
+        @jit
+        def scale(alpha, other):
+            return alpha / 16.0 * other
+
+        @jit
+        def damp(old, new, beta):
+            return old + (8 - beta) / 8.0 * (new - old)
+
+        @jit
+        def rank_of(value):
+            return abs(value)
+
+    @jit
+    def run_iteration(flooding, alpha, beta, starts, variables, detector_rows,
+                      offsets, posterior, messages, detectors, prior,
+                      scratch_q, scratch_new):
+        count = 0
+        changed = False
+        best_rank = rank_of(prior[0])
+        best_var = -1
+        total = prior.copy()
+        source = posterior.copy() if flooding else posterior
+        rows = len(starts) - 1
+        for r in range(rows):
+            e0 = starts[r]
+            degree = starts[r + 1] - e0
+            base = offsets[r]
+            d = detectors[detector_rows[r]]
+
+            # split, parity and the two smallest magnitudes
+            parity = d
+            negatives = d
+            low1 = abs(message_of(extrinsic_of(source[variables[e0]]
+                                               - messages[base])))
+            low2 = low1
+            for i in range(degree):
+                value = source[variables[e0 + i]]
+                q = message_of(extrinsic_of(value - messages[base + i]))
+                scratch_q[i] = q
+                if value < 0:
+                    parity = not parity
+                if q < 0:
+                    negatives = not negatives
+                magnitude = abs(q)
+                if i == 0:
+                    low1 = magnitude
+                elif i == 1:
+                    if magnitude < low1:
+                        low2 = low1
+                        low1 = magnitude
+                    else:
+                        low2 = magnitude
+                elif magnitude < low1:
+                    low2 = low1
+                    low1 = magnitude
+                elif magnitude < low2:
+                    low2 = magnitude
+
+            # new messages
+            for i in range(degree):
+                if degree < 2:
+                    scratch_new[i] = 0
+                    continue
+                other = low2 if abs(scratch_q[i]) == low1 else low1
+                magnitude = scale(alpha, other)
+                if negatives != (scratch_q[i] < 0):
+                    scratch_new[i] = -magnitude
+                else:
+                    scratch_new[i] = magnitude
+
+            # candidate of an unsatisfied row
+            if parity:
+                count += 1
+                for i in range(degree):
+                    variable = variables[e0 + i]
+                    rank = rank_of(source[variable])
+                    if best_var < 0 or rank < best_rank or \
+                            (rank == best_rank and variable < best_var):
+                        best_rank = rank
+                        best_var = variable
+
+            # damping and writes
+            for i in range(degree):
+                variable = variables[e0 + i]
+                old = messages[base + i]
+                damped = damp(old, scratch_new[i], beta)
+                messages[base + i] = damped
+                if flooding:
+                    total[variable] = extrinsic_of(total[variable] + damped)
+                else:
+                    value = source[variable]
+                    written = extrinsic_of(extrinsic_of(value - old) + damped)
+                    if (written < 0) != (value < 0):
+                        changed = True
+                    posterior[variable] = written
+        if flooding:
+            posterior[:] = total
+        return count, changed, best_var
+
+    return run_iteration
+
+
+def _use_kernel(arithmetic):
+    global _KERNEL, USE_KERNEL
+    mode = getattr(arithmetic, "kernel_mode", None)
+    if not USE_KERNEL or mode is None or arithmetic.config.sum_product:
+        return False
+    if _KERNEL is None:
+        try:
+            _KERNEL = (_build_kernel(True), _build_kernel(False))
+        except ImportError:
+            USE_KERNEL = False
+            return False
+    return True
+
+
+def _iteration_kernel(graph, run, detectors, arithmetic, flooding, prior):
+    starts, variables, detector_rows, offsets, _ = graph.flat()
+    before = run.posterior < 0
+    width = int(np.diff(starts).max(initial=1))
+    scratch_q = np.zeros(width, dtype=arithmetic.dtype)
+    scratch_new = np.zeros(width, dtype=arithmetic.dtype)
+    count, changed, best_var = _KERNEL[arithmetic.kernel_mode](
+        flooding, arithmetic.config.alpha,
+        arithmetic.config.beta, starts, variables, detector_rows, offsets,
+        run.posterior, run.flat, detectors,
+        np.asarray(prior, dtype=arithmetic.dtype), scratch_q, scratch_new)
+    return int(count), bool(changed), \
+        None if best_var < 0 else int(best_var), before
+
+
+# =============================================================================
+# Decoder
+# =============================================================================
+
 def _iteration(graph, run, detectors, arithmetic, flooding, prior):
     """One iteration; returns (count, changed, candidate, state_before)."""
+    if run.flat is not None:
+        return _iteration_kernel(graph, run, detectors, arithmetic, flooding,
+                                 prior)
     count = 0
     changed = False
     best_abs = None
@@ -326,7 +549,7 @@ def _iteration(graph, run, detectors, arithmetic, flooding, prior):
                 run.posterior[variables] = written
             if np.any(unsatisfied):
                 count += int(unsatisfied.sum())
-                magnitude = np.abs(posterior[unsatisfied])
+                magnitude = arithmetic.rank(np.abs(posterior[unsatisfied]))
                 names = variables[unsatisfied]
                 low = magnitude.min()
                 name = int(names[magnitude == low].min())

@@ -8,7 +8,9 @@ restarts, decimation, best state, oscillation) with float64 arithmetic:
 LLRs in nats from the unquantized noise coefficient c = pi / (2 sigma^2),
 messages without saturation or rounding, the exact box-plus and the exact
 normalization ALPHA / 16 and damping (8 - BETA) / 8. A decimated prior is
-set to +/-FIXED, large enough to dominate every message.
+set to +/-FIXED, large enough to dominate every message, and decimation
+candidates are ranked on the full |L| because the 255 cap belongs to the
+integer format.
 
 Logical failure of a window
 ---------------------------
@@ -101,6 +103,7 @@ def sum_product_float(q, d):
 class FloatArithmetic:
     dtype = np.float64
     fixed = FIXED
+    kernel_mode = 1
 
     def __init__(self, config):
         self.config = config
@@ -123,6 +126,9 @@ class FloatArithmetic:
 
     def accumulate(self, total, message):
         return np.minimum(np.maximum(total + message, -FINITE), FINITE)
+
+    def rank(self, magnitude):
+        return magnitude
 
 
 def decode_float(graph, prior, detectors, config, budget=None):
@@ -326,14 +332,16 @@ class _Sweeper:
     def stream(self, job):
         from . import stim
 
-        number, limit, keep = job
+        number, limit, keep, kinds, keep_inputs = job
         stimulus = stim.generate(self.code, self.rounds, self.seed + number,
                                  sigma_x=self.sigma, sigma_z=self.sigma)
         part = SweepResult()
         trace = [] if keep else None
+        inputs = [] if keep_inputs else None
         _sweep_stream(stimulus, self.model, self.judges, self.graphs,
-                      self.config, self.w, self.c, limit, part, trace, number)
-        return part, trace
+                      self.config, self.w, self.c, limit, part, trace, number,
+                      kinds, inputs)
+        return part, trace, inputs
 
 
 _WORKER = None
@@ -351,7 +359,8 @@ def _worker_stream(job):
 def compare_failure_rates(windows, code_name="gross", sigma=0.3,
                           config=None, w=12, c=6, rounds_per_stream=302,
                           seed=None, distance=None, params=None,
-                          tables=None, progress=None, trace=None, workers=1):
+                          tables=None, progress=None, trace=None, workers=1,
+                          kinds=("int", "float"), inputs=None):
     """Run both decoders over ``windows`` windows of stim ground truth.
 
     Streams of ``rounds_per_stream`` rounds are drawn from consecutive
@@ -362,7 +371,10 @@ def compare_failure_rates(windows, code_name="gross", sigma=0.3,
     exact c and the float twin. Streams run in ``workers`` processes and
     the result does not depend on their number. Returns a SweepResult.
     When ``trace`` is a list, (kind, stream, window, type, net correction)
-    is appended to it for every decoded window.
+    is appended to it for every decoded window. ``kinds`` selects the
+    decoders that run, and the failures of a decoder left out stay 0. When
+    ``inputs`` is a list, a WindowInputs of every window of type X and Z is
+    appended to it, with the bit-exact decoder's result.
     """
     from . import compiler, stim
 
@@ -386,10 +398,10 @@ def compare_failure_rates(windows, code_name="gross", sigma=0.3,
     jobs = []
     for number in range(-(-windows // per_stream)):
         jobs.append((number, min(per_stream, windows - number * per_stream),
-                     trace is not None))
+                     trace is not None, tuple(kinds), inputs is not None))
 
     def merge(outcome):
-        part, lines = outcome
+        part, lines, windows_in = outcome
         result.windows += part.windows
         for kind in ("int", "float"):
             result.failures[kind] += part.failures[kind]
@@ -397,6 +409,8 @@ def compare_failure_rates(windows, code_name="gross", sigma=0.3,
             result.unconverged[kind] += part.unconverged[kind]
         if trace is not None:
             trace.extend(lines)
+        if inputs is not None:
+            inputs.extend(windows_in)
         if progress:
             progress(result)
 
@@ -415,8 +429,23 @@ def compare_failure_rates(windows, code_name="gross", sigma=0.3,
     return result
 
 
+@dataclass
+class WindowInputs:
+    """Inputs of one window of the bit-exact sweep and its decode."""
+
+    stream: int
+    window: int
+    ptype: int
+    first: int
+    length: int
+    prior: np.ndarray
+    detectors: np.ndarray
+    result: object
+
+
 def _sweep_stream(stimulus, model, judges, graphs, config, w, c, limit,
-                  result, trace, number):
+                  result, trace, number, kinds=("int", "float"),
+                  inputs=None):
     cfg = model.config
     n = cfg.n
     rounds = stimulus.settings["rounds"]
@@ -432,7 +461,7 @@ def _sweep_stream(stimulus, model, judges, graphs, config, w, c, limit,
                                          erased)
 
     state = {}
-    for kind in ("int", "float"):
+    for kind in kinds:
         for p in (0, 1):
             state[kind, p] = dict(frame=np.zeros(n, np.uint8),
                                   carry=np.zeros(cfg.m[p], np.uint8),
@@ -445,7 +474,7 @@ def _sweep_stream(stimulus, model, judges, graphs, config, w, c, limit,
         limit -= 1
         result.windows += 1
         last = first + commit - 1
-        for kind in ("int", "float"):
+        for kind in kinds:
             failed = unresolved = unconverged = False
             for p in (0, 1):
                 m = cfg.m[p]
@@ -460,6 +489,10 @@ def _sweep_stream(stimulus, model, judges, graphs, config, w, c, limit,
                 if kind == "int":
                     out = decoder_module.decode(graphs[key], prior, detectors,
                                                 config)
+                    if inputs is not None:
+                        inputs.append(WindowInputs(
+                            number, window, p, first, length,
+                            np.asarray(prior), np.asarray(detectors), out))
                 else:
                     out = decode_float(graphs[key], prior, detectors, config)
                 unconverged |= not out.converged
@@ -480,7 +513,7 @@ def _sweep_stream(stimulus, model, judges, graphs, config, w, c, limit,
             result.failures[kind] += failed
             result.unresolved[kind] += unresolved
             result.unconverged[kind] += unconverged
-    for kind in ("int", "float"):
+    for kind in kinds:
         result.failures[kind] += any(state[kind, p]["pending"]
                                      for p in (0, 1))
 
