@@ -1,0 +1,78 @@
+# =============================================================================
+# sta.tcl : OpenSTA setup and hold at the slow and fast corners
+# =============================================================================
+# Environment: STA_TOP, STA_NETLIST, STA_SDC, STA_SLOW_LIBS, STA_FAST_LIBS,
+# STA_MEM_LIB (may be empty), STA_OUT.
+
+
+
+set out $::env(STA_OUT)
+
+# =============================================================================
+# Corners and design
+# =============================================================================
+define_corners slow fast
+
+foreach lib $::env(STA_SLOW_LIBS) {
+  read_liberty -corner slow $lib
+}
+foreach lib $::env(STA_FAST_LIBS) {
+  read_liberty -corner fast $lib
+}
+if { $::env(STA_MEM_LIB) ne "" } {
+  read_liberty -corner slow $::env(STA_MEM_LIB)
+  read_liberty -corner fast $::env(STA_MEM_LIB)
+}
+
+read_verilog $::env(STA_NETLIST)
+link_design $::env(STA_TOP)
+read_sdc $::env(STA_SDC)
+
+# =============================================================================
+# Reports
+# =============================================================================
+proc section { name } {
+  puts "=== $name"
+}
+
+set fields {fanout net}
+
+# reporting groups, so port budgets and register paths are listed apart
+group_path -name in2reg  -from [all_inputs] -to [all_registers]
+group_path -name reg2out -from [all_registers] -to [all_outputs]
+group_path -name in2out  -from [all_inputs] -to [all_outputs]
+group_path -name reg2reg -from [all_registers] -to [all_registers]
+
+set report [open $out/sta_summary.txt w]
+puts $report "setup_wns_slow [worst_slack -corner slow -max]"
+puts $report "setup_tns_slow [total_negative_slack -corner slow -max]"
+puts $report "hold_wns_fast [worst_slack -corner fast -min]"
+puts $report "hold_tns_fast [total_negative_slack -corner fast -min]"
+puts $report "setup_wns_fast [worst_slack -corner fast -max]"
+puts $report "hold_wns_slow [worst_slack -corner slow -min]"
+close $report
+
+section "setup slow"
+report_checks -corner slow -path_delay max -group_path_count 3 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -fields $fields -digits 1 \
+  > $out/setup_slow.rpt
+
+section "hold fast"
+report_checks -corner fast -path_delay min -group_path_count 3 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint -fields $fields -digits 1 \
+  > $out/hold_fast.rpt
+
+section "setup slow endpoints"
+report_checks -corner slow -path_delay max -group_path_count 200 \
+  -endpoint_path_count 1 -format end -slack_max 0 > $out/setup_slow_failing.rpt
+
+section "hold fast endpoints"
+report_checks -corner fast -path_delay min -group_path_count 200 \
+  -endpoint_path_count 1 -format end -slack_max 0 > $out/hold_fast_failing.rpt
+
+section "checks"
+check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock \
+  -loops -generated_clocks > $out/check_setup.rpt
+report_tns -digits 1 >> $out/check_setup.rpt
+
+puts "sta done"
