@@ -3,8 +3,10 @@
 # =============================================================================
 """Build a Verilator testbench once per build folder and run it with plusargs."""
 
+import json
 import os
 import subprocess
+import uuid
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -17,6 +19,11 @@ VERILATOR_FLAGS = [
     "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
     "-O2", "--threads", "1",
 ]
+
+# Coverage builds, TOL_COVERAGE=1 only
+COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
 
 
 def filelist(name):
@@ -47,6 +54,9 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
         cmd.append(f"+define+{key}={value}")
     cmd += list(extra or [])
     cmd += [str(s) for s in sources]
+    if COVERAGE:
+        cmd[1:1] = COVERAGE_FLAGS
+        cmd.append(str(COVER_BIND))
     log = out / "build.log"
     with open(log, "w") as handle:
         result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT,
@@ -57,10 +67,40 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
     return out / top
 
 
+def coverage_dir():
+    """Return build/<prefix>/coverage, where every coverage run leaves its data."""
+    return BUILD / os.environ.get("TOL_BUILD_PREFIX", "") / "coverage"
+
+
+def _coverage_record(binary, cmd):
+    """Name this run's data file and record the run, so a missing file is seen."""
+    folder = coverage_dir()
+    (folder / "runs").mkdir(parents=True, exist_ok=True)
+    name = f"{Path(binary).parent.name}-{uuid.uuid4().hex[:12]}"
+    data = folder / f"{name}.dat"
+    record = folder / "runs" / f"{name}.json"
+    entry = {"binary": str(binary), "data": str(data), "cmd": cmd, "returncode": None}
+    record.write_text(json.dumps(entry))
+    return data, record, entry
+
+
 def run(binary, plusargs=None, timeout=900, cwd=None):
     """Run a built testbench; return (returncode, output text)."""
     cmd = [str(binary), "+verilator+seed+1", "+verilator+rand+reset+2"]
     cmd += [f"+{arg}" for arg in (plusargs or [])]
-    result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, timeout=timeout, cwd=cwd or binary.parent)
+    record = None
+    if COVERAGE:
+        data, record, entry = _coverage_record(binary, cmd)
+        cmd.append(f"+verilator+coverage+file+{data}")
+    try:
+        result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, timeout=timeout, cwd=cwd or binary.parent)
+    except subprocess.TimeoutExpired:
+        if record is not None:
+            entry["returncode"] = "timeout"
+            record.write_text(json.dumps(entry))
+        raise
+    if record is not None:
+        entry["returncode"] = result.returncode
+        record.write_text(json.dumps(entry))
     return result.returncode, result.stdout

@@ -1,0 +1,576 @@
+// =============================================================================
+// tol_cover.sv : test plan cover points bound into the RTL
+// =============================================================================
+
+// Each module is bound into one RTL module and sees only the expressions its
+// bind statement connects. A bind whose target a testbench does not compile
+// is dropped, which lets every testbench take this one file.
+
+/* verilator lint_off DECLFILENAME */
+
+// =============================================================================
+// LLR pipeline
+// =============================================================================
+module tol_cover_gkp_llr (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [7:0] i_wrap,
+    input logic [7:0] i_sat_high,
+    input logic [7:0] i_sat_low,
+    input logic [3:0] i_clamp_low,
+    input logic [3:0] i_clamp_high
+);
+  c_wrap_boundary :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wrap != '0);
+  c_llr_sat_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sat_high != '0);
+  c_llr_sat_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sat_low != '0);
+  c_noise_clamp_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clamp_low != '0);
+  c_noise_clamp_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clamp_high != '0);
+endmodule
+
+// Lane-level terms of the bind below
+`define TOL_COVER_LANE_WRAP(lane) \
+  (i_item_valid && (i_item.head.kind == tol_pkg::ITEM_BEAT) && !i_item.head.erase[lane] \
+   && (i_item.x[lane] == tol_pkg::XW_W'(13'h1000)))
+`define TOL_COVER_LANE_LIVE(lane) \
+  ((head_r[13].kind == tol_pkg::ITEM_BEAT) && !head_r[13].erase[lane] && valid_r[13])
+`define TOL_COVER_SAT_HIGH(lane) \
+  (`TOL_COVER_LANE_LIVE(lane) && (g_lane[lane].diff13_r >= DIFF_W'(DIFF_HIGH)))
+`define TOL_COVER_SAT_LOW(lane) \
+  (`TOL_COVER_LANE_LIVE(lane) && (g_lane[lane].diff13_r <= DIFF_W'(DIFF_LOW)))
+`define TOL_COVER_WRITTEN(entry) \
+  ((write_state_r == WRITE_COMMIT) ? merge_r[entry*ENTRY_W+:ENTRY_W] \
+                                   : i_tab.wdata[entry*ENTRY_W+:ENTRY_W])
+`define TOL_COVER_CLAMP_LOW(entry) \
+  (host_write && (`TOL_COVER_WRITTEN(entry) < ENTRY_W'(tol_pkg::NOISE_C_MIN)))
+`define TOL_COVER_CLAMP_HIGH(entry) \
+  (host_write && (`TOL_COVER_WRITTEN(entry) > ENTRY_W'(tol_pkg::NOISE_C_MAX)))
+
+// The clamp points look at the entry before its clamp: the request data of a
+// full write or the merged word of a read-modify-write.
+bind tol_gkp_llr tol_cover_gkp_llr u_tol_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_wrap      ({
+      `TOL_COVER_LANE_WRAP(7), `TOL_COVER_LANE_WRAP(6), `TOL_COVER_LANE_WRAP(5),
+      `TOL_COVER_LANE_WRAP(4), `TOL_COVER_LANE_WRAP(3), `TOL_COVER_LANE_WRAP(2),
+      `TOL_COVER_LANE_WRAP(1), `TOL_COVER_LANE_WRAP(0)
+    }),
+    .i_sat_high  ({
+      `TOL_COVER_SAT_HIGH(7), `TOL_COVER_SAT_HIGH(6), `TOL_COVER_SAT_HIGH(5),
+      `TOL_COVER_SAT_HIGH(4), `TOL_COVER_SAT_HIGH(3), `TOL_COVER_SAT_HIGH(2),
+      `TOL_COVER_SAT_HIGH(1), `TOL_COVER_SAT_HIGH(0)
+    }),
+    .i_sat_low   ({
+      `TOL_COVER_SAT_LOW(7), `TOL_COVER_SAT_LOW(6), `TOL_COVER_SAT_LOW(5),
+      `TOL_COVER_SAT_LOW(4), `TOL_COVER_SAT_LOW(3), `TOL_COVER_SAT_LOW(2),
+      `TOL_COVER_SAT_LOW(1), `TOL_COVER_SAT_LOW(0)
+    }),
+    .i_clamp_low ({
+      `TOL_COVER_CLAMP_LOW(3), `TOL_COVER_CLAMP_LOW(2), `TOL_COVER_CLAMP_LOW(1),
+      `TOL_COVER_CLAMP_LOW(0)
+    }),
+    .i_clamp_high({
+      `TOL_COVER_CLAMP_HIGH(3), `TOL_COVER_CLAMP_HIGH(2), `TOL_COVER_CLAMP_HIGH(1),
+      `TOL_COVER_CLAMP_HIGH(0)
+    })
+);
+
+`undef TOL_COVER_LANE_WRAP
+`undef TOL_COVER_LANE_LIVE
+`undef TOL_COVER_SAT_HIGH
+`undef TOL_COVER_SAT_LOW
+`undef TOL_COVER_WRITTEN
+`undef TOL_COVER_CLAMP_LOW
+`undef TOL_COVER_CLAMP_HIGH
+
+// =============================================================================
+// Input stream and round tags
+// =============================================================================
+module tol_cover_ingest (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,
+    input logic i_code_plus,
+    input logic i_code_minus,
+    input logic i_good,
+    input logic i_create,
+    input logic i_accept_held,
+    input logic i_accept_in,
+    input logic i_held_clipped,
+    input logic i_in_clipped,
+    input logic i_complete,
+    input logic i_erased,
+    input logic i_same_closed,
+    input logic i_late,
+    input logic i_skip,
+    input logic i_step,
+    input logic i_hold,
+    input logic i_one_bit,
+    input logic i_within_gap,
+    input logic i_beyond_gap,
+    input logic i_held_dropped,
+    input logic i_resync_back,
+    input logic i_resync_ahead,
+    input logic i_wanted,
+    input logic i_tokens_empty,
+    input logic i_tlast_close,
+    input logic i_timeout_close,
+    input logic i_dup,
+    input logic i_bad_type,
+    input logic i_bad_index,
+    input logic i_ring_full,
+    input logic i_overflow,
+    input logic i_entry
+);
+  // round state, updated by every accepted beat
+  logic clipped_r;
+  logic clipped;
+  logic skip_r;
+  logic step_r;
+  logic held_one_bit_r;
+  logic held_within_r;
+  logic held_beyond_r;
+
+  always_comb begin
+    clipped = i_create ? 1'b1 : clipped_r;
+    if (i_accept_held) begin
+      clipped = clipped && i_held_clipped;
+    end
+    if (i_accept_in) begin
+      clipped = clipped && i_in_clipped;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      clipped_r      <= 1'b0;
+      skip_r         <= 1'b0;
+      step_r         <= 1'b0;
+      held_one_bit_r <= 1'b0;
+      held_within_r  <= 1'b0;
+      held_beyond_r  <= 1'b0;
+    end else begin
+      clipped_r <= clipped;
+      if (i_create) begin
+        skip_r <= i_skip;
+      end
+      if (i_good) begin
+        step_r <= i_create && i_step;
+      end
+      if (i_hold) begin
+        held_one_bit_r <= i_one_bit;
+        held_within_r  <= i_within_gap;
+        held_beyond_r  <= i_beyond_gap;
+      end
+    end
+  end
+
+  c_wrap_code_plus :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_code_plus);
+  c_wrap_code_minus :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_code_minus);
+  c_round_all_clipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_complete && clipped);
+  c_round_absent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_erased);
+  c_tag_repeated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_same_closed);
+  c_round_late :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_late);
+  c_rounds_out_of_order :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_late && skip_r);
+  c_tag_bit_within_gap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      i_held_dropped && held_one_bit_r && held_within_r);
+  c_tag_bit_beyond_gap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      i_held_dropped && held_one_bit_r && held_beyond_r);
+  c_resync_restart :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_resync_back);
+  c_resync_jump :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_resync_ahead);
+  c_tag_every_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      i_good && i_create && i_step && step_r);
+  c_token_bucket_empty :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_wanted && i_tokens_empty);
+  c_close_by_tlast :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_tlast_close);
+  c_close_by_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_timeout_close);
+  c_beat_duplicated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_dup);
+  c_malformed_type :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_bad_type);
+  c_malformed_index :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_bad_index);
+  c_ring_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_ring_full);
+  c_round_overflowed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_overflow);
+  c_overflow_entered :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_entry);
+endmodule
+
+// A corrupted tag is judged against the open round's tag and the next one.
+bind tol_ingest tol_cover_ingest u_tol_cover (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_run          (run_r),
+    .i_code_plus    (i_s_tvalid && i_run && (i_s_tdata[15:0] == 16'h1000)),
+    .i_code_minus   (i_s_tvalid && i_run && (i_s_tdata[15:0] == 16'hF000)),
+    .i_good         (good),
+    .i_create       (create),
+    .i_accept_held  (accept_held),
+    .i_accept_in    (accept_in),
+    .i_held_clipped ((held_clip_r & held_lanes_r) == held_lanes_r),
+    .i_in_clipped   ((in_clip_r & in_lanes) == in_lanes),
+    .i_complete     (complete),
+    .i_erased       (create && (erased_req != '0)),
+    .i_same_closed  (same && !open_r),
+    .i_late         (late),
+    .i_skip         (near && (delta > TAG_W'(1))),
+    .i_step         (near && (delta == TAG_W'(1))),
+    .i_hold         (hold),
+    .i_one_bit      ($onehot(in_tag_r ^ tag_r) || $onehot(in_tag_r ^ (tag_r + 1'b1))),
+    .i_within_gap   (started_r && (delta != '0) && (delta <= TAG_W'(i_gap))),
+    .i_beyond_gap   (started_r && (delta > TAG_W'(i_gap)) && (back > TAG_W'(i_gap))),
+    .i_held_dropped (held_dropped || (timeout && held_after)),
+    .i_resync_back  (far && create && (back < delta)),
+    .i_resync_ahead (far && create && (delta < back)),
+    .i_wanted       (wanted),
+    .i_tokens_empty (tokens_avail == '0),
+    .i_tlast_close  (tlast_close && !complete),
+    .i_timeout_close(timeout_close),
+    .i_dup          (dup),
+    .i_bad_type     (malformed && in_type_r[1]),
+    .i_bad_index    (malformed && !in_type_r[1]),
+    .i_ring_full    (free_r == '0),
+    .i_overflow     (overflow_rounds != '0),
+    .i_entry        (entry)
+);
+
+// =============================================================================
+// Window scheduling and drain
+// =============================================================================
+module tol_cover_window (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,
+    input logic i_drain_backlog,
+    input logic i_drain_late
+);
+  c_drain_w12_c1_backlog :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_drain_backlog);
+  c_drain_late :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_drain_late);
+endmodule
+
+// A late drain arrives with the engines idle and no ordinary window left.
+bind tol_window tol_cover_window u_tol_cover (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_run          (i_run),
+    .i_drain_backlog(is_drain && (i_cfg.w == 12) && (i_cfg.c == 1) && (o_backlog != '0)),
+    .i_drain_late   (is_drain && (state_r == WIN_IDLE) && (available < SEQ_W'(i_cfg.w)))
+);
+
+// =============================================================================
+// Message memory and graph
+// =============================================================================
+module tol_cover_msgmem_arb (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_split,
+    input logic i_longest
+);
+  c_slot_split :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_split);
+  c_lane_wait_longest :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_longest);
+endmodule
+
+// The longest wait is a grant in subset NLANE - 1, the bound of a_wait_bound.
+bind tol_msgmem_arb tol_cover_msgmem_arb u_tol_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_flush  (i_flush),
+    .i_split  (accept && (left != '0)),
+    .i_longest(issue && (grant != '0) && (32'(subset) == NLANE - 1))
+);
+
+module tol_cover_msgmem_msg (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_odd_end
+);
+  c_iteration_odd_slots :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_odd_end);
+endmodule
+
+// Slot addresses count from 0, so an even last address means an odd count.
+bind tol_msgmem_msg tol_cover_msgmem_msg u_tol_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_flush  (i_flush),
+    .i_odd_end(i_ws_valid && i_ws_first && i_ws_end && !i_ws_addr[0])
+);
+
+module tol_cover_graph_hazard (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_dep_hold
+);
+  c_layer_dep_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_dep_hold);
+endmodule
+
+bind tol_graph_hazard tol_cover_graph_hazard u_tol_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .i_flush   (i_flush),
+    .i_dep_hold(i_st_waits && pad_first_ok && dep_block)
+);
+
+// =============================================================================
+// Iteration control and decimation
+// =============================================================================
+module tol_cover_iterctl (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,
+    input logic i_layered_blocked,
+    input logic i_flooding_converged,
+    input logic i_flooding_dropped,
+    input logic i_best_older,
+    input logic i_oscillation,
+    input logic i_restart,
+    input logic i_restarts_reached,
+    input logic i_budget_stop,
+    input logic i_zero_iterations
+);
+  c_layered_sign_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_layered_blocked);
+  c_flooding_converged :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_flooding_converged);
+  c_flooding_writes_dropped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_flooding_dropped);
+  c_best_older_than_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_best_older);
+  c_oscillation :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_oscillation);
+  c_restart_decimation :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_restart);
+  c_restart_count_reached :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_restarts_reached);
+  c_budget_stop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_budget_stop);
+  c_zero_iterations :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_zero_iterations);
+endmodule
+
+// The best-decision bit is read out when the best state is the priors after a
+// restart or a copy that a later iteration of the same parity overwrote.
+bind tol_iterctl tol_cover_iterctl u_tol_cover (
+    .i_clk               (i_clk),
+    .i_rst_n             (i_rst_n),
+    .i_run               (i_run),
+    .i_layered_blocked   (decide && !i_cfg.flooding && (head.count == '0) && head.changed),
+    .i_flooding_converged(decide && i_cfg.flooding && dec_converged),
+    .i_flooding_dropped  (decide && i_cfg.flooding && dec_converged && (pend_r || in_flight)),
+    .i_best_older        ((state_r == ST_FINISH) && best_valid_r
+        && ((best_prior_r && !prior_intact_r) || (!best_prior_r && best_over_r))),
+    .i_oscillation       (decide && dec_osc),
+    .i_restart           (new_run),
+    .i_restarts_reached  (decide && !dec_converged && (dec_osc || dec_cap)
+        && (i_cfg.restarts != '0) && (restarts_r >= i_cfg.restarts)),
+    .i_budget_stop       ((decide && dec_refused) || (run_end && blocked_r)),
+    .i_zero_iterations   ((state_r == ST_FINISH) && (iterations_r == '0))
+);
+
+module tol_cover_decimate (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_tie
+);
+  c_decimate_tie :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_tie);
+endmodule
+
+// Two candidates of equal magnitude meet in the running minimum.
+bind tol_decimate tol_cover_decimate u_tol_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_flush(i_flush),
+    .i_tie  (s2_valid_r && acc_r.valid && s3.valid && (s3.cand.mag == acc_r.cand.mag)
+        && (s3.cand.variable != acc_r.cand.variable))
+);
+
+// =============================================================================
+// Registers, tables and counters
+// =============================================================================
+module tol_cover_csr (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_refuse_crc,
+    input logic i_refuse_geometry,
+    input logic i_refuse_change,
+    input logic i_size_swap
+);
+  c_swap_refused_crc :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse_crc);
+  c_swap_refused_geometry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse_geometry);
+  c_swap_refused_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_refuse_change);
+  c_swap_size_change :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_size_swap);
+endmodule
+
+bind tol_csr tol_cover_csr u_tol_cover (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_refuse_crc     (swap_refuse && (check_reason_r == REFUSE_CRC)),
+    .i_refuse_geometry(swap_refuse && (check_reason_r == REFUSE_GEOMETRY)),
+    .i_refuse_change  (swap_refuse && (check_reason_r == REFUSE_CHANGE)),
+    .i_size_swap      (swap_accept && tables_valid_r
+        && ((candidate_cfg_r.n != cfg_r.n) || (candidate_cfg_r.m_x != cfg_r.m_x)
+        || (candidate_cfg_r.m_z != cfg_r.m_z) || (candidate_cfg_r.k_x != cfg_r.k_x)
+        || (candidate_cfg_r.k_z != cfg_r.k_z)))
+);
+
+module tol_cover_csr_table (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_locked_write
+);
+  c_shadow_write_pending_swap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_locked_write);
+endmodule
+
+bind tol_csr_table tol_cover_csr_table u_tol_cover (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_locked_write(w_fire && i_shadow_lock && !wr_addr_r[TAB_COPY_BIT])
+);
+
+module tol_cover_csr_counters #(
+    parameter int unsigned INC_W = 5
+) (
+    input logic                                     i_clk,
+    input logic                                     i_rst_n,
+    input logic [tol_pkg::FAULT_NUM-1:0][INC_W-1:0] i_count_inc,
+    input logic [tol_pkg::FAULT_NUM-1:0]            i_count_clear,
+    input logic [  tol_pkg::IRQ_NUM-1:0]            i_irq_clear,
+    input logic [  tol_pkg::IRQ_NUM-1:0]            i_irq_set
+);
+  logic [tol_pkg::FAULT_NUM-1:0] counted;
+
+  always_comb begin
+    for (int unsigned index = 0; index < tol_pkg::FAULT_NUM; index++) begin
+      counted[index] = i_count_inc[index] != '0;
+    end
+  end
+
+  c_counter_write_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_count_clear & counted) != '0);
+  c_w1c_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (i_irq_clear & i_irq_set) != '0);
+endmodule
+
+bind tol_csr_counters tol_cover_csr_counters #(
+    .INC_W(INC_W)
+) u_tol_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_count_inc  (i_count_inc),
+    .i_count_clear(i_count_clear),
+    .i_irq_clear  (i_irq_clear),
+    .i_irq_set    (irq_set)
+);
+
+// =============================================================================
+// Output records
+// =============================================================================
+module tol_cover_commit (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_valid,
+    input logic i_ready,
+    input logic i_last
+);
+  // a record in which every beat waited at least one cycle for tready
+  logic in_record_r;
+  logic beat_stalled_r;
+  logic all_stalled_r;
+  logic beat_stalled;
+
+  assign beat_stalled = beat_stalled_r || (i_valid && !i_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_record_r    <= 1'b0;
+      beat_stalled_r <= 1'b0;
+      all_stalled_r  <= 1'b1;
+    end else begin
+      beat_stalled_r <= beat_stalled && !(i_valid && i_ready);
+      if (i_valid && i_ready) begin
+        in_record_r   <= !i_last;
+        all_stalled_r <= i_last ? 1'b1 : (all_stalled_r && beat_stalled);
+      end
+    end
+  end
+
+  c_record_backpressure :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_ready && i_last && in_record_r && all_stalled_r && beat_stalled);
+endmodule
+
+bind tol_commit tol_cover_commit u_tol_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_valid(o_m_tvalid),
+    .i_ready(i_m_tready),
+    .i_last (o_m_tlast)
+);
+
+// =============================================================================
+// Top level
+// =============================================================================
+module tol_cover_top (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_traffic,
+    input logic i_access,
+    input logic i_swap_busy,
+    input logic i_flush_beat
+);
+  // Reset and the cycle after it are sequences without disable iff.
+  c_reset_mid_traffic :
+  cover property (@(posedge i_clk) (i_rst_n && i_traffic) ##1 !i_rst_n);
+  c_access_after_reset :
+  cover property (@(posedge i_clk) !i_rst_n ##1 (i_rst_n && i_access));
+  c_swap_mid_window :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_busy);
+  c_flush_with_beats :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush_beat);
+endmodule
+
+bind tol_top tol_cover_top u_tol_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_traffic   (i_s_tvalid || o_m_tvalid || busy),
+    .i_access    (i_axil_awvalid || i_axil_wvalid || i_axil_arvalid || i_axi_awvalid
+        || i_axi_arvalid),
+    .i_swap_busy (u_csr.ctrl_swap_write && busy),
+    .i_flush_beat(u_csr.ctrl_flush_r && u_csr.ctrl_enable_r && i_s_tvalid)
+);

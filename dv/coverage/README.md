@@ -1,0 +1,94 @@
+# Toliman-BP code and functional coverage
+
+## 1 Measurement
+
+`make coverage` runs the whole test suite with the command of `make test` and
+`TOL_COVERAGE=1` in the environment. With that variable set, `dv/tests/vsim.py`
+verilates every testbench with `--coverage-line --coverage-user`, adds
+`dv/coverage/tol_cover.sv` to its sources, and gives every testbench run its
+own data file, `build/<prefix>/coverage/<build>-<id>.dat`, named with
+`+verilator+coverage+file+`. A run record beside it in `runs/` names the file
+the run should leave. Without the variable the builds and runs are unchanged.
+
+`dv/coverage/report.py` then merges the data files with
+`verilator_coverage --write` into `merged.dat` and counts only points in files
+of `rtl/`. Points are summed over instances, parameter sets and testbenches, so
+a point counts as covered when any run reached it in any instance. The report
+is printed and kept in `build/<prefix>/coverage/report.txt`.
+
+The figures are defined from Verilator's points as the following table shows.
+
+| Figure      | Counted items                                                                                   | Covered when                        |
+|-------------|-------------------------------------------------------------------------------------------------|-------------------------------------|
+| Lines       | source lines inside the statement range (`S` field) of any line or branch point                 | any point holding the line counted  |
+| Branches    | every line or branch point except a block entry: `if`, `else`, `elsif`, `case`, `cond_then`, `cond_else` | the point counted at least once     |
+| Cover point | one `cover property` of `tol_cover.sv`, summed over every instance and run                     | the sum is nonzero                  |
+
+An `else` point without an `S` field is the implicit arm of an `if` without
+`else`. It holds no statement line, so it counts as a branch only.
+
+## 2 Targets
+
+Lines and branches of `rtl/` must each reach 90 %, and every cover point must
+be hit. `make coverage` fails when a figure is short, and also when the suite
+fails, when a recorded run left no data file, when a line of the merged data
+does not parse, when a file of `rtl/tol_top.f` with procedural code has no
+points, when an exclusion row has no reason or matches no point, or when a
+cover point of `cover_points.tsv` is missing from the data. Points are mapped
+to the current source text, so `run_coverage.py` records a digest of every
+file of `rtl/` when the suite starts and the report fails if one has changed.
+
+## 3 Exclusions
+
+Exclusions are listed in `exclusions.tsv`, one row per rule with the file
+(`*` for every file), the line, and the reason. The line is a line number, a
+`/regular expression/` matched against the source line of the point, or
+`ifndef SYNTHESIS`, which takes every point inside an `` `ifndef SYNTHESIS``
+block. The report gives the number of points each row removed.
+
+## 4 Cover points
+
+Each row of the test plan's cover point table is split into cover properties
+in `tol_cover.sv`, bound into the RTL module that decides the case.
+`cover_points.tsv` maps every property to its module and plan row. The
+binds only read signals of the module they are bound into, and a bind whose
+module a testbench does not compile is dropped.
+
+Some rows are observed through a signal that stands for the case in the
+design. These readings are listed in the following table.
+
+| Cover property              | Reading in the RTL                                                                                   |
+|-----------------------------|------------------------------------------------------------------------------------------------------|
+| `c_wrap_boundary`           | a live lane of a beat entering `tol_gkp_llr` with x = -4096, the value both codes wrap to            |
+| `c_rounds_out_of_order`     | a late beat after the open round was created across a skipped tag                                    |
+| `c_tag_bit_within_gap`      | a held beat whose tag differs in one bit from the open or next tag, dropped, within the gap limit     |
+| `c_resync_restart`          | a resynchronization to a tag behind the open tag by more than the gap                                |
+| `c_tag_every_beat`          | two successive good beats that each create the next round                                           |
+| `c_flooding_writes_dropped` | a flooding convergence decided while the next iteration is granted or in flight                      |
+| `c_decimate_tie`            | two candidates of equal magnitude and different variable meeting in the running minimum of `tol_decimate` |
+| `c_drain_w12_c1_backlog`    | a drain point reaching `tol_window` at W 12, C 1 with STATUS.BACKLOG nonzero                         |
+| `c_drain_late`              | a drain point reaching `tol_window` while it is idle with fewer than W rounds left                   |
+| `c_record_backpressure`     | an output record in which every beat waited at least one cycle for tready                            |
+
+## 5 Results
+
+`make coverage` prints the figures and keeps them in
+`build/coverage/report.txt`. The run takes longer than `make test`, because
+every testbench is built again with coverage counters and the merge reads one
+data file per testbench run.
+
+No complete `make coverage` figure has been recorded yet, so no line, branch
+or cover point figure is quoted here.
+
+## 6 Running
+
+The targets and scripts are listed in the following table.
+
+| Command                                   | Action                                                          |
+|-------------------------------------------|-----------------------------------------------------------------|
+| `make coverage`                           | suite with coverage builds, then `report.py`                    |
+| `python3 dv/coverage/report.py`           | report of the data already in `build/<prefix>/coverage`         |
+| `TOL_COVERAGE=1 python3 -m pytest ...`    | any test with coverage builds, data kept beside the suite's     |
+
+`TOL_BUILD_PREFIX` moves the builds and the data to `build/<prefix>/` as for
+`make test`.
