@@ -8,7 +8,7 @@ TOP_F       := rtl/tol_top.f
 WAIVERS     := rtl/lint/waivers.vlt
 SMALL_PARAMS := -GN_MAX=8 -GM_MAX=8 -GW_MAX=3 -GG_MAX=4 -GK_MAX=4 -GNCP=1 -GMSG_WORDS=64
 
-.PHONY: all lint elab elab-full test model mutants clean
+.PHONY: all lint elab elab-full formal test coverage model mutants quality synth clean
 
 all: lint elab test
 
@@ -33,10 +33,22 @@ elab-full:
 	ELAB_FULL=1 bash syn/elab.sh $(BUILD)/elab
 
 # -----------------------------------------------------------------------------
+# Formal: SymbiYosys proofs at small sizes and their deliberate faults
+# -----------------------------------------------------------------------------
+formal:
+	bash formal/run.sh $(BUILD)/formal
+
+# -----------------------------------------------------------------------------
 # Tests: unit and top-level, fixed seeds
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) -m pytest -q -p no:cacheprovider -n 4 --dist loadfile dv/tests
+	$(PYTHON) -m pytest -q -rP -p no:cacheprovider -n 4 --dist loadfile dv/tests
+
+# -----------------------------------------------------------------------------
+# Coverage: lines, branches and cover points of rtl/ over the whole suite
+# -----------------------------------------------------------------------------
+coverage:
+	$(PYTHON) dv/coverage/run_coverage.py
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
@@ -49,6 +61,19 @@ model:
 # -----------------------------------------------------------------------------
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py
+
+# -----------------------------------------------------------------------------
+# Decoding quality: engine RTL against the model, then the sweep, outside CI
+# -----------------------------------------------------------------------------
+quality:
+	$(PYTHON) dv/quality/quality.py
+
+# -----------------------------------------------------------------------------
+# Synthesis: Yosys and OpenSTA on ASAP7, units then tol_top, outside CI
+# -----------------------------------------------------------------------------
+synth:
+	mkdir -p $(BUILD)/synth
+	bash syn/synth.sh $(BUILD)/synth
 
 clean:
 	rm -rf $(BUILD)

@@ -59,7 +59,15 @@ that runs them.
      - ``make test``
    * - ``test_engine``
      - engine windows against the model, both schedules, several sigmas,
-       conflict-forcing table, permuted check order, cycle counts
+       conflict-forcing table, permuted check order, cycle counts, a flush
+       of one and of many cycles in the load, the read phase and the write
+       phase, in flooding, around a restart and with odd slot counts, then
+       further windows against the model
+     - ``make test``
+   * - ``test_frontend_unit``
+     - ingest tag rules, flush, clip and leak, full-rate tag skips; window
+       loads, words, readout and queue limits, a flush while windows are
+       queued, during a load, a readout and a drain
      - ``make test``
    * - ``test_csr_unit``
      - register map, access types, counters, interrupt, AXI4 table port
@@ -67,8 +75,22 @@ that runs them.
      - ``make test``
    * - ``test_top``
      - end-to-end records against the model with backpressure, faults,
-       swaps, drain, flush and reset in mid-traffic, latency on every window
+       swaps, drain, flush and reset in mid-traffic, latency on every window,
+       ring overflow, a beat and a register or table access in the first
+       cycle after each reset, the drain split checked against section 5.3
      - ``make test``
+   * - proofs
+     - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,
+       every lane served once per slot, bounded waits (``formal/README.md``)
+     - ``make formal``
+   * - coverage
+     - lines and branches of ``rtl/`` and the cover points of
+       ``dv/coverage/cover_points.tsv`` over the whole suite
+     - ``make coverage``
+   * - decoding quality
+     - 500 windows of the engine RTL against the model, then the bit-exact
+       and float64 failure rates over 20,000 windows
+     - ``make quality``
    * - round-tag model
      - contiguous rounds, one round per corrupted tag, resync, no deadlock
      - ``make model``
