@@ -6,6 +6,13 @@ rtl/tol_fifo.sv
 rtl/tol_crc32.sv
 rtl/tol_ram_1r1w.sv
 rtl/tol_ram_1p.sv
+rtl/fakeregfile_128x64.sv
+rtl/fakeregfile_64x64.sv
+rtl/fakeregfile_32x46.sv
+rtl/fakeram7_256x256.sv
+rtl/fakeram7_64x256.sv
+rtl/fakeram7_128x64.sv
+rtl/fakeram7_256x32.sv
 rtl/tol_rr_arbiter.sv
 rtl/tol_lse_table.sv
 rtl/tol_lse.sv

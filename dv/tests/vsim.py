@@ -53,7 +53,11 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
     for key, value in (defines or {}).items():
         cmd.append(f"+define+{key}={value}")
     cmd += list(extra or [])
-    cmd += [str(s) for s in sources]
+    sources = [str(s) for s in sources]
+    # RAM wrappers instantiate the platform macros, modelled in tol_macros.f
+    if any(Path(s).name.startswith("tol_ram_") for s in sources):
+        sources += [s for s in filelist("tol_macros") if s not in sources]
+    cmd += sources
     if COVERAGE:
         cmd[1:1] = COVERAGE_FLAGS
         cmd.append(str(COVER_BIND))
