@@ -2,9 +2,7 @@
 # sta.tcl : OpenSTA setup and hold at the slow and fast corners
 # =============================================================================
 # Environment: STA_TOP, STA_NETLIST, STA_SDC, STA_SLOW_LIBS, STA_FAST_LIBS,
-# STA_MEM_LIB (may be empty), STA_OUT.
-
-
+# STA_MACRO_LIBS, STA_OUT.
 
 set out $::env(STA_OUT)
 
@@ -19,9 +17,15 @@ foreach lib $::env(STA_SLOW_LIBS) {
 foreach lib $::env(STA_FAST_LIBS) {
   read_liberty -corner fast $lib
 }
-if { $::env(STA_MEM_LIB) ne "" } {
-  read_liberty -corner slow $::env(STA_MEM_LIB)
-  read_liberty -corner fast $::env(STA_MEM_LIB)
+
+# The platform gives one Liberty view per RAM macro, characterised at its
+# typical condition (tt_1.0_25.0, 0.7 V), and none at SS or FF. That view
+# stands for the macro at both corners: 218 ps clock to read data, 50 ps
+# setup and hold on every input. The views are in ns and pF, which OpenSTA
+# converts.
+foreach lib $::env(STA_MACRO_LIBS) {
+  read_liberty -corner slow $lib
+  read_liberty -corner fast $lib
 }
 
 read_verilog $::env(STA_NETLIST)

@@ -2,7 +2,8 @@
 # synth.tcl : Yosys synthesis of one design to ASAP7 cells
 # =============================================================================
 # Environment: SYN_TOP, SYN_FILELIST, SYN_OUT, SYN_LIBS (slow corner),
-# SYN_DFF_LIB, SYN_PERIOD, SYN_SCRIPTS, SYN_ABC (area or speed).
+# SYN_DFF_LIB, SYN_MACRO_LIBS, SYN_PERIOD, SYN_ABC (area or speed) and
+# SYN_KEEP (modules kept as hierarchy, empty to flatten everything).
 
 yosys -import
 
@@ -29,67 +30,39 @@ foreach lib $libs {
 # =============================================================================
 read_liberty -overwrite -setattr liberty_cell -lib {*}$libs
 
+# RAM macros come in as cells with their Liberty pins, as in the layout flow
+set macro_cells {}
+set blackbox_args {}
+foreach lib $::env(SYN_MACRO_LIBS) {
+  read_liberty -overwrite -setattr liberty_cell -lib $lib
+  set cell [file rootname [file tail $lib]]
+  lappend macro_cells $cell
+  lappend blackbox_args --blackboxed-module $cell
+}
+
 read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
-  --unroll-limit=200000 --top $top -f $::env(SYN_FILELIST)
+  --unroll-limit=200000 --top $top {*}$blackbox_args -f $::env(SYN_FILELIST)
 setattr -unset init
 hierarchy -check -top $top
 
 # =============================================================================
-# RAM wrapper storage as black boxes
+# Hierarchy
 # =============================================================================
-# Only the array inside tol_ram_1p and tol_ram_1r1w is replaced, before
-# memory_dff can fold the read register into it, so the wrapper's read data
-# flops stay in the netlist. Each array shape becomes its own black box cell
-# (tol_mem_<depth>x<width>) with a generated Liberty view for OpenSTA.
-set ram_modules {}
-foreach module [split [string trim [tee -q -s result.string select -list-mod =*]] "\n"] {
-  if { [string match tol_ram_1p* $module] || [string match tol_ram_1r1w* $module] } {
-    lappend ram_modules $module
-  }
-}
-
-set shapes [dict create]
-set mem_count 0
-if { [llength $ram_modules] > 0 } {
-  setattr -mod -set tol_ram_wrapper 1 tol_ram_1p* tol_ram_1r1w*
-  yosys proc -noopt A:tol_ram_wrapper
-  opt_clean A:tol_ram_wrapper
-  memory_collect A:tol_ram_wrapper
-
-  set ram_cells [list A:tol_ram_wrapper t:\$mem_v2 %i]
-  set mems [string trim [tee -q -s result.string select -list {*}$ram_cells]]
-  foreach path [split $mems "\n"] {
-    set index [string first "/" $path]
-    set module [string range $path 0 [expr { $index - 1 }]]
-    set cell [string range $path [expr { $index + 1 }] end]
-    set size [rtlil::get_param -uint $module $cell SIZE]
-    set width [rtlil::get_param -uint $module $cell WIDTH]
-    set abits [rtlil::get_param -uint $module $cell ABITS]
-    set rd_ports [rtlil::get_param -uint $module $cell RD_PORTS]
-    set wr_ports [rtlil::get_param -uint $module $cell WR_PORTS]
-    if { $rd_ports != 1 || $wr_ports != 1 } {
-      error "RAM wrapper $module has $rd_ports read and $wr_ports write ports"
+# A design is flattened whole, unless SYN_KEEP names unit modules. Those
+# keep their own boundary, everything below them is flattened into them,
+# and abc maps each unit apart.
+set keep_modules {}
+foreach pattern $::env(SYN_KEEP) {
+  foreach module [split [string trim [tee -q -s result.string select -list-mod =$pattern]] "\n"] {
+    if { $module ne "" } {
+      lappend keep_modules $module
     }
-    dict set shapes "${size}:${width}:${abits}" 1
-    incr mem_count
-  }
-  if { $mem_count != [llength $ram_modules] } {
-    error "expected one array in each of [llength $ram_modules] RAM wrappers, found $mem_count"
   }
 }
-
-puts "RAM wrapper arrays: $mem_count, shapes: [dict size $shapes]"
-
-if { [dict size $shapes] > 0 } {
-  set map_file $out/mem_bb_map.v
-  set stub_file $out/mem_bb_stub.v
-  set lib_file $out/mem_bb.lib
-  exec python3 $::env(SYN_SCRIPTS)/mem_bb.py $map_file $stub_file $lib_file \
-    {*}[dict keys $shapes]
-  read_verilog -lib $stub_file
-  techmap -map $map_file {*}$ram_cells
-  select -assert-none {*}$ram_cells
+if { [llength $keep_modules] > 0 } {
+  setattr -mod -set keep_hierarchy 1 {*}$keep_modules
 }
+puts "kept modules: [llength $keep_modules]"
 
 # =============================================================================
 # Generic synthesis
@@ -100,7 +73,8 @@ synth -flatten -noshare -top $top -run :fine \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
 
-# memories outside the wrappers, mapped to flops
+# Every array still inferred as a memory is listed. One above the flow's
+# 4,096-bit limit is a failure in summary.py, wherever it sits.
 set report [open $out/memories.txt w]
 set arrays [string trim [tee -q -s result.string select -list t:\$mem_v2]]
 foreach path [split $arrays "\n"] {
@@ -112,9 +86,9 @@ foreach path [split $arrays "\n"] {
   set cell [string range $path [expr { $index + 1 }] end]
   set size [rtlil::get_param -uint $module $cell SIZE]
   set width [rtlil::get_param -uint $module $cell WIDTH]
-  puts $report "memory $cell $size $width [expr { $size * $width }]"
+  puts $report "memory $module/$cell $size $width [expr { $size * $width }]"
 }
-puts $report "wrapper_arrays $mem_count"
+puts $report "end"
 close $report
 memory_map
 opt -full
@@ -156,11 +130,17 @@ splitnets
 opt_clean
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 insbuf -buf BUFx2_ASAP7_75t_R A Y
+delete t:\$scopeinfo
 
 # =============================================================================
 # Reports and netlist
 # =============================================================================
+set macro_lib_args {}
+foreach lib $::env(SYN_MACRO_LIBS) {
+  lappend macro_lib_args -liberty $lib
+}
 tee -o $out/synth_check.txt check
-tee -o $out/synth_stat.txt stat {*}$lib_args
+tee -o $out/synth_stat.txt stat -top $top {*}$lib_args {*}$macro_lib_args
 check -assert -mapped
+
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
