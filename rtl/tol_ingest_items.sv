@@ -35,7 +35,6 @@ module tol_ingest_items #(
   // ===========================================================================
   localparam int unsigned SLOT_W = tol_pkg::SLOT_W;
   localparam int unsigned TAG_W = tol_pkg::TAG_W;
-  localparam int unsigned ROUNDS = tol_pkg::RING_ROUNDS;
   localparam int unsigned POS_W = 5;
   localparam int unsigned OWED_W = 8;
 
@@ -59,6 +58,14 @@ module tol_ingest_items #(
   localparam int unsigned RECORD_W = $bits(record_t);
 
   // ===========================================================================
+  // Parameter checks
+  // ===========================================================================
+  // The queue pointers wrap on their own width.
+  if ((1 << $clog2(ITEM_LIMIT)) != ITEM_LIMIT) begin : g_bad_limit
+    $fatal(1, "tol_ingest_items: ITEM_LIMIT %0d is not a power of two", ITEM_LIMIT);
+  end
+
+  // ===========================================================================
   // Record queue
   // ===========================================================================
   // A record holds what one cycle of tol_ingest produced: an explicit close,
@@ -69,13 +76,20 @@ module tol_ingest_items #(
   // ERASED item. The opening beat names the slot after them and tol_window
   // fills the skipped slots. A skip or resync then costs no item cycle, and a
   // stream at one beat per cycle does not back up.
+  //
+  // The head record is the RAM's read register. The next record is read in
+  // the cycle the head pops, so records follow each other without a gap.
+  localparam int unsigned ADDR_W = $clog2(ITEM_LIMIT);
+
   record_t                record_in;
   record_t                head;
   logic    [RECORD_W-1:0] head_data;
-  logic                   head_valid;
+  logic                   head_valid_r;
   logic                   head_pop;
-  logic                   queue_ready;
-  logic    [ LEVEL_W-1:0] records;
+  logic                   read;
+  logic    [  ADDR_W-1:0] write_addr_r;
+  logic    [  ADDR_W-1:0] read_addr_r;
+  logic    [ LEVEL_W-1:0] stored_r;
   logic    [ LEVEL_W-1:0] level_r;
   logic    [ LEVEL_W-1:0] push_items;
 
@@ -96,21 +110,42 @@ module tol_ingest_items #(
     record_in.drain_stamp = i_drain_stamp;
   end
 
-  tol_fifo #(
+  assign read = (stored_r != '0) && (!head_valid_r || head_pop);
+
+  tol_ram_1r1w #(
       .DEPTH(ITEM_LIMIT),
       .WIDTH(RECORD_W)
   ) u_queue (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(i_flush),
-      .i_valid(i_push),
-      .o_ready(queue_ready),
-      .i_data (record_in),
-      .o_valid(head_valid),
-      .i_ready(head_pop),
-      .o_data (head_data),
-      .o_level(records)
+      .i_clk    (i_clk),
+      .i_rd_en  (read),
+      .i_rd_addr(read_addr_r),
+      .o_rd_data(head_data),
+      .i_wr_en  (i_push),
+      .i_wr_addr(write_addr_r),
+      .i_wr_data(record_in)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      write_addr_r <= '0;
+      read_addr_r  <= '0;
+      stored_r     <= '0;
+      head_valid_r <= 1'b0;
+    end else begin
+      if (i_push) begin
+        write_addr_r <= write_addr_r + 1'b1;
+      end
+      if (read) begin
+        read_addr_r <= read_addr_r + 1'b1;
+      end
+      stored_r <= stored_r + LEVEL_W'(i_push) - LEVEL_W'(read);
+      if (read) begin
+        head_valid_r <= 1'b1;
+      end else if (head_pop) begin
+        head_valid_r <= 1'b0;
+      end
+    end
+  end
 
   assign head = record_t'(head_data);
 
@@ -128,30 +163,24 @@ module tol_ingest_items #(
   logic               [ POS_W-1:0] erased_items;
   logic               [ POS_W-1:0] erased_index;
   logic                            beat_index;
-  logic               [  SLOT_W:0] slot_sum;
   logic               [SLOT_W-1:0] erased_slot;
   logic               [SLOT_W-1:0] beat_slot;
   tol_pkg::ing_item_t              item_nxt;
   logic                            opens_nxt;
-
-  function automatic logic [SLOT_W-1:0] slot_wrap(input logic [SLOT_W:0] sum);
-    return (32'(sum) >= ROUNDS) ? SLOT_W'(32'(sum) - ROUNDS) : SLOT_W'(sum);
-  endfunction
 
   assign erased_items = head.opens ? '0 : POS_W'(head.erased);
   assign close_end    = POS_W'(head.close);
   assign erased_end   = close_end + erased_items;
   assign beats_end    = erased_end + POS_W'(head.beats);
   assign items_end    = beats_end + POS_W'(head.drain);
-  assign emit         = head_valid;
+  assign emit         = head_valid_r;
   assign last_item    = (pos_r + 1'b1 == items_end);
   assign head_pop     = emit && last_item;
 
   assign erased_index = pos_r - close_end;
   assign beat_index   = (pos_r != erased_end);
-  assign slot_sum     = (SLOT_W + 1)'(head.slot) + (SLOT_W + 1)'(erased_index);
-  assign erased_slot  = slot_wrap(slot_sum);
-  assign beat_slot    = slot_wrap((SLOT_W + 1)'(head.slot) + (SLOT_W + 1)'(head.erased));
+  assign erased_slot  = tol_pkg::slot_add(head.slot, SLOT_W'(erased_index));
+  assign beat_slot    = tol_pkg::slot_add(head.slot, SLOT_W'(head.erased));
 
   always_comb begin
     item_nxt            = '0;
@@ -241,13 +270,18 @@ module tol_ingest_items #(
   // ===========================================================================
 `ifndef SYNTHESIS
   property p_push_room;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> queue_ready;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> (32'(stored_r) < ITEM_LIMIT);
   endproperty
   property p_level_bound;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) 32'(level_r) <= ITEM_LIMIT;
   endproperty
   property p_records_bound;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) records <= level_r;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      32'(stored_r) + 32'(head_valid_r) <= 32'(level_r);
+  endproperty
+  property p_pointers;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      write_addr_r == ADDR_W'(read_addr_r + stored_r);
   endproperty
   property p_record_items;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_push |-> (push_items != '0);
@@ -274,6 +308,8 @@ module tol_ingest_items #(
   assert property (p_level_bound);
   a_records_bound :
   assert property (p_records_bound);
+  a_pointers :
+  assert property (p_pointers);
   a_record_items :
   assert property (p_record_items);
   a_close_alone :

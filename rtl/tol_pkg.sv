@@ -385,6 +385,45 @@ package tol_pkg;
   } commit_word_t;
 
   // ===========================================================================
+  // Ring slots, modulo RING_ROUNDS
+  // ===========================================================================
+  // Every operand is a slot below RING_ROUNDS and every step is at most
+  // RING_ROUNDS, so one conditional subtract wraps the sum.
+  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
+                                                 input logic [SLOT_W-1:0] step);
+    logic [SLOT_W:0] sum;
+    sum = (SLOT_W + 1)'(slot) + (SLOT_W + 1)'(step);
+    return (32'(sum) >= RING_ROUNDS) ? SLOT_W'(32'(sum) - RING_ROUNDS) : SLOT_W'(sum);
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_next(input logic [SLOT_W-1:0] slot);
+    return (32'(slot) == RING_ROUNDS - 1) ? '0 : slot + 1'b1;
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_distance(input logic [SLOT_W-1:0] to,
+                                                      input logic [SLOT_W-1:0] from);
+    return (to >= from) ? to - from : SLOT_W'(32'(to) + RING_ROUNDS - 32'(from));
+  endfunction
+
+  // slots at or above first
+  function automatic logic [RING_ROUNDS-1:0] slot_from(input logic [SLOT_W-1:0] first);
+    logic [RING_ROUNDS-1:0] mask;
+    for (int unsigned slot = 0; slot < RING_ROUNDS; slot++) begin
+      mask[slot] = (slot >= 32'(first));
+    end
+    return mask;
+  endfunction
+
+  // slots from first up to but not including last, wrapping
+  function automatic logic [RING_ROUNDS-1:0] slot_span(input logic [SLOT_W-1:0] first,
+                                                       input logic [SLOT_W-1:0] last);
+    if (last >= first) begin
+      return slot_from(first) & ~slot_from(last);
+    end
+    return slot_from(first) | ~slot_from(last);
+  endfunction
+
+  // ===========================================================================
   // Saturation helpers
   // ===========================================================================
   function automatic llr_t sat_llr(input int value);

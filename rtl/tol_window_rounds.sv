@@ -46,15 +46,6 @@ module tol_window_rounds #(
   localparam int unsigned QUIET_W = $clog2(QUIET + 1);
   localparam int unsigned BEATS_W = $clog2(2 * ((N_MAX + M_MAX + 7) / 8) + 1);
 
-  function automatic logic [SLOT_W-1:0] slot_next(input logic [SLOT_W-1:0] slot);
-    return (32'(slot) == ROUNDS - 1) ? '0 : slot + 1'b1;
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] slot_distance(input logic [SLOT_W-1:0] to,
-                                                      input logic [SLOT_W-1:0] from);
-    return (to >= from) ? to - from : SLOT_W'(32'(to) + ROUNDS - 32'(from));
-  endfunction
-
   // ===========================================================================
   // Items
   // ===========================================================================
@@ -114,9 +105,11 @@ module tol_window_rounds #(
   logic [CYCLE_W-1:0] close_stamp;
   logic [  SEQ_W-1:0] closed_step;
   logic [ SLOT_W-1:0] skipped;
-  logic [  TAG_W-1:0] skip_tag;
-  logic [ SLOT_W-1:0] slot_offset    [ROUNDS];
+  logic [ ROUNDS-1:0] from_created_r;
+  logic [ ROUNDS-1:0] below_open;
   logic [ ROUNDS-1:0] skip_fill;
+  logic [  TAG_W-1:0] lap_tag;
+  logic [  TAG_W-1:0] last_lap_tag;
 
   always_ff @(posedge i_clk) begin
     round_beats_r <= BEATS_W'((32'(i_n) + 32'(i_m_x) + 7) >> 3)
@@ -129,27 +122,39 @@ module tol_window_rounds #(
   assign close_round   = close_implied || (is_close && open_r) || (beat_complete && !beat_opens);
   assign new_round     = beat_opens || is_erased;
   assign close_stamp   = close_implied ? last_stamp_r : i_head.stamp;
-  assign skipped       = beat_opens ? slot_distance(i_head.slot, created_slot_r) : '0;
-  assign skip_tag      = i_head.tag - TAG_W'(skipped);
+  assign skipped       = beat_opens ? tol_pkg::slot_distance(i_head.slot, created_slot_r) : '0;
   assign closed_step   = SEQ_W'(close_round) + SEQ_W'(is_erased) + SEQ_W'(skipped);
 
+  // skipped slots, from the next free slot up to the opening beat's slot
+  assign below_open    = ~tol_pkg::slot_from(i_head.slot);
+
   always_comb begin
-    for (int unsigned slot = 0; slot < ROUNDS; slot++) begin
-      slot_offset[slot] = slot_distance(SLOT_W'(slot), created_slot_r);
-      skip_fill[slot]   = slot_offset[slot] < skipped;
+    if (!beat_opens) begin
+      skip_fill = '0;
+    end else if (i_head.slot >= created_slot_r) begin
+      skip_fill = from_created_r & below_open;
+    end else begin
+      skip_fill = from_created_r | below_open;
     end
   end
+
+  // A skipped slot at or below the opening beat's slot is in its lap of the
+  // ring, a higher one in the lap before.
+  assign lap_tag      = i_head.tag - TAG_W'(i_head.slot);
+  assign last_lap_tag = lap_tag - TAG_W'(ROUNDS);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       created_r      <= '0;
       created_slot_r <= '0;
+      from_created_r <= '1;
       closed_r       <= '0;
       open_r         <= 1'b0;
     end else begin
       if (new_round) begin
         created_r      <= created_r + 1'b1 + SEQ_W'(skipped);
-        created_slot_r <= slot_next(i_head.slot);
+        created_slot_r <= tol_pkg::slot_next(i_head.slot);
+        from_created_r <= tol_pkg::slot_from(tol_pkg::slot_next(i_head.slot));
       end
       closed_r <= closed_r + closed_step;
       if (beat_opens) begin
@@ -174,7 +179,7 @@ module tol_window_rounds #(
     end
     for (int unsigned slot = 0; slot < ROUNDS; slot++) begin
       if (skip_fill[slot]) begin
-        tag_r[slot]    <= skip_tag + TAG_W'(slot_offset[slot]);
+        tag_r[slot]    <= ((slot <= 32'(i_head.slot)) ? lap_tag : last_lap_tag) + TAG_W'(slot);
         erased_r[slot] <= 1'b1;
         stamp_r[slot]  <= i_head.stamp;
       end
@@ -230,6 +235,16 @@ module tol_window_rounds #(
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       is_beat && !beat_opens |-> (i_head.slot == open_slot_r);
   endproperty
+  property p_from_created;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) from_created_r == tol_pkg::slot_from(
+        created_slot_r
+    );
+  endproperty
+  property p_skip_count;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) 32'($countones(
+        skip_fill
+    )) == 32'(skipped);
+  endproperty
   property p_round_beats;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) is_beat |-> (round_beats_r >= 2);
   endproperty
@@ -245,6 +260,10 @@ module tol_window_rounds #(
   assert property (p_skip_limit);
   a_beat_slot :
   assert property (p_beat_slot);
+  a_from_created :
+  assert property (p_from_created);
+  a_skip_count :
+  assert property (p_skip_count);
   a_round_beats :
   assert property (p_round_beats);
 `endif

@@ -766,8 +766,9 @@ def test_window_swap_between_windows(tmp_path):
 # =============================================================================
 RTL_INGEST = [
     vsim.RTL / "tol_pkg.sv",
-    vsim.RTL / "tol_fifo.sv",
+    vsim.RTL / "tol_ram_1r1w.sv",
     vsim.RTL / "tol_ingest_items.sv",
+    vsim.RTL / "tol_ingest_ring.sv",
     vsim.RTL / "tol_ingest.sv",
 ]
 
@@ -989,7 +990,9 @@ class IngestModel:
                 if cand[1] < self.confirm:
                     self.count("CORRUPT_TAG", 2)
                     return
-                need, erased, resync = self.confirm, self.confirm - 1, True
+                # every candidate round before this one is filled, also after
+                # attempts that the bucket refused
+                need, erased, resync = self.confirm, cand[1] - 1, True
         if self.tokens < need:
             self.count("CORRUPT_TAG", 2)
             return
@@ -1468,7 +1471,7 @@ def test_ingest_candidate_before_late(tmp_path):
 
 
 def test_ingest_resync_rate_limited(tmp_path):
-    """A resync without CONFIRM tokens keeps the raised candidate and completes one round later."""
+    """A resync without CONFIRM tokens completes one round later and fills every candidate round."""
     stream = IngestStream(16, 8, 8, seed=45, gap=4, confirm=3, interval=40, burst=3)
     full = all_positions(stream)
     for tag in (0, 1, 2, 0x900, 0x901, 0x902):
@@ -1477,10 +1480,11 @@ def test_ingest_resync_rate_limited(tmp_path):
     stream.idle(150)
     stream.send(stream.round_beats(0x903))
     stream.idle(20)
-    assert run_ingest(tmp_path, stream) == 6
-    assert model_rounds(stream)[3:] == [(0x901, True, []), (0x902, True, []),
-                                        (0x903, False, full)]
-    assert stream.model.faults["RESYNC"] == 1
+    assert run_ingest(tmp_path, stream) == 7
+    assert model_rounds(stream)[3:] == [(0x900, True, []), (0x901, True, []),
+                                        (0x902, True, []), (0x903, False, full)]
+    faults = stream.model.faults
+    assert faults["RESYNC"] == 1 and faults["MISSING"] == 3
 
 
 def test_ingest_idle_and_drain_keep_held(tmp_path):

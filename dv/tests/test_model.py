@@ -1039,7 +1039,8 @@ def test_candidate_successor_is_not_late(toric, small_tables):
 
 # BURST 4 with INTERVAL 0 leaves two tokens when round 102 reaches CONFIRM.
 # Only its first two beats are sent, so the resynchronization at round 103
-# needs the candidate that round 102 left behind.
+# needs the candidate that round 102 left behind. It fills all three
+# candidate rounds before it, so round 103 keeps its place in the stream.
 def test_resync_waits_for_confirm_tokens(toric, small_tables):
     txns, cycle = setup(toric, small_tables, SMALL,
                         regs=[(bx.REG_CFG_RATE, 4 << 16)])
@@ -1055,11 +1056,11 @@ def test_resync_waits_for_confirm_tokens(toric, small_tables):
     model = run_transactions(txns, cycle)
     assert quiet(model, "CORRUPT_TAG", "MISSING", "RESYNC") == {}
     assert counts(model, "CORRUPT_TAG", "MISSING", "RESYNC") == \
-        {"CORRUPT_TAG": 10, "MISSING": 2, "RESYNC": 1}
+        {"CORRUPT_TAG": 10, "MISSING": 3, "RESYNC": 1}
     rounds = model.stream.rounds
-    assert [r.tag for r in rounds] == [0, 1, 101, 102, 103, 104]
-    assert [r.erased for r in rounds] == [False, False, True, True, False,
-                                          False]
+    assert [r.tag for r in rounds] == [0, 1, 100, 101, 102, 103, 104]
+    assert [r.erased for r in rounds] == [False, False, True, True, True,
+                                          False, False]
 
 # IDLE 20. A held beat times out before the first round and with no round
 # open, and a newly held beat keeps the open round from timing out.

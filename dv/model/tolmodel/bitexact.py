@@ -108,6 +108,7 @@ FAULT = {name: i for i, name in enumerate(FAULTS)}
 IRQ_WINDOW, IRQ_SWAP_DONE, IRQ_DRAIN = 15, 16, 17
 IRQ_MASK = (1 << 18) - 1
 COUNTER_MAX = 0xFFFFFFFF
+CANDIDATE_MAX = 15  # resynchronization candidate count
 
 REG_ID = 0x000
 REG_VERSION = 0x004
@@ -827,15 +828,17 @@ class BlockModel:
                     tag, (tag - 1) & 0xFFFF):
                 candidate = (tag, 1)
             elif candidate[0] != tag:
-                candidate = (tag, candidate[1] + 1)
+                candidate = (tag, min(candidate[1] + 1, CANDIDATE_MAX))
             stream.candidate = candidate
             if candidate[1] < confirm:
                 self._count("CORRUPT_TAG", 2)
                 return
+            # Every candidate round before this one is filled, also when the
+            # bucket refused earlier attempts, and CONFIRM tokens are taken.
             resync = True
             need = confirm
             fill = [(tag - back) & 0xFFFF
-                    for back in range(confirm - 1, 0, -1)]
+                    for back in range(candidate[1] - 1, 0, -1)]
 
         # rate limit
         if self._tokens(stream) < need:
