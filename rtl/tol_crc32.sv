@@ -20,14 +20,16 @@ module tol_crc32 #(
   // before the final inversion, so o_crc equals zlib.crc32 of the byte stream.
   localparam logic [31:0] POLY_REFLECTED = 32'hEDB8_8320;
 
+  localparam int unsigned DATA_W = BYTES * 8;
+
   logic [31:0] state_r;
   logic [31:0] state_nxt;
 
   function automatic logic [31:0] crc_step(input logic [31:0] state,
-                                           input logic [BYTES*8-1:0] data);
+                                           input logic [DATA_W-1:0] data);
     logic [31:0] value;
     value = state;
-    for (int unsigned bit_index = 0; bit_index < BYTES * 8; bit_index++) begin
+    for (int unsigned bit_index = 0; bit_index < DATA_W; bit_index++) begin
       if (value[0] ^ data[bit_index]) begin
         value = (value >> 1) ^ POLY_REFLECTED;
       end else begin
@@ -37,7 +39,50 @@ module tol_crc32 #(
     return value;
   endfunction
 
-  assign state_nxt = crc_step(state_r, i_data);
+  // ===========================================================================
+  // Update matrix
+  // ===========================================================================
+  // The step is linear, so every next state bit is the parity of a fixed set
+  // of state and data bits. The sets are taken from the bit-serial step at
+  // elaboration, which gives one balanced XOR tree per bit instead of a chain
+  // through every data bit.
+  typedef logic [31:0][31:0] state_masks_t;
+  typedef logic [31:0][DATA_W-1:0] data_masks_t;
+
+  function automatic state_masks_t state_masks();
+    state_masks_t masks;
+    logic [31:0] column;
+    masks = '0;
+    for (int unsigned i = 0; i < 32; i++) begin
+      column = crc_step(32'(1) << i, '0);
+      for (int unsigned j = 0; j < 32; j++) begin
+        masks[j][i] = column[j];
+      end
+    end
+    return masks;
+  endfunction
+
+  function automatic data_masks_t data_masks();
+    data_masks_t masks;
+    logic [31:0] column;
+    masks = '0;
+    for (int unsigned i = 0; i < DATA_W; i++) begin
+      column = crc_step('0, DATA_W'(1) << i);
+      for (int unsigned j = 0; j < 32; j++) begin
+        masks[j][i] = column[j];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam state_masks_t STATE_MASKS = state_masks();
+  localparam data_masks_t DATA_MASKS = data_masks();
+
+  always_comb begin
+    for (int unsigned j = 0; j < 32; j++) begin
+      state_nxt[j] = (^(state_r & STATE_MASKS[j])) ^ (^(i_data & DATA_MASKS[j]));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -48,5 +93,16 @@ module tol_crc32 #(
   end
 
   assign o_crc = ~state_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  property p_matrix;
+    @(posedge i_clk) disable iff (!i_rst_n) i_valid |-> (state_nxt == crc_step(state_r, i_data));
+  endproperty
+  a_matrix :
+  assert property (p_matrix);
+`endif
 
 endmodule
