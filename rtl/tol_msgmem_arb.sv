@@ -110,6 +110,7 @@ module tol_msgmem_arb #(
   logic [NLANE-1:0] grant;
   logic [NLANE-1:0] requested;
   logic [NLANE-1:0] left;
+  logic [NBANK-1:0] bank_more;
   logic done;
 
   always_comb begin
@@ -143,8 +144,22 @@ module tol_msgmem_arb #(
     end
   end
 
+  // A bank with two requests or more keeps the operation for another
+  // subset. The last subset is found from the requests alone, so that the
+  // grants are not on the path to o_slot_done.
+  always_comb begin
+    for (int unsigned b = 0; b < NBANK; b++) begin
+      logic [NLANE-1:0] below;
+      below = request[b] << 1;
+      for (int unsigned step = 1; step < NLANE; step = step * 2) begin
+        below = below | (below << step);
+      end
+      bank_more[b] = (request[b] & below) != '0;
+    end
+  end
+
   assign left        = remaining & ~grant;
-  assign done        = issue && (left == '0);
+  assign done        = issue && (bank_more == '0);
   assign o_slot_done = done && (kind == tol_msgmem_pkg::KIND_SLOT);
   assign o_op_ready  = !busy_r;
 

@@ -19,30 +19,45 @@ module tol_rr_arbiter #(
   // Priority rotation
   // ===========================================================================
   // The requester after the last granted one has the highest priority. The
-  // pointer moves only when the owner of the grant takes it (i_advance).
+  // pointer moves only when the owner of the grant takes it (i_advance). The
+  // lowest request above the pointer wins, else the lowest request, both
+  // found with a prefix OR so that the depth grows with log2(NREQ).
   logic [IDX_W-1:0] last_r;
+  logic [ NREQ-1:0] above;
+  logic [ NREQ-1:0] upper;
+  logic [ NREQ-1:0] grant;
   logic [IDX_W-1:0] pick;
   logic             found;
 
+  function automatic logic [NREQ-1:0] lowest(input logic [NREQ-1:0] value);
+    logic [NREQ-1:0] below;
+    below = value << 1;
+    for (int unsigned step = 1; step < NREQ; step = step * 2) begin
+      below = below | (below << step);
+    end
+    return value & ~below;
+  endfunction
+
   always_comb begin
-    found = 1'b0;
-    pick  = '0;
-    for (int unsigned offset = 1; offset <= NREQ; offset++) begin
-      logic [IDX_W:0] candidate;
-      candidate = (IDX_W + 1)'(last_r) + (IDX_W + 1)'(offset);
-      if (32'(candidate) >= NREQ) begin
-        candidate = candidate - (IDX_W + 1)'(NREQ);
-      end
-      if (!found && i_request[candidate[IDX_W-1:0]]) begin
-        found = 1'b1;
-        pick  = candidate[IDX_W-1:0];
-      end
+    for (int unsigned i = 0; i < NREQ; i++) begin
+      above[i] = (i > 32'(last_r));
+    end
+  end
+
+  assign upper = i_request & above;
+  assign found = (i_request != '0);
+  assign grant = (upper != '0) ? lowest(upper) : lowest(i_request);
+
+  always_comb begin
+    pick = '0;
+    for (int unsigned i = 0; i < NREQ; i++) begin
+      pick = pick | (grant[i] ? IDX_W'(i) : '0);
     end
   end
 
   assign o_grant_valid = found;
   assign o_grant_index = pick;
-  assign o_grant       = found ? (NREQ'(1) << pick) : '0;
+  assign o_grant       = grant;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
