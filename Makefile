@@ -9,6 +9,7 @@ WAIVERS     := rtl/lint/waivers.vlt
 SMALL_PARAMS := -GN_MAX=8 -GM_MAX=8 -GW_MAX=3 -GG_MAX=4 -GK_MAX=4 -GNCP=1 -GMSG_WORDS=64
 
 .PHONY: all lint elab elab-full formal test coverage model mutants quality synth clean
+.PHONY: pnr gate
 
 all: lint elab test
 
@@ -74,6 +75,27 @@ quality:
 synth:
 	mkdir -p $(BUILD)/synth
 	bash syn/synth.sh $(BUILD)/synth
+
+# -----------------------------------------------------------------------------
+# Layout and gate level: OpenROAD flow on ASAP7 at reduced size, outside CI
+# -----------------------------------------------------------------------------
+# The flow runs in build/pnr from syn/pnr/config.mk. The check reads its
+# reports whether or not the flow finished, and either failure fails pnr.
+PNR_CONFIG   := syn/pnr/config.mk
+PNR_WORK     := $(abspath $(BUILD)/pnr)
+PNR_FLOW      = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_WORK)
+GATE_NETLIST ?= $(PNR_WORK)/results/asap7/tol_top/base/1_synth.v
+
+pnr:
+	mkdir -p $(PNR_WORK)
+	flow=0; $(PNR_FLOW) || flow=$$?; \
+	$(PYTHON) syn/pnr/check.py $(PNR_WORK) $(PNR_CONFIG) syn/tol_top.sdc && [ $$flow -eq 0 ]
+
+gate:
+	mkdir -p $(PNR_WORK)
+	$(PNR_FLOW) synth
+	$(PYTHON) dv/tb/gate_run.py $(GATE_NETLIST) $(PNR_CONFIG) $(BUILD)/gate
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,85 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for tol_top on ASAP7
+# =============================================================================
+# Used as DESIGN_CONFIG of $(FLOW_HOME)/Makefile. Paths are taken from the
+# location of this file, so the flow can run from any build folder.
+
+ifeq ($(TOL_ROOT),)
+  TOL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+endif
+
+# =============================================================================
+# Design
+# =============================================================================
+export PLATFORM    = asap7
+export DESIGN_NAME = tol_top
+
+export VERILOG_FILES = $(addprefix $(TOL_ROOT)/,$(shell grep -v '^//' $(TOL_ROOT)/rtl/tol_top.f))
+export SDC_FILE      = $(TOL_ROOT)/syn/tol_top.sdc
+
+# Reduced size for layout. The full-size block is far past the cell count
+# that routes on this machine, so the engines keep four check processors
+# (eight lanes and banks) and the limits fit the gross code at W = 6.
+export VERILOG_TOP_PARAMS = N_MAX 144 M_MAX 72 W_MAX 6 G_MAX 18 K_MAX 12 NCP 4 MSG_WORDS 432
+
+# =============================================================================
+# Synthesis
+# =============================================================================
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# The graph tables unroll loops over every row and column at elaboration,
+# past the frontend's default unroll limit.
+export SYNTH_SLANG_ARGS = --unroll-limit=200000
+
+# Array shapes go to the synthesis log, where the check script confirms
+# the parameters above
+export SYNTH_CANONICALIZE_TCL = $(TOL_ROOT)/syn/pnr/arrays.tcl
+
+# The platform's speed script did not finish a 20,000-gate unit in 27
+# minutes, so abc runs the area script.
+export ABC_AREA = 1
+
+# Arrays above SYNTH_MEMORY_MAX_BITS are refused by the flow. Setting
+# TOL_MOCK_MEMORIES=1 shrinks them to one row, so the rest of the block can
+# be laid out before every large array maps to a macro. The check script
+# fails such a run, because it is not a layout of the whole design.
+TOL_MOCK_MEMORIES ?= 0
+export SYNTH_MOCK_LARGE_MEMORIES = $(TOL_MOCK_MEMORIES)
+
+# =============================================================================
+# Macros
+# =============================================================================
+# Every platform RAM or register file cell named in rtl/ is a macro here.
+TOL_MACROS := $(sort $(shell grep -ohE '\b(fakeram7|fakeregfile)_[0-9]+x[0-9]+\b' $(TOL_ROOT)/rtl/*.sv))
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(TOL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(TOL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# =============================================================================
+# Corners
+# =============================================================================
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# =============================================================================
+# Reports
+# =============================================================================
+# The flow's reports merge the corners, so each corner is reported apart
+export POST_FINAL_REPORT_TCL = $(TOL_ROOT)/syn/pnr/corners.tcl
+
+# =============================================================================
+# Floorplan and placement
+# =============================================================================
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY    ?= 0.55
+
+# The machine is shared
+export NUM_CORES = 3
