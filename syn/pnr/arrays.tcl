@@ -2,7 +2,7 @@
 # arrays.tcl : log the elaborated array shapes during synthesis
 # =============================================================================
 # Sourced by the flow as SYNTH_CANONICALIZE_TCL, right after elaboration.
-# Each array is logged as "tol_array PATH DEPTH WIDTH", so the check script
+# Each array is printed as "tol_array PATH DEPTH WIDTH", so the check script
 # can confirm from the synthesis log that the top parameters took effect.
 # The design is saved and restored around memory_collect, so the netlist
 # is not changed.
@@ -18,7 +18,7 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
   set cell [string range $path [expr { $index + 1 }] end]
   set depth [rtlil::get_param -uint $module $cell SIZE]
   set width [rtlil::get_param -uint $module $cell WIDTH]
-  log "tol_array $module/$cell $depth $width"
+  puts "tol_array $module/$cell $depth $width"
 }
-log "tol_array_end"
+puts "tol_array_end"
 design -load tol_elaborated

@@ -81,5 +81,5 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 
-# The machine is shared
-export NUM_CORES = 3
+# The machine is shared with other builds
+export NUM_CORES = 2
