@@ -85,7 +85,7 @@ PNR_CONFIG   := syn/pnr/config.mk
 PNR_WORK     := $(abspath $(BUILD)/pnr)
 PNR_FLOW      = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_WORK)
-GATE_NETLIST ?= $(PNR_WORK)/results/asap7/tol_top/base/1_synth.v
+GATE_NETLIST ?= $(PNR_WORK)/results/asap7/tol_top/base/1_2_yosys.v
 
 pnr:
 	mkdir -p $(PNR_WORK)
