@@ -147,7 +147,7 @@ def check_synthesis(check, logs, reports, params, max_bits):
 # Routing
 # =============================================================================
 
-DRC_LINE = re.compile(r"^(violation type:|\s+srcs:|\s+congestion information:|\s+bbox\s*=|"
+DRC_LINE = re.compile(r"^(\s*violation type:|\s+srcs:|\s+congestion information:|\s+bbox\s*=|"
                       r"\s+comment:|\s*$)")
 
 
@@ -158,7 +158,7 @@ def check_routing(check, logs, reports):
         for number, line in enumerate(text.splitlines(), 1):
             if not DRC_LINE.match(line):
                 check.fail(f"unparsed line {number} in 5_route_drc.rpt: {line.strip()}")
-            elif line.startswith("violation type:"):
+            elif line.lstrip().startswith("violation type:"):
                 violations += 1
         check.figure("router DRC violations (5_route_drc.rpt)", violations)
         if violations:
