@@ -29,8 +29,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
-# The graph tables unroll loops over every row and column at elaboration,
-# past the frontend's default unroll limit.
+# Same unroll limit as the project's own synthesis in syn/synth.tcl
 export SYNTH_SLANG_ARGS = --unroll-limit=200000
 
 # Array shapes go to the synthesis log, where the check script confirms
