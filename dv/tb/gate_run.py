@@ -101,6 +101,7 @@ def main():
         problems.append("no tb_gate summary line in the simulator output")
 
     outcome = te.evaluate(name, log)
+    outcome.sim_seconds = seconds
     outcome.failures[:0] = [f"{name}: {problem}" for problem in problems]
     flushed = outcome.reads(bx.REG_COUNTER0 + 4 * bx.FAULT["FLUSHED"])
     if len(flushed) < 2 or flushed[1][2] != 6:
@@ -109,11 +110,11 @@ def main():
 
     for line in summary:
         print(line)
-    print(outcome.summary())
     if outcome.failures:
         print(outcome.report())
         print("gate: FAIL")
         return 1
+    print(outcome.summary())
     print(f"gate: PASS, {compared} register transfers and {len(log.table_writes)} table "
           f"writes compared with the model")
     return 0
