@@ -106,7 +106,6 @@ def main():
     flushed = outcome.reads(bx.REG_COUNTER0 + 4 * bx.FAULT["FLUSHED"])
     if len(flushed) < 2 or flushed[1][2] != 6:
         outcome.fail(f"FLUSHED reads {flushed[1:2]} after six beats without a stream")
-    compared = len(log.logged) + len(log.reg_reads) + len(log.reg_writes)
 
     for line in summary:
         print(line)
@@ -115,8 +114,9 @@ def main():
         print("gate: FAIL")
         return 1
     print(outcome.summary())
-    print(f"gate: PASS, {compared} register transfers and {len(log.table_writes)} table "
-          f"writes compared with the model")
+    print(f"gate: PASS, {len(log.logged)} register reads, {len(log.reg_writes)} register "
+          f"writes, {len(log.table_writes)} table writes and {len(log.table_reads)} table "
+          f"reads compared with the model")
     return 0
 
 
