@@ -366,9 +366,11 @@ def main():
         details += [describe(path) for path in hold[:PATHS_LISTED]]
         details.append("")
 
-    notes = ("Units indented under tol_top are its kept modules, timed alone from the\n"
-             "tol_top netlist; their time and memory are those of that STA run only.\n")
-    text = "\n".join(table) + "\n\n" + notes + "\n" + "\n".join(details)
+    notes = ""
+    if "tol_top" in sys.argv[2:]:
+        notes = ("Units indented under tol_top are its kept modules, timed alone from the\n"
+                 "tol_top netlist; their time and memory are those of that STA run only.\n\n")
+    text = "\n".join(table) + "\n\n" + notes + "\n".join(details)
     if failures:
         text += "\nFailures\n" + "\n".join(f"  {failure}" for failure in failures) + "\n"
     (out / "summary.txt").write_text(text)
