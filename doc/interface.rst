@@ -336,13 +336,14 @@ tag, modulo 2^16, read as a signed 16-bit value. The position of a beat is
    resynchronization candidate. If the
    candidate is empty, or its tag is neither this tag nor this tag minus 1,
    the candidate becomes (tag, 1). If its tag is this tag minus 1 the
-   candidate becomes (tag, count + 1). If its tag equals this tag it is
-   unchanged. When the count reaches CONFIRM the stream resynchronizes: the
-   current round closes, CONFIRM-1 erased rounds are inserted for the
-   candidate rounds whose beats were dropped (each counted as MISSING), the
-   round of this tag opens with the confirmed beats, RESYNC is counted and
-   the candidate clears. This takes CONFIRM tokens. Without them, or below
-   CONFIRM, both beats are dropped and counted as CORRUPT_TAG and the
+   candidate becomes (tag, count + 1), where a count of 15 stays 15. If its
+   tag equals this tag it is unchanged. When the count is CONFIRM or more the
+   stream resynchronizes: the current round closes, count - 1 erased rounds
+   are inserted, one for each candidate tag before this one whose beats were
+   dropped (each counted as MISSING), the round of this tag opens with the
+   confirmed beats, RESYNC is counted and the candidate clears. This takes
+   CONFIRM tokens, however many erased rounds it inserts. Without them, or
+   below CONFIRM, both beats are dropped and counted as CORRUPT_TAG and the
    candidate keeps its new value.
 
 A single beat with a corrupted tag therefore costs at most its own samples and
@@ -352,12 +353,20 @@ kept by erased rounds, and a tag that advances on every beat opens no round
 at all. A jump of at most GAP ahead is taken as missing rounds, and one of at
 most GAP behind as late rounds.
 
+A resynchronization that the bucket refuses is tried again on the next
+confirmed candidate tag. Because the count keeps growing, the rounds after it
+are numbered exactly as if the first attempt had been taken, for any sequence
+of refused and taken attempts. Only a candidate that runs past 15 rounds
+before its attempt is taken loses the rounds beyond 15 from the numbering.
+
 The round-token bucket holds up to CFG_RATE.BURST tokens (1 to 15), is full at
 the start of a stream, and gains one token at every cycle s + k INTERVAL (s the
 first cycle of the stream, k = 1, 2, ...), usable by a beat of that cycle.
 The interval count runs while the bucket is full. INTERVAL 0 stops the
 refill. It
-bounds how fast rounds can be created whatever the tags do. Every stream is
+bounds how fast rounds can be created whatever the tags do, except that a
+resynchronization after refused attempts creates up to 15 rounds for its
+CONFIRM tokens. Every stream is
 followed only when BURST is at least GAP and CONFIRM, and CONFIRM is at most
 GAP + 1. The reset values meet this.
 

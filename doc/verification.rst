@@ -191,14 +191,51 @@ draft rule once and requires the counterexample that rule produced, so the
 models are shown to fail where they should.
 
 The round-tag model uses 3-bit tags, two beats per round, three ring slots,
-W 2 and C 1, a bucket of two tokens and an idle timeout of three. It leaves
-out slot indices, the item FIFO delay, counters, malformed beats and noise
-swaps. Its ghost checks of true rounds cover runs with at most one fault. It
-found four faults in the first draft of the rules: a first beat with a wrong
-tag shifting every later round, a corrupted last beat entering the next round,
-a resynchronization without erased rounds, and a restart landing in the late
-window. Each is now a rule of section 4.3 and a directed test in
-``test_model`` and ``test_frontend_unit``.
+W 2 and C 1, a bucket of two tokens refilled every second cycle, an idle
+timeout of three and a candidate count that saturates at 3 (15 in the
+design). It leaves out slot indices, the item FIFO delay, counters, malformed
+beats and noise swaps. Its ghost checks of true rounds cover runs with at
+most one fault. It found four faults in the first draft of the rules: a first
+beat with a wrong tag shifting every later round, a corrupted last beat
+entering the next round, a resynchronization without erased rounds, and a
+restart landing in the late window. Each is now a rule of section 4.3 and a
+directed test in ``test_model`` and ``test_frontend_unit``.
+
+A clean run never sees a refused resynchronization, because a stream followed
+at its own rate refills the bucket during the candidate rounds. Two settings
+reach one anyway. A refill every third cycle lets arbitrary beats drain the
+bucket, and SHORT_BUCKET lets a clean run empty it once during the candidate
+rounds of a restart, as other traffic would. With the second setting the
+earlier rule, which inserted CONFIRM - 1 erased rounds whatever the count,
+puts a round's samples into the next round number. The following table gives
+the round-tag runs of ``make model`` and what each leaves out besides the
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - Run
+     - Setting
+     - Leaves out
+   * - ``round_tag``
+     - as above
+     - nothing more
+   * - ``round_tag_draft_*``
+     - one earlier draft rule each, counterexample required
+     - liveness after the counterexample
+   * - ``round_tag_rate_limited``
+     - refill every third cycle
+     - the liveness checks, which take past five minutes
+   * - ``round_tag_rate_limit_cover``
+     - refill every third cycle, stops at the first refused resynchronization
+     - everything after that state
+   * - ``round_tag_refused``
+     - SHORT_BUCKET
+     - nothing more
+   * - ``round_tag_draft_refused``
+     - SHORT_BUCKET with CONFIRM - 1 erased rounds, counterexample required
+     - liveness after the counterexample
 
 The posterior model uses one check processor, two lanes, six layers of two or
 three slots, latencies of one to four cycles and at most two subsets per slot.

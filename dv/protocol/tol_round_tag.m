@@ -24,15 +24,22 @@ const
   RATE       : 2;
   IDLE       : 3;
   ROUND_GAP  : 2;   -- source idle cycles between rounds, two tokens' worth
+  COUNT_MAX  : 3;   -- candidate count saturation, 15 in the design
 
   -- rule options: true is the proposed rule, false the draft text
   FIRST_HOLD      : true;
   ORDERED_PAIR    : true;
   RESYNC_FILL     : true;
   CANDIDATE_FIRST : true;
+  RESYNC_COUNT    : true;   -- fill every candidate round, not CONFIRM - 1
 
   -- true stops at the first rate-limited resynchronization, to show it is reached
   COVER_RATE_LIMIT : false;
+
+  -- true lets a clean run empty the bucket once during the candidate rounds
+  -- of a restart, so its first resynchronization attempt is refused
+  SHORT_BUCKET     : false;
+  LIVE_CHECKS         : true;
 
   GHOST_OLD  : -7;
 
@@ -43,9 +50,9 @@ type
   sent_t   : 0..BEATS;
   pos_t    : 0..SLOTS-1;
   used_t   : 0..SLOTS;
-  wait_t   : 0..WAIT_MAX+GAP+CONFIRM;
-  backlog_t: 0..SLOTS+WAIT_MAX+GAP+CONFIRM;
-  count_t  : 1..CONFIRM;
+  wait_t   : 0..WAIT_MAX+GAP+COUNT_MAX;
+  backlog_t: 0..SLOTS+WAIT_MAX+GAP+COUNT_MAX;
+  count_t  : 1..COUNT_MAX;
   ghost_t  : GHOST_OLD..3;
   state_t  : enum { OPEN, DONE };
 
@@ -105,6 +112,7 @@ var
   next_round  : ghost_t;
   bad_round   : ghost_t;
   restart     : ghost_t;
+  shorted     : boolean;
 
 -- =============================================================================
 -- Helpers
@@ -131,6 +139,7 @@ begin
     undefine bad_round;
     undefine restart;
     undefine faulted;
+    undefine shorted;
     undefine held.round;
     for i : pos_t do
       undefine ring[i].round;
@@ -319,19 +328,19 @@ begin
 end;
 
 procedure far_tag(t : tag_t; b : beat_t; last : boolean; round : ghost_t);
-var count : 0..CONFIRM;
+var count : 0..COUNT_MAX;
 var need  : 1..CONFIRM;
 begin
   -- candidate update
-  -- The count saturates at CONFIRM, which a rate-limited attempt can leave
-  -- behind. Every count from CONFIRM up acts the same.
+  -- A rate-limited attempt leaves the count at CONFIRM or above, and the
+  -- count saturates at COUNT_MAX.
   if candidate.valid & t = candidate.tag then
     count := candidate.count;
   elsif candidate.valid & t = (candidate.tag + 1) % TAGS then
-    if candidate.count < CONFIRM then
+    if candidate.count < COUNT_MAX then
       count := candidate.count + 1;
     else
-      count := CONFIRM;
+      count := COUNT_MAX;
     end;
   else
     count := 1;
@@ -356,7 +365,11 @@ begin
 
   close_round();
   if RESYNC_FILL then
-    count := CONFIRM - 1;
+    if RESYNC_COUNT then
+      count := count - 1;
+    else
+      count := CONFIRM - 1;
+    end;
     while count > 0 do
       create_erased();
       count := count - 1;
@@ -489,7 +502,7 @@ var cost : boolean;
 begin
   cost := (!isundefined(bad_round) & ring[i].round = bad_round)
         | (!isundefined(restart) & restart <= ring[i].round
-           & ring[i].round <= restart + CONFIRM - 2);
+           & ring[i].round <= restart + COUNT_MAX - 2);
   assert ring[i].round != GHOST_OLD "ghost round range too small";
   if !ring[i].erased then
     for b : beat_t do
@@ -612,8 +625,9 @@ end;
 
 -- The clean source sends its rounds in order, beats in order, with ROUND_GAP
 -- idle cycles between rounds, and spends at most one fault. At commit a round
--- may be damaged only by that fault: the round it hit, or the first CONFIRM - 1
--- rounds after a restart. Any other beat ends the clean run.
+-- may be damaged only by that fault: the round it hit, or the candidate rounds
+-- after a restart, CONFIRM - 1 of them or more when the bucket refused the
+-- first attempts. Any other beat ends the clean run.
 
 ruleset t : tag_t; b : beat_t; last : boolean do
   rule "beat"
@@ -752,6 +766,16 @@ ruleset t : tag_t do
   end;
 end;
 
+-- A clean run whose bucket is short at the first attempt, as after other
+-- traffic. Every candidate round must still be filled at the resync.
+rule "clean short bucket"
+  SHORT_BUCKET & clean & !shorted & !isundefined(restart) & candidate.valid
+==>
+begin
+  shorted := true;
+  tokens := 0;
+end;
+
 -- =============================================================================
 -- Reset
 -- =============================================================================
@@ -782,6 +806,7 @@ begin
   backlog := 0;
   clean := true;
   faulted := false;
+  shorted := false;
   source_tag := 0;
   source_sent := 0;
   source_gap := ROUND_GAP;
@@ -805,7 +830,7 @@ invariant "the open round has its entry"
   (round_open & !overflowed) -> (used > 0 & ring[used-1].state = OPEN);
 
 invariant "no round is dropped without an erased round"
-  (clean & started) -> next_round >= -CONFIRM;
+  (clean & started) -> next_round >= -COUNT_MAX;
 
 invariant "open round or held beat times out"
   idle_count < IDLE;
@@ -823,6 +848,8 @@ invariant "flush empties everything"
   flushing -> (used = 0 & waiting = 0 & !round_open & !held.valid
                & !candidate.valid & !draining & !started);
 
-liveness "round closes" !round_open & !held.valid;
-liveness "ring empties" used = 0 & waiting = 0;
-liveness "drain completes" !draining;
+-- LIVE_CHECKS false leaves the liveness checks out, for runs that would
+-- otherwise take past five minutes
+liveness "round closes" !LIVE_CHECKS | (!round_open & !held.valid);
+liveness "ring empties" !LIVE_CHECKS | (used = 0 & waiting = 0);
+liveness "drain completes" !LIVE_CHECKS | !draining;

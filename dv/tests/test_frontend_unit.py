@@ -1487,6 +1487,25 @@ def test_ingest_resync_rate_limited(tmp_path):
     assert faults["RESYNC"] == 1 and faults["MISSING"] == 3
 
 
+def test_ingest_resync_after_refused_attempts(tmp_path):
+    """Two refused resyncs, then one taken: every candidate round is filled, so numbering holds."""
+    stream = IngestStream(16, 8, 8, seed=47, gap=4, confirm=2, interval=100, burst=3)
+    full = all_positions(stream)
+    for tag in (0, 1, 2, 0x500, 0x501, 0x502):
+        stream.send(stream.round_beats(tag))
+    assert stream.model.candidate == (0x502, 3) and stream.model.tokens < 2
+    stream.idle(250)
+    for tag in (0x503, 0x504):
+        stream.send(stream.round_beats(tag))
+        stream.idle(120)
+    assert run_ingest(tmp_path, stream) == 8
+    assert model_rounds(stream) == [(0, False, full), (1, False, full), (2, False, full),
+                                    (0x500, True, []), (0x501, True, []), (0x502, True, []),
+                                    (0x503, False, full), (0x504, False, full)]
+    faults = stream.model.faults
+    assert faults["RESYNC"] == 1 and faults["MISSING"] == 3
+
+
 def test_ingest_idle_and_drain_keep_held(tmp_path):
     """The idle timer restarts on held beats and drops a lone held beat; a drain keeps it."""
     stream = IngestStream(16, 8, 8, seed=46, idle=12, gap=4, confirm=3, interval=10)
