@@ -99,7 +99,8 @@ module tol_ingest #(
     end
   end
 
-  // configuration, taken one cycle after the register
+  // Configuration is registered here, so a register write applies from the
+  // cycle after it reaches the port.
   logic [ 3:0] gap_r;
   logic [ 3:0] confirm_min_r;
   logic [15:0] idle_limit_r;

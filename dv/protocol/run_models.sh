@@ -23,6 +23,7 @@ mkdir -p "$BUILD" || exit 2
 
 passes=0
 failures=0
+skipped=0
 
 # check NAME MODEL EXPECT [CONSTANT=VALUE ...]
 # EXPECT is "pass", or the error text that the run's counterexample must show.
@@ -36,6 +37,7 @@ check() {
     ${MODELS:-*}) ;;
     *)
       printf '%-34s %s\n' "$name" "skipped, not in MODELS=$MODELS"
+      skipped=$((skipped + 1))
       return
       ;;
   esac
@@ -127,5 +129,5 @@ check posterior_pipe_no_idle     tol_posterior_pipe.m "message write buffer over
 check posterior_pipe_idle_after  tol_posterior_pipe.m "message write buffer overflow" CONFLICT=false IDLE_RULE=1
 check posterior_pipe_no_through  tol_posterior_pipe.m "message write buffer overflow" CONFLICT=false WRITE_THROUGH=false
 
-echo "models: $passes passed, $failures failed"
-[ "$failures" -eq 0 ]
+echo "models: $passes passed, $failures failed, $skipped skipped"
+[ "$failures" -eq 0 ] && [ "$passes" -gt 0 ]
