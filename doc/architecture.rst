@@ -166,10 +166,12 @@ variable index) and a ``slot_info_t``. ``tol_msgmem`` splits a slot with bank
 conflicts into conflict-free subsets with its round-robin arbiter and holds
 ``o_slot_ready`` low meanwhile, logs the subsets, reads the banks through the
 read crossbar and reads the message word of the slot. ``tol_vnp`` forms Q for
-every lane that arrives and keeps what the write needs in a per-lane delay
-line. ``tol_cnp`` collects the complete row, computes the new messages, the
-unsatisfied flag and the decimation candidate, and pushes one result per row
-into a result FIFO.
+every lane that arrives and keeps what the write needs in a delay line. The
+lanes of a slot are gathered over its subsets and written to a one-read
+one-write RAM as one word at the slot's last subset. The replay reads that
+word and pops it at the slot's last replayed subset. ``tol_cnp`` collects
+the complete row, computes the new messages, the unsatisfied flag and the
+decimation candidate, and pushes one result per row into a result FIFO.
 
 The write phase of a layer starts ``RW_LATENCY`` (40) cycles after the cycle in
 which its last subset was issued. ``tol_msgmem`` replays the logged subsets,

@@ -71,6 +71,7 @@ module tol_vnp #(
   } entry_t;
 
   localparam int unsigned ENTRY_W = $bits(entry_t);
+  localparam int unsigned PTR_W = $clog2(DELAY_DEPTH);
   localparam int unsigned LEVEL_W = $clog2(DELAY_DEPTH + 1);
   localparam int unsigned MAG_MAX = 255;
 
@@ -215,33 +216,65 @@ module tol_vnp #(
   assign o_cnp_subset_last = cnp_subset_last_r;
 
   // ===========================================================================
-  // Delay lines, one FIFO per lane
+  // Delay line, one RAM word per slot
   // ===========================================================================
-  logic   [NLANE-1:0]              line_ready;
-  logic   [NLANE-1:0]              line_valid;
-  entry_t [NLANE-1:0]              line_head;
-  // the push is checked against o_ready, the level is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   [NLANE-1:0][LEVEL_W-1:0] line_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The lanes of a slot can arrive over several subsets, and the replay
+  // brings them back in the same subsets. The lanes are gathered until the
+  // slot's last subset, which writes the whole slot. The RAM is read every
+  // cycle at the head the next cycle will show, and the replay of the slot's
+  // last subset pops it.
+  entry_t [NLANE-1:0] gather_r;
+  entry_t [NLANE-1:0] slot_word;
+  entry_t [NLANE-1:0] line_head;
+  logic   [PTR_W-1:0] line_wr_ptr_r;
+  logic   [PTR_W-1:0] line_rd_ptr_r;
+  logic   [PTR_W-1:0] line_rd_ptr_nxt;
+  logic               line_push;
+  logic               line_pop;
 
-  for (genvar l = 0; l < NLANE; l++) begin : g_line
-    tol_fifo #(
-        .DEPTH(DELAY_DEPTH),
-        .WIDTH(ENTRY_W)
-    ) u_line (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_flush(i_flush),
-        .i_valid(rd_valid_r[l]),
-        .o_ready(line_ready[l]),
-        .i_data (rd_entry_r[l]),
-        .o_valid(line_valid[l]),
-        .i_ready(i_wr_replay[l]),
-        .o_data (line_head[l]),
-        .o_level(line_level[l])
-    );
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    if (32'(ptr) == DELAY_DEPTH - 1) begin
+      return '0;
+    end
+    return ptr + 1'b1;
+  endfunction
+
+  always_comb begin
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      slot_word[l] = rd_valid_r[l] ? rd_entry_r[l] : gather_r[l];
+    end
   end
+
+  always_ff @(posedge i_clk) begin
+    gather_r <= slot_word;
+  end
+
+  assign line_push       = rd_subset_last_r;
+  assign line_pop        = i_wr_subset_last;
+  assign line_rd_ptr_nxt = line_pop ? next_ptr(line_rd_ptr_r) : line_rd_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      line_wr_ptr_r <= '0;
+      line_rd_ptr_r <= '0;
+    end else begin
+      line_wr_ptr_r <= line_push ? next_ptr(line_wr_ptr_r) : line_wr_ptr_r;
+      line_rd_ptr_r <= line_rd_ptr_nxt;
+    end
+  end
+
+  tol_ram_1r1w #(
+      .DEPTH(DELAY_DEPTH),
+      .WIDTH(NLANE * ENTRY_W)
+  ) u_line (
+      .i_clk    (i_clk),
+      .i_rd_en  (i_rst_n),
+      .i_rd_addr(line_rd_ptr_nxt),
+      .o_rd_data(line_head),
+      .i_wr_en  (line_push && i_rst_n),
+      .i_wr_addr(line_wr_ptr_r),
+      .i_wr_data(slot_word)
+  );
 
   // ===========================================================================
   // Write stage 0: pop, pick R_new
@@ -332,20 +365,37 @@ module tol_vnp #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // slots in the delay line, counted from the cycle the RAM can return them
+  logic [LEVEL_W-1:0] line_level_r;
+  logic               line_push_late_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      line_level_r     <= '0;
+      line_push_late_r <= 1'b0;
+    end else begin
+      line_level_r     <= line_level_r + LEVEL_W'(line_push_late_r) - LEVEL_W'(line_pop);
+      line_push_late_r <= line_push;
+    end
+  end
+
+  property p_no_overflow;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      line_push |-> (32'(line_level_r) + 32'(line_push_late_r) < DELAY_DEPTH);
+  endproperty
+  property p_no_underflow;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ((i_wr_replay != '0) || line_pop) |-> (line_level_r != '0);
+  endproperty
+  a_no_overflow :
+  assert property (p_no_overflow);
+  a_no_underflow :
+  assert property (p_no_underflow);
+
   for (genvar l = 0; l < NLANE; l++) begin : g_check
-    property p_no_overflow;
-      @(posedge i_clk) disable iff (!i_rst_n || i_flush) rd_valid_r[l] |-> line_ready[l];
-    endproperty
-    property p_no_underflow;
-      @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_wr_replay[l] |-> line_valid[l];
-    endproperty
     property p_result_ready;
       @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_wr_replay[l] |-> i_res_valid[l/2];
     endproperty
-    a_no_overflow :
-    assert property (p_no_overflow);
-    a_no_underflow :
-    assert property (p_no_underflow);
     a_result_ready :
     assert property (p_result_ready);
   end
