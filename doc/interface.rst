@@ -568,10 +568,28 @@ where D is the window's deadline, D_q the deadline of the q-th window queued
 behind it (q = 1, 2, ...), I the iteration length, TAIL = CFG_BUDGET.TAIL,
 ZERO = CFG_COST.ZERO, STEP = CFG_BUDGET.STEP and BACKLOG is STATUS.BACKLOG. I
 is the larger of CFG_COST.ITER and the longest iteration measured since the
-last swap (REG ITER_LEN). A restart needs room for 64 cycles more than an
-iteration. A window that cannot run its first iteration commits the hard
-decisions of its priors and is flagged budget-limited, as is a window in which
-the budget stopped an iteration or restart that would otherwise have run.
+last swap (REG ITER_LEN). A window that cannot run its first iteration commits
+the hard decisions of its priors and is flagged budget-limited, as is a window
+in which the budget stopped an iteration or restart that would otherwise have
+run.
+
+A restart decided at cycle ``now`` is made only when
+
+    now + 2 I + P + SETTLE <= min(D - TAIL, min over queued windows q (D_q - TAIL - q ZERO))
+                              - BACKLOG * STEP
+
+with the same right side as above. P is the write phase, the longest time
+measured since the last swap from the issue of an iteration's last slot to
+its last write, and I + 44 until one has been measured. SETTLE is 26 cycles
+(``RESTART_SETTLE`` in ``tol_pkg``). The restart first drains the engine: the
+iteration in flight at the decision is finished (at most I), its last layer
+writes back (at most P), then the pipeline settles, the decimated prior is
+fixed and the layer walk restarts (at most SETTLE). The remaining I is the
+first iteration of the new run, so that iteration always starts unless the
+right side has fallen during the drain. I and P follow the pipeline because
+they are measured, and ``tol_iterctl`` asserts in simulation that no restart
+takes longer than I + P + SETTLE from its decision to the next begin, so a
+longer settle shows up as an assertion failure, not as a late window.
 
 The iteration length is fixed for a configuration because the schedule does
 not depend on data. An iteration whose slot count is odd takes one idle cycle

@@ -195,6 +195,7 @@ module tol_iterctl #(
   // ===========================================================================
   logic [15:0] measured_r;
   logic [15:0] iter_len_r;
+  logic [15:0] write_len_r;
   logic        copy_r;
   logic        budget_valid;
   logic        budget_iter_ok;
@@ -227,6 +228,7 @@ module tol_iterctl #(
       .i_tail       (i_cfg.tail_cost),
       .i_step       (i_cfg.backlog_step),
       .i_iter_len   (iter_len_r),
+      .i_write_len  (write_len_r),
       .o_valid      (budget_valid),
       .o_iter_ok    (budget_iter_ok),
       .o_restart_ok (budget_restart_ok)
@@ -529,6 +531,71 @@ module tol_iterctl #(
   end
 
   // ===========================================================================
+  // Write phase
+  // ===========================================================================
+  // Cycles from the issue of an iteration's last slot to its last write,
+  // longest since the last swap. Iterations issue in order within a run, so
+  // a count of issues names the iteration. Until one is measured, the last
+  // layer is taken to be as long as the whole iteration.
+  localparam int unsigned WRITE_UNMEASURED = tol_pkg::RW_LATENCY + CHANGE_DELAY + 2;
+
+  logic [          ITER_W-1:0]                       issue_iter_r;
+  logic [                 1:0]                       issue_valid_r;
+  logic [                 1:0][          ITER_W-1:0] issue_tag_r;
+  logic [                 1:0][tol_pkg::CYCLE_W-1:0] issue_cycle_r;
+  logic                                              span_valid_r;
+  logic [tol_pkg::CYCLE_W-1:0]                       span_r;
+  logic [                15:0]                       write_measured_r;
+  logic                                              write_hit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      issue_iter_r  <= '0;
+      issue_valid_r <= '0;
+    end else if (new_run) begin
+      issue_iter_r  <= last_begun_r + ITER_W'(2'd2);
+      issue_valid_r <= '0;
+    end else if (i_iter_issued) begin
+      issue_iter_r                   <= issue_iter_r + 1'b1;
+      issue_valid_r[issue_iter_r[0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_iter_issued) begin
+      issue_tag_r[issue_iter_r[0]]   <= issue_iter_r;
+      issue_cycle_r[issue_iter_r[0]] <= i_cycle;
+    end
+  end
+
+  assign write_hit = change_done && issue_valid_r[change_info.iter[0]]
+      && (issue_tag_r[change_info.iter[0]] == change_info.iter);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_valid_r <= 1'b0;
+    end else begin
+      span_valid_r <= write_hit;
+    end
+    span_r <= i_cycle - issue_cycle_r[change_info.iter[0]];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_measured_r <= '0;
+      write_len_r      <= '0;
+    end else begin
+      if (copy_r != i_active_copy) begin
+        write_measured_r <= '0;
+      end else if (span_valid_r && (span_r > tol_pkg::CYCLE_W'(write_measured_r))) begin
+        write_measured_r <= (span_r[tol_pkg::CYCLE_W-1:16] != '0) ? '1 : span_r[15:0];
+      end
+      write_len_r <= (write_measured_r != '0) ? write_measured_r
+          : iter_len_r + 16'(WRITE_UNMEASURED);
+    end
+  end
+
+  // ===========================================================================
   // Best state
   // ===========================================================================
   // State i stays in copy i mod 2 until an iteration of the same parity
@@ -691,6 +758,28 @@ module tol_iterctl #(
     end
   end
 
+  // a restart drains and begins the next run within its reserve
+  logic                        restart_wait_r;
+  logic [tol_pkg::CYCLE_W-1:0] restart_at_r;
+  logic [tol_pkg::CYCLE_W-1:0] restart_room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || i_start) begin
+      restart_wait_r <= 1'b0;
+    end else if (decide && dec_restart) begin
+      restart_wait_r <= 1'b1;
+      restart_at_r <= i_cycle;
+      restart_room_r <= tol_pkg::CYCLE_W'(iter_len_r) + tol_pkg::CYCLE_W'(write_len_r)
+          + tol_pkg::CYCLE_W'(tol_pkg::RESTART_SETTLE);
+    end else if (i_iter_begin) begin
+      restart_wait_r <= 1'b0;
+    end
+  end
+
+  property p_restart_drain;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      (restart_wait_r && i_iter_begin) |-> (i_cycle - restart_at_r <= restart_room_r);
+  endproperty
   property p_budget_at_begin;
     @(posedge i_clk) disable iff (!i_rst_n) i_iter_begin |-> !ref_late;
   endproperty
@@ -741,6 +830,8 @@ module tol_iterctl #(
   assert property (p_lag);
   a_fix_once :
   assert property (p_fix_once);
+  a_restart_drain :
+  assert property (p_restart_drain);
 `endif
 
 endmodule

@@ -12,6 +12,7 @@ module tol_iterctl_budget (
     input  logic [                15:0] i_tail,
     input  logic [                15:0] i_step,
     input  logic [                15:0] i_iter_len,
+    input  logic [                15:0] i_write_len,
     output logic                        o_valid,
     output logic                        o_iter_ok,
     output logic                        o_restart_ok
@@ -21,11 +22,9 @@ module tol_iterctl_budget (
   // Sizes
   // ===========================================================================
   localparam int unsigned CYCLE_W = tol_pkg::CYCLE_W;
-  localparam int unsigned RESTART_EXTRA = 64;
   localparam int unsigned SETTLE = 3;
   localparam logic [CYCLE_W-1:0] ITER_AHEAD = 2;
-  localparam logic [CYCLE_W-1:0] RESTART_AHEAD = 2 + RESTART_EXTRA;
-  localparam logic [CYCLE_W-1:0] RESTART_ROOM = RESTART_EXTRA;
+  localparam logic [17:0] RESTART_SETTLE = 18'(tol_pkg::RESTART_SETTLE);
 
   // modular a <= b for cycle numbers less than 2^31 apart
   function automatic logic not_after(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
@@ -47,6 +46,7 @@ module tol_iterctl_budget (
   logic [CYCLE_W-1:0] nearest_r;
   logic [CYCLE_W-1:0] limit_r;
   logic [CYCLE_W-1:0] iter_add_r;
+  logic [       17:0] drain_r;
   logic [CYCLE_W-1:0] restart_add_r;
   logic [CYCLE_W-1:0] iter_need_r;
   logic [CYCLE_W-1:0] restart_need_r;
@@ -63,10 +63,12 @@ module tol_iterctl_budget (
   end
 
   // The need registers hold now + 1 + I, so the flags below are valid for
-  // the cycle in which they are read.
+  // the cycle in which they are read. A restart needs its drain, at most
+  // I + P + RESTART_SETTLE, and the first iteration of the next run.
   always_ff @(posedge i_clk) begin
     iter_add_r     <= CYCLE_W'(i_iter_len) + ITER_AHEAD;
-    restart_add_r  <= CYCLE_W'(i_iter_len) + RESTART_AHEAD;
+    drain_r        <= 18'(i_iter_len) + 18'(i_write_len) + RESTART_SETTLE;
+    restart_add_r  <= CYCLE_W'(i_iter_len) + CYCLE_W'(drain_r) + ITER_AHEAD;
     iter_need_r    <= i_cycle + iter_add_r;
     restart_need_r <= i_cycle + restart_add_r;
     iter_ok_r      <= not_after(iter_need_r, limit_r);
@@ -82,12 +84,13 @@ module tol_iterctl_budget (
   logic [       15:0] tail_r;
   logic [       15:0] step_r;
   logic [       15:0] iter_len_r;
+  logic [       15:0] write_len_r;
   logic [        2:0] steady_r;
   logic               changed;
 
   assign changed = (i_deadline != deadline_r) || (i_queue_limit != queue_limit_r)
       || (i_backlog != backlog_r) || (i_tail != tail_r) || (i_step != step_r)
-      || (i_iter_len != iter_len_r);
+      || (i_iter_len != iter_len_r) || (i_write_len != write_len_r);
 
   always_ff @(posedge i_clk) begin
     deadline_r    <= i_deadline;
@@ -96,6 +99,7 @@ module tol_iterctl_budget (
     tail_r        <= i_tail;
     step_r        <= i_step;
     iter_len_r    <= i_iter_len;
+    write_len_r   <= i_write_len;
   end
 
   always_ff @(posedge i_clk) begin
@@ -118,12 +122,14 @@ module tol_iterctl_budget (
   logic [CYCLE_W-1:0] ref_limit;
   logic [CYCLE_W-1:0] ref_deadline;
   logic [CYCLE_W-1:0] ref_queue;
+  logic [CYCLE_W-1:0] ref_room;
 
   always_comb begin
     ref_deadline = i_deadline - CYCLE_W'(i_tail);
     ref_queue = i_queue_limit - CYCLE_W'(i_tail);
     ref_limit = (not_after(ref_deadline, ref_queue) ? ref_deadline : ref_queue) -
         (32'(i_backlog) * 32'(i_step));
+    ref_room = 2 * CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(RESTART_SETTLE);
   end
 
   property p_cycle_counts;
@@ -138,7 +144,7 @@ module tol_iterctl_budget (
   endproperty
   property p_restart_flag;
     @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_restart_ok == not_after(
-        i_cycle + CYCLE_W'(i_iter_len) + RESTART_ROOM, ref_limit
+        i_cycle + ref_room, ref_limit
     ));
   endproperty
   a_cycle_counts :

@@ -354,6 +354,15 @@ package tol_pkg;
     logic [BANKADR_W-1:0] addr;
   } cand_t;
 
+  // ===========================================================================
+  // Iteration control
+  // ===========================================================================
+  // Restart settle: cycles from the last write of the run's last iteration,
+  // as tol_iterctl sees it, to the first begin of the next run. It covers the
+  // sequencer's idle margin, the prior fix in tol_msgmem and the restart of
+  // the layer walk, and tol_iterctl asserts that no restart takes longer.
+  localparam int unsigned RESTART_SETTLE = 26;
+
 
   // ===========================================================================
   // Window to commit

@@ -30,6 +30,10 @@ module tb_engine;
   //   D start done iterations restarts converged limited stalls iter_len
   //   B meas round base bits(hex)
   //   F event count first last                    i_run low from first to last
+  //   P kind cycle                                R restart, N restart refused,
+  //                                               B iteration begins, I issued,
+  //                                               W last write, X fix done,
+  //                                               C begin refused
   // flush events, counted from the K line:
   //   0 load beat accepted      1 slot issued        2 replay cycle
   //   3 decimation result       4 restart fix        5 new run
@@ -190,6 +194,33 @@ module tb_engine;
       if (tab_rvalid) begin
         $fwrite(log_file, "V %016h\n", tab_rdata);
         tab_reads_back <= tab_reads_back + 1;
+      end
+    end
+  end
+
+  // restart timeline
+  always @(posedge clk) begin
+    if (rst_n && run) begin
+      if (u_dut.u_iterctl.decide && u_dut.u_iterctl.dec_restart) begin
+        $fwrite(log_file, "P R %0d\n", cycle);
+      end
+      if (u_dut.u_iterctl.decide && u_dut.u_iterctl.dec_refused) begin
+        $fwrite(log_file, "P N %0d\n", cycle);
+      end
+      if (u_dut.iter_begin) begin
+        $fwrite(log_file, "P B %0d\n", cycle);
+      end
+      if (u_dut.iter_issued) begin
+        $fwrite(log_file, "P I %0d\n", cycle);
+      end
+      if (u_dut.u_iterctl.change_done) begin
+        $fwrite(log_file, "P W %0d\n", cycle);
+      end
+      if (u_dut.fix_done) begin
+        $fwrite(log_file, "P X %0d\n", cycle);
+      end
+      if (u_dut.u_iterctl.budget_cancel) begin
+        $fwrite(log_file, "P C %0d\n", cycle);
       end
     end
   end

@@ -30,7 +30,7 @@ import vsim
 sys.path.insert(0, str(vsim.ROOT / "dv" / "model"))
 
 from tolmodel import bitexact as bx  # noqa: E402
-from tolmodel import codes, compiler, gf2, image, stim  # noqa: E402
+from tolmodel import codes, compiler, decoder, gf2, image, stim  # noqa: E402
 
 # =============================================================================
 # Constants
@@ -1099,7 +1099,9 @@ def check_budget_stops(outcome):
             found = [e for e in outcome.log.logged if e[1] == bx.REG_ITER_LEN]
             if found:
                 length = max(length, (found[-1][2] >> (16 * p)) & 0xFFFF)
-            need = length + (64 if cfg.decode.restarts else 0)
+            # a stop may be a refused restart, which needs its drain as well,
+            # with the write phase at its bound before measurement
+            need = decoder.restart_room(length) if cfg.decode.restarts else length
             if t + need <= limit:
                 outcome.fail(f"{outcome.name}: window {view.number} type {'XZ'[p]} "
                              f"flagged budget-limited after "

@@ -17,6 +17,8 @@ number of iterations the budget lets the window run) or a callable
 ``budget(done, restart) -> bool`` asked before every iteration that is not
 the first of a restarted run, and before every restart, with ``done`` the
 iterations run so far in the window and ``restart`` True for a restart.
+The int form cannot express a restart refused while a plain iteration still
+fits, which the restart rule of section 6.6 (``restart_room``) makes common.
 """
 
 from __future__ import annotations
@@ -304,6 +306,19 @@ class WindowGraph:
 # =============================================================================
 # Decoder
 # =============================================================================
+
+# restart settle of section 6.6: last write to the next run's first begin
+RESTART_SETTLE = 26
+
+
+def restart_room(iteration, write=None):
+    """Cycles a restart needs before the limit of section 6.6: its drain,
+    I + P + SETTLE, and the first iteration of the new run. ``write`` is the
+    measured write phase P, I + 44 before one is measured."""
+    if write is None:
+        write = iteration + 44
+    return 2 * iteration + write + RESTART_SETTLE
+
 
 def _budget_function(budget):
     if budget is None:
