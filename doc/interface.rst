@@ -674,7 +674,7 @@ honoured. The following table lists the registers.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - [31:16] major, [15:0] minor, 0x00010000 (1.0)
    * - 0x008
      - CTRL
      - RW
@@ -900,10 +900,20 @@ beat is answered as follows, and a burst's BRESP is the worst over its beats
 Every beat answered with SLVERR or DECERR counts one TABLE_WRITE. A noise
 entry written outside [1986, 17872] is stored clamped and counts one CLAMPED.
 Reads return the stored data with OKAY from either copy, or 0 with DECERR from
-an unmapped address. A read of the active copy may wait until no window is in
-decode. Bursts of one direction are served one at a time in order, and reads
-and writes are independent, so a read and a write of one word in flight
-together may see either value.
+an unmapped address. The check map, group table and layer sequence keep only
+the fields of section 9.2, and their other bits read 0. The row table,
+logical masks and noise table return every bit as stored. A read of the
+active copy of a graph table may wait until no window is in decode.
+
+A read of the noise copy that beats are using waits while beats of its type
+read that copy. A round takes each beat position once, and the close of a
+round and the opening of the next reach the LLR stage as items of their own,
+so a read beat waits at most ceil((N + M)/8) cycles for the noise table, with
+N and M of its type (216 cycles at the full size).
+
+Bursts of one direction are served one at a time in order, and reads and
+writes are independent, so a read and a write of one word in flight together
+may see either value.
 
 9.4 CRC
 -------
