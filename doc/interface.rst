@@ -447,18 +447,46 @@ before the request, including overflowed rounds still waiting for the ring, as
 the drain point. A held beat and the resynchronization candidate are kept. Ordinary windows continue while more
 than W rounds up to the drain point remain uncommitted. The remaining R <= W
 rounds are then decoded as one final window of length R that commits all of
-them (C = R in its record). If R = 0 no final window runs. The rule is applied when a window starts, so a window whose last round
-closed before the request but which had not started (because windows were
-queued behind a busy engine) can become the final window, and the split of
-the last rounds into windows depends on the backlog. Every round is committed
-exactly once either way. The final window's
+them (C = R in its record). If R = 0 no final window runs. Every round is
+committed exactly once either way. The final window's
 deadline is CFG_LATENCY.BOUND after the later of the drain request and the
-end of the readout of the window before it, which comes a few cycles before
-that window's last record beat. Beats accepted after the request
+end of the readout of the window before it, which comes before that window's
+record offers its first beat. Beats accepted after the request
 belong to rounds after the drain point, and the window after the final window
 starts at the next round with the final window's carry-in. The drain completes
 when the final window's record has left (or at once when R = 0), which clears
 STATUS.DRAIN_PENDING and sets IRQ bit DRAIN.
+
+The rule is applied when a window starts, so a window whose last round closed
+before the request but which had not started (because windows were queued
+behind a busy engine) can become the final window. For the window that ends
+at the drain point, with its last round closed before the request, the split
+is decided by which of two events reaches the window sequencer first: the
+request, or the cycle in which that window can start. The request is taken by
+the front end in the cycle after the CTRL write is accepted, exactly as a beat
+accepted in the cycle of the write would be, and it passes the same item queue
+(at most 32 items) behind every round created before it. A window can start
+in the cycle after its last round's closing item arrives, and not before the
+cycle after the readout of the window before it has ended, which is before
+that window's record offers its first beat. No window starts in the cycle in
+which the request arrives.
+
+The following figures follow at the ports, with Q the cycle in which the CTRL
+write is accepted, C the cycle in which the closing beat of the drain-point
+round was accepted, E the cycle in which the first beat of the previous
+window's record was accepted and L the cycle in which the last beat of the
+record before that was accepted:
+
+- Q <= C + 1 always gives the final window, because the request then follows
+  the closing item directly.
+- Q <= L - 47 gives the final window when no overflowed round is waiting for
+  the ring, because the previous window cannot have finished its readout
+  before that record had left, and the request reaches the sequencer within
+  17 + 32 cycles.
+- Q >= C + 34 gives an ordinary window when the request also reaches the
+  sequencer after the engines are free, that is Q >= E - 16 (or the window is
+  the first of its stream), and no swap is pending.
+- Any other request may give either split.
 
 6 Decoding
 ==========
