@@ -934,10 +934,12 @@ logical masks and noise table return every bit as stored. A read of the
 active copy of a graph table may wait until no window is in decode.
 
 A read of the noise copy that beats are using waits while beats of its type
-read that copy. A round takes each beat position once, and the close of a
-round and the opening of the next reach the LLR stage as items of their own,
-so a read beat waits at most ceil((N + M)/8) cycles for the noise table, with
-N and M of its type (216 cycles at the full size).
+read that copy back to back. A round takes each beat position once and the
+digitizer sends X before Z, so while every round carries beats of both types
+a read beat waits at most ceil((N + M)/8) cycles for the noise table, with N
+and M of its type (216 cycles at the full size). Rounds of one type only can
+hold the read back for as many rounds as the round-token bucket
+(CFG_RATE) lets through back to back.
 
 Bursts of one direction are served one at a time in order, and reads and
 writes are independent, so a read and a write of one word in flight together

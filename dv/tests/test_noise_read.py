@@ -1,15 +1,16 @@
 # =============================================================================
 # test_noise_read.py : host reads of the noise copy in use, wait bound
 # =============================================================================
-"""Drive tb_gkp_llr with beats at one per cycle, shaped as tol_ingest sends
-them, while the host reads the copy those beats use.
+"""Drive tb_gkp_llr with beats at one per cycle while the host reads the
+noise copy those beats use.
 
 Section 9.3 bounds the wait of such a read by the longest run of beats of
-one type, ceil((N + M)/8) cycles (216 at the full size), because a round
-takes each beat position once and the close of a round and the opening of
-the next pass the LLR stage as items of their own. Every round below sends
-all 216 X beats back to back, the worst order. Read data must equal the
-host's view of the table (NoiseTable) and the LLRs the integer model.
+one type, ceil((N + M)/8) cycles (216 at the full size), for rounds that
+carry beats of both types in the digitizer's order. Every round below sends
+all 216 X beats and then all 216 Z beats back to back, as the front end
+passes them on. Read data must equal the host's view of the table
+(NoiseTable) and the LLRs the integer model. A stream of one type only is
+not bounded this way (a listed known issue).
 """
 
 import numpy as np
@@ -27,19 +28,17 @@ def binary():
     return vsim.build("tb_gkp_llr", gl.SOURCES, BUILD_NAME)
 
 
-def ingest_rounds(scenario, rng, rounds, typ=0, copy=0):
-    """Rounds of every beat of one type at one per cycle, each closed and
-    the next opened by their own items."""
+def ingest_rounds(scenario, rng, rounds, types=(0, 1), copy=0):
+    """Rounds of every beat of each type in turn at one per cycle. The next
+    round opens with its first beat, as tol_ingest sends it."""
     beats = np.arange(gl.BEATS)
+    count = len(beats)
     for number in range(rounds):
-        count = len(beats)
-        scenario.items(np.full(count, gl.ITEM_BEAT), np.full(count, typ), np.full(count, copy),
-                       beats, np.zeros(count), np.full(count, number % 24),
-                       np.full(count, number), rng.integers(0, 1 << 16, size=(count, gl.LANES)))
-        scenario.items(np.array([gl.ITEM_CLOSE, gl.ITEM_OPEN]), np.full(2, typ),
-                       np.full(2, copy), np.zeros(2), np.zeros(2),
-                       np.array([number % 24, (number + 1) % 24]),
-                       np.array([number, number + 1]), np.zeros((2, gl.LANES)))
+        for typ in types:
+            scenario.items(np.full(count, gl.ITEM_BEAT), np.full(count, typ),
+                           np.full(count, copy), beats, np.zeros(count),
+                           np.full(count, number % 24), np.full(count, number),
+                           rng.integers(0, 1 << 16, size=(count, gl.LANES)))
 
 
 def loaded(name, seed):
@@ -56,17 +55,30 @@ def read_waits(result):
     return int(result.log.split("read_waits")[1].split()[0])
 
 
-@pytest.mark.parametrize("offset", [1, 2, 100, 215])
-def test_single_read_wait(binary, offset):
-    """One read of the copy in use, issued offset cycles into a run."""
-    scenario, rng = loaded(f"noise_read_{offset}", 40 + offset)
+@pytest.mark.parametrize("typ,offset", [(0, 1), (0, 2), (0, 100), (0, 215), (1, 217),
+                                        (1, 300)])
+def test_single_read_wait(binary, typ, offset):
+    """One read of the copy in use, issued offset cycles into the stream."""
+    scenario, rng = loaded(f"noise_read_{typ}_{offset}", 40 + offset)
     ingest_rounds(scenario, rng, 3)
     scenario.tab_idle(offset)
-    scenario.read(0, 0, int(rng.integers(0, gl.WORDS)))
+    scenario.read(typ, 0, int(rng.integers(0, gl.WORDS)))
     result = gl.run_scenario(binary, scenario)
     gl.check_result(scenario, result)
     waited = read_waits(result)
     assert waited <= WAIT_BOUND, f"read waited {waited} cycles, bound {WAIT_BOUND}"
-    if offset == 1:
-        # issued with the first beat of a round, the read waits out the round
+    if offset in (1, 217):
+        # issued with the first beat of a type's run, the read waits out the run
         assert waited >= WAIT_BOUND - 2, f"read waited only {waited} cycles"
+
+
+def test_one_type_stream_wait(binary):
+    """Rounds of X beats only, back to back: the read waits past the bound."""
+    scenario, rng = loaded("noise_read_one_type", 60)
+    ingest_rounds(scenario, rng, 3, types=(0,))
+    scenario.tab_idle(1)
+    scenario.read(0, 0, 7)
+    result = gl.run_scenario(binary, scenario)
+    gl.check_result(scenario, result)
+    waited = read_waits(result)
+    assert waited <= WAIT_BOUND, f"read waited {waited} cycles, bound {WAIT_BOUND}"
