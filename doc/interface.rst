@@ -456,18 +456,46 @@ before the request, including overflowed rounds still waiting for the ring, as
 the drain point. A held beat and the resynchronization candidate are kept. Ordinary windows continue while more
 than W rounds up to the drain point remain uncommitted. The remaining R <= W
 rounds are then decoded as one final window of length R that commits all of
-them (C = R in its record). If R = 0 no final window runs. The rule is applied when a window starts, so a window whose last round
-closed before the request but which had not started (because windows were
-queued behind a busy engine) can become the final window, and the split of
-the last rounds into windows depends on the backlog. Every round is committed
-exactly once either way. The final window's
+them (C = R in its record). If R = 0 no final window runs. Every round is
+committed exactly once either way. The final window's
 deadline is CFG_LATENCY.BOUND after the later of the drain request and the
-end of the readout of the window before it, which comes a few cycles before
-that window's last record beat. Beats accepted after the request
+end of the readout of the window before it, which comes before that window's
+record offers its first beat. Beats accepted after the request
 belong to rounds after the drain point, and the window after the final window
 starts at the next round with the final window's carry-in. The drain completes
 when the final window's record has left (or at once when R = 0), which clears
 STATUS.DRAIN_PENDING and sets IRQ bit DRAIN.
+
+The rule is applied when a window starts, so a window whose last round closed
+before the request but which had not started (because windows were queued
+behind a busy engine) can become the final window. For the window that ends
+at the drain point, with its last round closed before the request, the split
+is decided by which of two events reaches the window sequencer first: the
+request, or the cycle in which that window can start. The request is taken by
+the front end in the cycle after the CTRL write is accepted, exactly as a beat
+accepted in the cycle of the write would be, and it passes the same item queue
+(at most 32 items) behind every round created before it. A window can start
+in the cycle after its last round's closing item arrives, and not before the
+cycle after the readout of the window before it has ended, which is before
+that window's record offers its first beat. No window starts in the cycle in
+which the request arrives.
+
+The following figures follow at the ports, with Q the cycle in which the CTRL
+write is accepted, C the cycle in which the closing beat of the drain-point
+round was accepted, E the cycle in which the first beat of the previous
+window's record was accepted and L the cycle in which the last beat of the
+record before that was accepted:
+
+- Q <= C + 1 always gives the final window, because the request then follows
+  the closing item directly.
+- Q <= L - 47 gives the final window when no overflowed round is waiting for
+  the ring, because the previous window cannot have finished its readout
+  before that record had left, and the request reaches the sequencer within
+  17 + 32 cycles.
+- Q >= C + 34 gives an ordinary window when the request also reaches the
+  sequencer after the engines are free, that is Q >= E - 16 (or the window is
+  the first of its stream), and no swap is pending.
+- Any other request may give either split.
 
 6 Decoding
 ==========
@@ -577,10 +605,28 @@ where D is the window's deadline, D_q the deadline of the q-th window queued
 behind it (q = 1, 2, ...), I the iteration length, TAIL = CFG_BUDGET.TAIL,
 ZERO = CFG_COST.ZERO, STEP = CFG_BUDGET.STEP and BACKLOG is STATUS.BACKLOG. I
 is the larger of CFG_COST.ITER and the longest iteration measured since the
-last swap (REG ITER_LEN). A restart needs room for 64 cycles more than an
-iteration. A window that cannot run its first iteration commits the hard
-decisions of its priors and is flagged budget-limited, as is a window in which
-the budget stopped an iteration or restart that would otherwise have run.
+last swap (REG ITER_LEN). A window that cannot run its first iteration commits
+the hard decisions of its priors and is flagged budget-limited, as is a window
+in which the budget stopped an iteration or restart that would otherwise have
+run.
+
+A restart decided at cycle ``now`` is made only when
+
+    now + 2 I + P + SETTLE <= min(D - TAIL, min over queued windows q (D_q - TAIL - q ZERO))
+                              - BACKLOG * STEP
+
+with the same right side as above. P is the write phase, the longest time
+measured since the last swap from the issue of an iteration's last slot to
+its last write, and I + 44 until one has been measured. SETTLE is 26 cycles
+(``RESTART_SETTLE`` in ``tol_pkg``). The restart first drains the engine: the
+iteration in flight at the decision is finished (at most I), its last layer
+writes back (at most P), then the pipeline settles, the decimated prior is
+fixed and the layer walk restarts (at most SETTLE). The remaining I is the
+first iteration of the new run, so that iteration always starts unless the
+right side has fallen during the drain. I and P follow the pipeline because
+they are measured, and ``tol_iterctl`` asserts in simulation that no restart
+takes longer than I + P + SETTLE from its decision to the next begin, so a
+longer settle shows up as an assertion failure, not as a late window.
 
 The iteration length is fixed for a configuration because the schedule does
 not depend on data. An iteration whose slot count is odd takes one idle cycle
@@ -665,7 +711,7 @@ honoured. The following table lists the registers.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - [31:16] major, [15:0] minor, 0x00010000 (1.0)
    * - 0x008
      - CTRL
      - RW
@@ -891,10 +937,22 @@ beat is answered as follows, and a burst's BRESP is the worst over its beats
 Every beat answered with SLVERR or DECERR counts one TABLE_WRITE. A noise
 entry written outside [1986, 17872] is stored clamped and counts one CLAMPED.
 Reads return the stored data with OKAY from either copy, or 0 with DECERR from
-an unmapped address. A read of the active copy may wait until no window is in
-decode. Bursts of one direction are served one at a time in order, and reads
-and writes are independent, so a read and a write of one word in flight
-together may see either value.
+an unmapped address. The check map, group table and layer sequence keep only
+the fields of section 9.2, and their other bits read 0. The row table,
+logical masks and noise table return every bit as stored. A read of the
+active copy of a graph table may wait until no window is in decode.
+
+A read of the noise copy that beats are using waits while beats of its type
+read that copy back to back. A round takes each beat position once and the
+digitizer sends X before Z, so while every round carries beats of both types
+a read beat waits at most ceil((N + M)/8) cycles for the noise table, with N
+and M of its type (216 cycles at the full size). Rounds of one type only can
+hold the read back for as many rounds as the round-token bucket
+(CFG_RATE) lets through back to back.
+
+Bursts of one direction are served one at a time in order, and reads and
+writes are independent, so a read and a write of one word in flight together
+may see either value.
 
 9.4 CRC
 -------
