@@ -79,6 +79,13 @@ that runs them.
        ring overflow, a beat and a register or table access in the first
        cycle after each reset, the drain split checked against section 5.3
      - ``make test``
+   * - ``test_top_modes``
+     - sum-product in both schedules, restarts with decimation, two
+       equal-weight degenerate errors over seeds, flush and reset, the
+       governor under a fast round rate and with a queued window, and a
+       worst-case latency run, each against the model, the latency bound and
+       GF(2)
+     - ``make test``
    * - proofs
      - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,
        every lane served once per slot, bounded waits (``formal/README.md``)
@@ -148,9 +155,11 @@ named beside it.
    * - oscillation, restart with decimation, restart count reached
      - ``test_model``, ``test_engine``
    * - two equal-weight degenerate errors resolved deterministically
-     - ``test_engine``
+     - ``test_top_modes``
    * - window stopped by the budget, zero-iteration window
      - ``test_top``
+   * - window whose budget is limited by a queued window's deadline
+     - ``test_top_modes``
    * - table swap requested mid-window, shadow write during a pending swap
      - ``test_top``
    * - swap refused for CRC, geometry and size change without flush

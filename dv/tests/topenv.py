@@ -1253,3 +1253,234 @@ def save_summary(outcome, extra=None):
                 cycles=outcome.log.done["cycle"] if outcome.log.done else None)
     data.update(extra or {})
     (folder / "summary.json").write_text(json.dumps(data, indent=1))
+
+
+# =============================================================================
+# Shared build and seeded runs
+# =============================================================================
+
+def build_top_shared(name):
+    """Build tb_top into build/<name> once for every worker that asks.
+
+    A lock file serializes the workers, and a binary newer than every
+    source is reused, so two pytest workers never verilate into one folder.
+    """
+    import fcntl
+
+    sources = vsim.filelist("tol_top") + [str(vsim.TB / "tb_top.sv")]
+    missing = [s for s in sources if not Path(s).exists()]
+    if missing:
+        raise FileNotFoundError("tol_top sources missing: "
+                                + ", ".join(Path(s).name for s in missing))
+    folder = vsim.BUILD / os.environ.get("TOL_BUILD_PREFIX", "") / name
+    folder.mkdir(parents=True, exist_ok=True)
+    binary = folder / "tb_top"
+    with open(folder / "build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        newest = max(Path(s).stat().st_mtime for s in sources + [vsim.__file__])
+        if binary.exists() and binary.stat().st_mtime > newest:
+            return binary
+        jobs = os.environ.get("TOL_BUILD_JOBS", str(min(8, os.cpu_count() or 1)))
+        started = time.time()
+        binary = vsim.build("tb_top", sources, name, extra=["-j", jobs])
+        note(f"build of tb_top into {name} took {time.time() - started:.0f} s")
+        return binary
+
+
+def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
+                    max_cycles=None, timeout=1800):
+    """simulate() with ram_seed as the Verilator seed of the initial state.
+
+    The run starts from +verilator+rand+reset+2, so every RAM word and
+    every register before reset takes a value drawn from ram_seed.
+    """
+    import subprocess
+
+    folder = RUNS.parent.parent / Path(binary).parent.name / "runs" / name
+    folder.mkdir(parents=True, exist_ok=True)
+    host_path = folder / "host.txt"
+    stim_path = folder / "stim.txt"
+    out_path = folder / "out.txt"
+    script.write(host_path)
+    stim.write_stim_file(stim_path, list(beats))
+    last = max((b.cycle for b in beats), default=0)
+    if max_cycles is None:
+        max_cycles = max(script.cycles, script.go_at + last) + 3 * BOUND + 10000
+    command = [str(binary), f"+verilator+seed+{int(ram_seed)}", "+verilator+rand+reset+2",
+               f"+host={host_path}", f"+stim={stim_path}", f"+out={out_path}",
+               f"+bp={bp}", f"+seed={seed}", f"+max_cycles={max_cycles}"]
+    started = time.time()
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, timeout=timeout, cwd=folder)
+    seconds = time.time() - started
+    text = result.stdout
+    (folder / "sim.log").write_text(text)
+    problems = []
+    if result.returncode != 0:
+        problems.append(f"simulator exit code {result.returncode}")
+    for line in text.splitlines():
+        if ("ERROR" in line or "%Error" in line or "Assertion failed" in line
+                or "WATCHDOG" in line or "%Fatal" in line):
+            problems.append(line.strip())
+    log = parse_log(out_path) if out_path.exists() else Log()
+    if log.watchdog:
+        problems.append("cycle watchdog")
+    if log.done is None:
+        problems.append("no DONE line in the output")
+    elif log.done["errors"]:
+        problems.append(f"testbench counted {log.done['errors']} errors")
+    if log.unparsed:
+        problems.append(f"{len(log.unparsed)} unparsed lines, first {log.unparsed[0]}")
+    return log, seconds, problems
+
+
+class SeededBatch(Batch):
+    """Batch whose plans may name a Verilator seed in extra["ram_seed"]."""
+
+    def submit(self, plan):
+        if plan.name not in self.futures:
+            self.futures[plan.name] = self.pool.submit(
+                simulate_seeded, self.binary, plan.name, plan.script, plan.beats,
+                plan.bp, plan.seed, plan.extra.get("ram_seed", 1), plan.max_cycles)
+        return self.futures[plan.name]
+
+
+def segment_latencies(outcome):
+    """(segment, stream, window, latency) of every matched record."""
+    out = []
+    for (record, view, start), entry in zip(deadline_starts(outcome), outcome.matched):
+        out.append((entry[0], view.stream, view.number, record.last - start))
+    return out
+
+
+def patch_samples(beats, origin, ptype, rounds, samples):
+    """Beats with the given sample codes replaced.
+
+    ``samples`` maps a sample index of type ptype to its new 16-bit code,
+    applied in every round of ``rounds``.
+    """
+    out = []
+    for beat, where in zip(beats, origin):
+        fields = stim.split_tuser(beat.tuser)
+        if where["round"] in rounds and fields["type"] == ptype:
+            lanes = stim.split_tdata(beat.tdata)
+            for lane in range(8):
+                index = fields["index"] + lane
+                if index in samples:
+                    lanes[lane] = samples[index]
+            beat = stim.Beat(beat.cycle, stim.pack_lanes(lanes), beat.tuser, beat.tlast)
+        out.append(beat)
+    return out
+
+
+# =============================================================================
+# Budget replay with restarts
+# =============================================================================
+
+def design_budget(iterations, restarts):
+    """Budget of one type that lets the model run exactly what the design ran.
+
+    A restart needs more room than an iteration (section 6.6), so the design
+    can refuse a restart and still run iterations. The design's restart count
+    stands in for that decision as its iteration count does for the others.
+    """
+    granted = [0]
+
+    def allowed(done, restart):
+        if done >= iterations:
+            return False
+        if restart:
+            if granted[0] >= restarts:
+                return False
+            granted[0] += 1
+        return True
+
+    return allowed
+
+
+def replay_with_design_budget(log, span, timed=False, passes=6, **hooks):
+    """replay_with_budget() that also takes the restart counts of budget-limited
+    windows from the design."""
+    wanted_last = {}
+    model = None
+    dut = [r for r in records_in(log, span) if r.complete]
+    for _ in range(passes):
+        budget = {key: tuple(None if value is None else design_budget(*value)
+                             for value in pair)
+                  for key, pair in wanted_last.items()}
+        model = replay(log, span, timed, budget or None, **hooks)
+        wanted = {}
+        for record, view in pair_windows(dut, model.windows):
+            h = header(record.beats)
+            if h["budget_x"] or h["budget_z"]:
+                wanted[(view.stream, view.number)] = (
+                    (h["iter_x"], h["restart_x"]) if h["budget_x"] else None,
+                    (h["iter_z"], h["restart_z"]) if h["budget_z"] else None)
+        if wanted == wanted_last:
+            break
+        wanted_last = wanted
+    return model, wanted_last
+
+
+def evaluate_restarts(name, log, timed=False, latency_limit=None, overflow=None):
+    """evaluate() on replay_with_design_budget()."""
+    outcome = Outcome(name, log, [])
+    if log.done is None or not log.runs:
+        outcome.fail(f"{name}: the run did not finish, nothing compared")
+        return outcome
+    started = time.time()
+    for number, span in enumerate(segments(log)):
+        cut = span[1] is not None
+        hooks = {}
+        if overflow is not None:
+            hooks["overflow"] = functools.partial(overflow, number)
+        model, budget = replay_with_design_budget(log, span, timed, **hooks)
+        choices = drain_splits(outcome, model, log, span, number)
+        if any(model_choice(model, *key) != choice for key, choice in choices.items()):
+            hooks["drain_start"] = lambda stream, first: choices.get((stream, first))
+            model, budget = replay_with_design_budget(log, span, timed, **hooks)
+        outcome.models.append(model)
+        outcome.budget_limited += len(budget)
+        compare_records(outcome, model, log, span, cut, number)
+        compare_reads(outcome, model, log, span)
+        compare_responses(outcome, model, log, span)
+    outcome.model_seconds = time.time() - started
+    check_latency(outcome, latency_limit)
+    check_budget_stops(outcome)
+    check_drain_completion(outcome)
+    check_irq(outcome)
+    return outcome
+
+
+class RestartBatch(SeededBatch):
+    """SeededBatch whose runs are compared through evaluate_restarts()."""
+
+    def run(self, plan, timed=False, latency_limit=None, overflow=None):
+        log, seconds, problems = self.submit(plan).result()
+        outcome = evaluate_restarts(plan.name, log, timed, latency_limit, overflow)
+        outcome.sim_seconds = seconds
+        outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
+        note(outcome.summary())
+        return outcome
+
+
+def latency_register_range(outcome):
+    """Range the final LATENCY_MAX may take in the last reset segment.
+
+    An ordinary window's latency is known exactly. A final window's deadline
+    start is the later of the drain request and the end of the previous
+    window's readout, which is not seen at the ports, so its latency lies
+    between the figure measured from the previous record's last beat and
+    the one measured from the drain request.
+    """
+    starts = deadline_starts(outcome)
+    last = max((entry[0] for entry in outcome.matched), default=None)
+    low = high = None
+    for (record, view, start), entry in zip(starts, outcome.matched):
+        if entry[0] != last:
+            continue
+        measured = record.last - start
+        widest = record.last - view.drain_cycle if view.final else measured
+        low = measured if low is None else max(low, measured)
+        high = widest if high is None else max(high, widest)
+    return low, high
