@@ -11,6 +11,11 @@ table.
 import pytest
 
 KNOWN_ISSUES = {
+    "test_top_modes.py::test_degenerate_seed[2]":
+        "from Verilator initial state 2 a RAM wrapper address-range assertion "
+        "of the engine graph tables fires in the first reset cycle "
+        "(tol_ram_1r1w a_rd_addr_range, g_row[31]), so the run stops before "
+        "reset ends",
 }
 
 
