@@ -233,8 +233,18 @@ module tol_ram_1p #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // The enables come from flops that hold random values until the first
+  // clock edge of reset, so the range checks start one edge later.
+  logic checks_armed;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge i_clk) begin
+    checks_armed <= 1'b1;
+  end
+
   property p_addr_range;
-    @(posedge i_clk) i_en |-> (32'(i_addr) < DEPTH);
+    @(posedge i_clk) (checks_armed && i_en) |-> (32'(i_addr) < DEPTH);
   endproperty
   a_addr_range :
   assert property (p_addr_range);

@@ -233,11 +233,21 @@ module tol_ram_1r1w #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // The enables come from flops that hold random values until the first
+  // clock edge of reset, so the range checks start one edge later.
+  logic checks_armed;
+
+  initial checks_armed = 1'b0;
+
+  always @(posedge i_clk) begin
+    checks_armed <= 1'b1;
+  end
+
   property p_rd_addr_range;
-    @(posedge i_clk) i_rd_en |-> (32'(i_rd_addr) < DEPTH);
+    @(posedge i_clk) (checks_armed && i_rd_en) |-> (32'(i_rd_addr) < DEPTH);
   endproperty
   property p_wr_addr_range;
-    @(posedge i_clk) i_wr_en |-> (32'(i_wr_addr) < DEPTH);
+    @(posedge i_clk) (checks_armed && i_wr_en) |-> (32'(i_wr_addr) < DEPTH);
   endproperty
   a_rd_addr_range :
   assert property (p_rd_addr_range);

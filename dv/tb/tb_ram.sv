@@ -169,15 +169,28 @@ module tb_ram_1r1w_check #(
     wr_addr  = '0;
     wr_data  = '0;
     checking = 1'b0;
+    // out of range at the first edge, as from flops not yet reset
+    if ($test$plusargs("early_range") && (1 << ADDR_W) > DEPTH) begin
+      rd_en   = 1'b1;
+      rd_addr = ADDR_W'(DEPTH);
+      wr_en   = 1'b1;
+      wr_addr = ADDR_W'(DEPTH);
+    end
     for (int address = 0; address < DEPTH; address++) begin
       @(negedge i_clk);
+      rd_en   = 1'b0;
       wr_en   = 1'b1;
       wr_addr = ADDR_W'(address);
       wr_data = random_word();
     end
     @(negedge i_clk);
-    wr_en = 1'b0;
-    rd_en = 1'b1;
+    wr_en   = 1'b0;
+    rd_en   = 1'b1;
+    rd_addr = '0;
+    // out of range later, which the wrapper must flag
+    if ($test$plusargs("late_range") && (1 << ADDR_W) > DEPTH) begin
+      rd_addr = ADDR_W'(DEPTH);
+    end
     @(negedge i_clk);
     checking = 1'b1;
     for (int step = 0; step < CYCLES; step++) begin
@@ -284,6 +297,10 @@ module tb_ram_1p_check #(
     addr     = '0;
     wr_data  = '0;
     checking = 1'b0;
+    if ($test$plusargs("early_range") && (1 << ADDR_W) > DEPTH) begin
+      enable = 1'b1;
+      addr   = ADDR_W'(DEPTH);
+    end
     for (int address = 0; address < DEPTH; address++) begin
       @(negedge i_clk);
       enable  = 1'b1;
@@ -293,6 +310,9 @@ module tb_ram_1p_check #(
     end
     @(negedge i_clk);
     write = 1'b0;
+    if ($test$plusargs("late_range") && (1 << ADDR_W) > DEPTH) begin
+      addr = ADDR_W'(DEPTH);
+    end
     @(negedge i_clk);
     checking = 1'b1;
     for (int step = 0; step < CYCLES; step++) begin

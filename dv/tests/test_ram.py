@@ -5,7 +5,8 @@
 
 The shapes cover flop arrays and macro tiles over columns and rows for both
 wrappers. A shape passes with no mismatch and enough reads, held cycles and
-same-address collisions for the comparison to mean something.
+same-address collisions for the comparison to mean something. The range
+assertions are checked to start one edge after power-up.
 """
 
 import re
@@ -27,9 +28,12 @@ LINE_1P = re.compile(r"RESULT 1p (\d+)x(\d+) errors=(\d+) reads=(\d+) "
                      r"writes=(\d+) holds=(\d+)")
 
 
+def build():
+    return vsim.build("tb_ram", SOURCES, "ram")
+
+
 def test_ram_wrappers():
-    binary = vsim.build("tb_ram", SOURCES, "ram")
-    code, log = vsim.run(binary, timeout=600)
+    code, log = vsim.run(build(), timeout=600)
     assert code == 0, log[-2000:]
     assert "RESULT done" in log, log[-2000:]
     assert "ERROR" not in log, log[-2000:]
@@ -50,3 +54,16 @@ def test_ram_wrappers():
         assert errors == 0, match.group(0)
         assert min(reads, writes, holds) >= COUNT_MIN, match.group(0)
     assert seen_1p == SHAPES_1P, log[-2000:]
+
+
+def test_ram_range_checks_after_first_edge():
+    """Out-of-range accesses at the first edge pass, later ones are flagged."""
+    binary = build()
+    code, log = vsim.run(binary, ["early_range"], timeout=600)
+    assert code == 0, log[-2000:]
+    assert "RESULT done" in log and "ERROR" not in log, log[-2000:]
+    assert "Assertion failed" not in log, log[-2000:]
+
+    code, log = vsim.run(binary, ["late_range"], timeout=600)
+    assert code != 0, log[-2000:]
+    assert "a_rd_addr_range" in log or "a_addr_range" in log, log[-2000:]
