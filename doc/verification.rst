@@ -81,7 +81,9 @@ that runs them.
      - ``make test``
    * - proofs
      - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,
-       every lane served once per slot, bounded waits (``formal/README.md``)
+       every lane served once per slot, bounded waits; round order through
+       the windows and records, the swap point, the iteration controller's
+       settling (section 6)
      - ``make formal``
    * - coverage
      - lines and branches of ``rtl/`` and the cover points of
@@ -206,3 +208,49 @@ It leaves out data values, the flooding schedule, epochs, window starts and
 restarts. It found that the idle cycle of an odd iteration must come before
 the iteration's last slot, and that a pair must be writable in the cycle its
 last word arrives.
+
+6 Formal proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs of ``formal/`` at the small size
+(an 8-qubit code, W up to 3, two lanes) and one deliberate fault per
+property, which must be caught. ``formal/README.md`` gives every task with
+its result, kind, depth and time, the assumptions of every harness and the
+faults. Each property is also written as concurrent SVA at the end of its
+RTL module and runs in every testbench that contains the module.
+
+Round order is proved per unit boundary, each proof assuming at its input
+what the one before guarantees at its output. The following table gives the
+pieces.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Unit
+     - Proved
+     - Proof
+   * - ``tol_window``
+     - from a contiguous round stream, windows whose committed ranges are
+       contiguous, do not overlap and cover every round up to a drain point
+       exactly once, headers in order with the right first-round tag, W and
+       C, windows started only on closed rounds
+     - bounded, depth 20 and 36
+   * - ``tol_commit``
+     - one record per header in header order, beat 0 with the header's
+       window, tag, C and length, the last beat where the geometry puts it
+     - bounded, depth 24, and unbounded
+   * - ``tol_csr``, ``tol_window``
+     - the active copy and the latched registers change only at a swap done,
+       and no window runs or starts while the swap grant is up
+     - unbounded
+   * - ``tol_iterctl``
+     - with a quiet engine, an iteration begins or done comes within 24
+       cycles
+     - bounded, depth 40
+
+The guarantee of ``tol_ingest`` (rounds created with contiguous sequence
+numbers, each exactly once), the noise copy of a round and the budget
+arithmetic of ``tol_iterctl_budget`` have no proof. They are covered by the
+tests, the round-tag model and the assertions of those modules.
+

@@ -58,6 +58,8 @@ run_task() {
   depth=$(sed -n 's/^depth *\([0-9]*\)/\1/p' "$work/config.sby" 2> /dev/null | head -n 1)
   if grep -q "(abc pdr)" "$out/run/$name.log"; then
     kind="unbounded, abc pdr"
+  elif grep -q "^mode cover" "$work/config.sby" 2> /dev/null; then
+    kind="cover, depth ${depth:-20}"
   elif grep -q "^mode prove" "$work/config.sby" 2> /dev/null; then
     kind="unbounded, k-induction depth ${depth:-20}"
   else

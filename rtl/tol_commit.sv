@@ -576,6 +576,75 @@ module tol_commit #(
   end
 
 `ifndef SYNTHESIS
+  // header taken and beats sent of the record in flight, for the order checks
+  logic        sva_pending_r;
+  logic [56:0] sva_head_r;
+  logic [ 7:0] sva_length_r;
+  logic [ 7:0] sva_beats_r;
+  logic        sva_last_r;
+  logic        beat_fire;
+
+  assign beat_fire = o_m_tvalid && i_m_tready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_pending_r <= 1'b0;
+      sva_beats_r   <= '0;
+      sva_last_r    <= 1'b0;
+    end else begin
+      sva_last_r <= beat_fire && o_m_tlast;
+      if (hdr_fire) begin
+        sva_pending_r <= 1'b1;
+        sva_head_r <= {
+          i_hdr.final_window, i_hdr.length, i_hdr.committed, i_hdr.first_tag, i_hdr.window
+        };
+        sva_beats_r <= '0;
+        sva_length_r <= 8'd6 + 8'(2 * 32'(word_count(
+            i_cfg.n
+        ))) + 8'(word_count(
+            QUBIT_W'(i_cfg.m_x)
+        )) + 8'(word_count(
+            QUBIT_W'(i_cfg.m_z)
+        ));
+      end else if (beat_fire) begin
+        sva_beats_r <= o_m_tlast ? '0 : sva_beats_r + 1'b1;
+        if (o_m_tlast) begin
+          sva_pending_r <= 1'b0;
+        end
+      end else if (!i_run && o_mask_busy) begin
+        sva_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  property p_record_pending;
+    @(posedge i_clk) disable iff (!i_rst_n) beat_fire |-> sva_pending_r;
+  endproperty
+  property p_record_one_open;
+    @(posedge i_clk) disable iff (!i_rst_n) hdr_fire |-> !sva_pending_r;
+  endproperty
+  property p_record_first;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      beat_fire && (sva_beats_r == '0) |-> (o_m_tdata == BEAT_W64'(sva_head_r));
+  endproperty
+  property p_record_last;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      beat_fire |-> (o_m_tlast == (sva_beats_r + 1'b1 == sva_length_r));
+  endproperty
+  property p_record_done;
+    @(posedge i_clk) disable iff (!i_rst_n) o_record_done == sva_last_r;
+  endproperty
+  a_record_pending :
+  assert property (p_record_pending);
+  a_record_one_open :
+  assert property (p_record_one_open);
+  a_record_first :
+  assert property (p_record_first);
+  a_record_last :
+  assert property (p_record_last);
+  a_record_done :
+  assert property (p_record_done);
+
   property p_hdr_stable;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       (i_hdr_valid && !o_hdr_ready) |=> (i_hdr_valid && $stable(

@@ -924,6 +924,26 @@ module tol_csr #(
         swap_accept
     );
   endproperty
+
+  // the active copy and the latched configuration change only at a swap done
+  logic     sva_live_r;
+  logic     sva_copy_r;
+  dec_cfg_t sva_cfg_r;
+  logic     sva_changed;
+
+  always_ff @(posedge i_clk) begin
+    sva_live_r <= i_rst_n;
+    sva_copy_r <= active_copy_r;
+    sva_cfg_r  <= cfg_r;
+  end
+
+  assign sva_changed = sva_live_r && ((active_copy_r != sva_copy_r) || (cfg_r != sva_cfg_r));
+
+  property p_swap_point;
+    @(posedge i_clk) disable iff (!i_rst_n) sva_changed |-> o_swap_done;
+  endproperty
+  a_swap_point :
+  assert property (p_swap_point);
   a_b_hold :
   assert property (p_b_hold);
   a_r_hold :

@@ -723,6 +723,48 @@ module tol_iterctl #(
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       i_iter_begin |-> (outstanding <= ITER_W'(1'b1));
   endproperty
+  // An iteration begins only when it ends by the deadline less TAIL. Once the
+  // engine is quiet and the budget inputs are steady, the controller begins
+  // an iteration or reports done within QUIET_MAX cycles.
+  localparam int unsigned QUIET_MAX = 24;
+  localparam int unsigned STEADY_MIN = 8;
+  logic signed [tol_pkg::CYCLE_W-1:0] sva_end_slack;
+  logic        [                 4:0] sva_backlog_r;
+  logic        [tol_pkg::CYCLE_W-1:0] sva_queue_r;
+  logic        [                 3:0] sva_steady_r;
+  logic                               sva_quiet;
+  logic        [                 5:0] sva_quiet_age_r;
+
+  assign sva_end_slack = $signed(i_deadline - tol_pkg::CYCLE_W'(i_cfg.tail_cost) - ref_need);
+  assign sva_quiet = open_r && (state_r != ST_IDLE) && (state_r != ST_DONE) && (state_r != ST_FIX)
+      && i_pipe_idle && (outstanding == '0) && (!pend_r || i_iter_wait) && !i_iter_begin
+      && !fix_valid_r && (32'(sva_steady_r) >= STEADY_MIN);
+
+  always_ff @(posedge i_clk) begin
+    sva_backlog_r <= i_backlog;
+    sva_queue_r   <= i_queue_limit;
+    if (!i_rst_n || (i_backlog != sva_backlog_r) || (i_queue_limit != sva_queue_r)) begin
+      sva_steady_r <= '0;
+    end else if (sva_steady_r != '1) begin
+      sva_steady_r <= sva_steady_r + 1'b1;
+    end
+    if (!i_rst_n || !i_run || i_start || !sva_quiet) begin
+      sva_quiet_age_r <= '0;
+    end else if (sva_quiet_age_r != '1) begin
+      sva_quiet_age_r <= sva_quiet_age_r + 1'b1;
+    end
+  end
+
+  property p_iter_fits;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_iter_begin |-> (sva_end_slack >= 0);
+  endproperty
+  property p_settle;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) 32'(sva_quiet_age_r) <= QUIET_MAX;
+  endproperty
+  a_iter_fits :
+  assert property (p_iter_fits);
+  a_settle :
+  assert property (p_settle);
   a_budget_at_begin :
   assert property (p_budget_at_begin);
   a_cap :

@@ -141,6 +141,23 @@ module tol_iterctl_budget (
         i_cycle + CYCLE_W'(i_iter_len) + RESTART_ROOM, ref_limit
     ));
   endproperty
+  // an allowed iteration ends by the deadline less TAIL, a restart 64 cycles earlier
+  logic signed [CYCLE_W-1:0] ref_iter_slack;
+  logic signed [CYCLE_W-1:0] ref_restart_slack;
+
+  assign ref_iter_slack = $signed(i_deadline - CYCLE_W'(i_tail) - i_cycle - CYCLE_W'(i_iter_len));
+  assign ref_restart_slack = ref_iter_slack - $signed(RESTART_ROOM);
+
+  property p_iter_fits;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid && o_iter_ok |-> (ref_iter_slack >= 0);
+  endproperty
+  property p_restart_fits;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid && o_restart_ok |-> (ref_restart_slack >= 0);
+  endproperty
+  a_iter_fits :
+  assert property (p_iter_fits);
+  a_restart_fits :
+  assert property (p_restart_fits);
   a_cycle_counts :
   assert property (p_cycle_counts);
   a_iter_flag :

@@ -646,6 +646,74 @@ module tol_window #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  // committed rounds and headers of the stream, for the order checks
+  logic [SEQ_W-1:0] sva_next_r;
+  logic [     31:0] sva_windows_r;
+  logic             sva_drain_r;
+  logic [SEQ_W-1:0] sva_drain_end_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      sva_next_r    <= '0;
+      sva_windows_r <= '0;
+    end else if (hdr_fire) begin
+      sva_next_r    <= sva_next_r + SEQ_W'(o_hdr.committed);
+      sva_windows_r <= sva_windows_r + 1'b1;
+    end
+  end
+
+  // drain state in the cycle the window started
+  always_ff @(posedge i_clk) begin
+    if (window_start) begin
+      sva_drain_r     <= drain_valid_r;
+      sva_drain_end_r <= drain_end_r;
+    end
+  end
+
+  property p_window_order;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      hdr_fire |-> (window_base_r == sva_next_r) && (o_hdr.window == sva_windows_r)
+          && (o_hdr.first_tag == tag_r[window_slot_r]);
+  endproperty
+  property p_window_ordinary;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      hdr_fire && !o_hdr.final_window |-> (o_hdr.length == i_cfg.w) && (o_hdr.committed == i_cfg.c)
+          && (!sva_drain_r || (sva_drain_end_r - sva_next_r > SEQ_W'(i_cfg.w)));
+  endproperty
+  property p_window_final;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      hdr_fire && o_hdr.final_window |-> sva_drain_r && (o_hdr.committed == o_hdr.length)
+          && (o_hdr.length != '0) && (sva_next_r + SEQ_W'(o_hdr.length) == sva_drain_end_r);
+  endproperty
+  property p_drain_covered;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      drain_finish |-> drain_valid_r && (sva_next_r == drain_end_r);
+  endproperty
+  property p_start_ring;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      o_start |-> (head_r == sva_next_r) && (closed_r - sva_next_r >= SEQ_W'(o_length));
+  endproperty
+  property p_grant_held;
+    @(posedge i_clk) disable iff (!i_rst_n) o_swap_grant && !i_swap_done |=> o_swap_grant;
+  endproperty
+  property p_grant_no_start;
+    @(posedge i_clk) disable iff (!i_rst_n) o_swap_grant |=> !o_busy;
+  endproperty
+  a_window_order :
+  assert property (p_window_order);
+  a_grant_held :
+  assert property (p_grant_held);
+  a_grant_no_start :
+  assert property (p_grant_no_start);
+  a_window_ordinary :
+  assert property (p_window_ordinary);
+  a_window_final :
+  assert property (p_window_final);
+  a_drain_covered :
+  assert property (p_drain_covered);
+  a_start_ring :
+  assert property (p_start_ring);
+
   property p_ring_free;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       new_round |-> (32'(held) + 32'(skipped) < ROUNDS);

@@ -1,25 +1,26 @@
 <!-- ======================================================================= -->
-<!-- README.md : formal proofs of the FIFO and the arbiters                   -->
+<!-- README.md : formal proofs of ordering, swaps, budgets and arbiters      -->
 <!-- ======================================================================= -->
 
 # Formal proofs
 
 ## 1 Design
 
-The proofs cover the three blocks whose failures simulation finds least
-easily: the synchronous FIFO (`tol_fifo`), the round-robin arbiter
-(`tol_rr_arbiter`) and the message memory bank arbiter (`tol_msgmem_arb`),
-which splits a slot with bank conflicts into subsets. Each block has a
-harness in `formal/<unit>/` that instantiates the unchanged RTL file, drives
-every input freely under the assumptions of section 3, keeps the history the
-properties need in helper registers, and states each property as an
-immediate assertion. One SymbiYosys task proves one property at one
-parameter set. Every result in section 4 is an unbounded proof, by `abc pdr`
-or, for the wait bound of `tol_msgmem_arb`, by k-induction of depth 8 with
-two strengthening assertions (a bank with lanes left is used in every
-subset, and the lanes already served on a bank equal the subset index),
-which are proven in the same task. The RTL is read with `SYNTHESIS` defined, so the concurrent
+The proofs cover what simulation finds least easily: the synchronous FIFO
+(`tol_fifo`), the round-robin arbiter (`tol_rr_arbiter`), the message memory
+bank arbiter (`tol_msgmem_arb`), the order in which rounds are committed
+(`tol_window`, `tol_commit`), the table swap point (`tol_csr`, `tol_window`)
+and the iteration controller's end of window (`tol_iterctl`). Each block has
+a harness in `formal/<unit>/` that instantiates the unchanged RTL file,
+drives every input freely under the assumptions of section 3, keeps the
+history the properties need in helper registers, and states each property
+as an immediate assertion. One SymbiYosys task proves one property at one
+parameter set. The RTL is read with `SYNTHESIS` defined, so the concurrent
 assertions of the RTL are not part of these proofs.
+
+The small size is an 8-qubit code (N_MAX 8, M_MAX 8, K_MAX 4), W up to 3
+and two lanes (NLANE 2) for `tol_window`, which is the size the requirements
+name for the proofs.
 
 Each property is written a second time as concurrent SVA in the assertion
 section at the end of its RTL module. Those assertions run in every
@@ -33,30 +34,81 @@ parameters of that testbench, and are checked by `make lint`.
 `formal/faults.tsv`. It prints one line per task, with its result, the proof
 kind and the time, and exits non-zero when a proof does not end in PASS, a
 fault does not end in FAIL, a tool is missing or a task errs or times out
-(240 s per task). Two tasks run in parallel (`FORMAL_JOBS`).
+(240 s per task). Two tasks run in parallel (`FORMAL_JOBS`). A task named
+`cover` checks that its cover statements are reached within its depth, and
+fails when one is not.
 
-## 3 Assumptions
+## 3 Round order across the units
 
-The harnesses constrain the inputs as follows.
+Round order is proved in pieces, one per unit boundary, because a proof of
+the whole chain from `tol_ingest` to the output does not close. Each piece
+assumes at its input what the piece before it guarantees at its output.
 
-| Unit             | Assumption                                                                 |
-|------------------|----------------------------------------------------------------------------|
-| every unit       | reset is asserted in the first cycle, and may be asserted again at any time |
-| `tol_fifo`       | two tag values A and B differ, each enters at most once between flushes, A before B |
-| `tol_msgmem_arb` | a valid lane names a bank below NBANK                                       |
+| Cut | Assumed at the input | Proved at the output |
+|---|---|---|
+| `tol_ingest` to `tol_window` | (no proof yet, see section 7) | rounds are created in sequence order in consecutive ring slots, an opening beat may imply skipped slots as erased rounds, a CLOSE comes only for an open round, one DRAIN per drain, and no round is created into a full ring |
+| `tol_window` to `tol_commit` | the item stream above, with the tag of every created round equal to its sequence number, its first item QUIET cycles after the stream starts, a configuration that changes only at an accepted swap, engines that finish only a started window | every header names the first round not yet committed (`window_base_r`, and the tag of that round) and its own number, an ordinary window has W rounds and commits C, a final window commits all its rounds and ends exactly at the drain point, ordinary windows run while more than W rounds up to the drain point remain, a window starts only on closed rounds at the ring head, the drain completes only when every round up to its point is committed |
+| `tol_commit` to the output | a header is held until taken, words come only while a header is collected and stay inside the geometry | every record belongs to one taken header, no header is taken over an unfinished record, beat 0 carries the header's window number, first-round tag, C, length and final flag, the last beat is the last of the geometry, and `o_record_done` follows it once |
 
-The bank assumption is needed because bank numbers are `BANK_W` bits wide
-for the full-size instance (64 banks), so a small instance would otherwise
-see banks it does not have. `p_bank_in_range` checks the same rule in
-simulation. Every other input, including `i_flush`, the operation kind and
-the lane addresses, is free in every cycle.
+Together these give that every round created after the stream starts is
+committed exactly once and in order, through windows of ordinary length, the
+final window of a drain and a flush (which clears every piece at once).
+Erased rounds enter the chain as `ITEM_ERASED` items or as slots skipped by
+an opening beat, and are numbered and committed like any other round.
 
-## 4 Results
+The window harness replaces `tol_window_ring`, `tol_window_readout` and
+`tol_window_queue` with stand-ins whose outputs are free
+(`tol_window_stubs.sv`), and the commit harness does the same for the mask
+RAM (`tol_commit_stubs.sv`). Any behaviour of those blocks is allowed, so the
+proofs hold for the real ones, which carry only data and the queue limit.
+The stand-ins copy the port lists and must follow port changes. The window
+harness gives each round one beat, because further beats of a round only
+write the ring and never move the numbering, and holds the LLR, stamp and
+erase fields at 0.
+
+## 4 Table swap
+
+The swap is proved at two cuts. `tol_csr` changes the active copy and the
+latched configuration only in the cycle of `o_swap_done`, and raises
+`o_swap_done` only while the grant is held, assuming that the grant rises
+only while a swap is pending and is held until `o_swap_done` (which
+`tol_window` guarantees). `tol_window` holds the grant until `i_swap_done`,
+is idle in every cycle of the grant and starts no window in a cycle with the
+grant, assuming that `i_swap_done` comes only with the grant. So the code
+tables of `tol_graph`, W, C and every decoding register latched at the swap
+change only between two windows, when no window is loaded, decoding or read
+out. The noise copy of a round is set in `tol_ingest` and has no proof yet
+(section 7).
+
+## 5 Cycle budget
+
+The iteration controller is proved against an abstract engine: a granted
+iteration begins as soon as the previous one has issued and the budget lets
+it, issues for 1 to I cycles (I = `CFG_COST.ITER`, 1 to 8 here), and
+reports its row count, decision changes and candidate in one cycle at most I
+cycles after it began. A restart fix takes 1 to 8 cycles. The queue limit
+and backlog move at most once every 8 cycles, so the budget check settles.
+The property is that once the engine is quiet (nothing issuing, unreported
+or being fixed) the controller begins another iteration or signals done
+within 24 cycles. With the rule of section 6.6 of the specification that an
+iteration begins only when it ends by the deadline less TAIL, which
+`a_iter_fits` checks in simulation, done then comes at most 8 + 24 cycles
+after the deadline less TAIL, and TAIL must cover that and the readout.
+
+The budget arithmetic itself (`tol_iterctl_budget`: an iteration allowed at
+cycle t has t + I <= D - TAIL) has no proof in `make formal`. k-induction
+with yices, boolector and bitwuzla and `abc pdr` were each run on it with
+the cycle distances held below 2^16 and did not decide within five minutes,
+because of the 32-bit modular compares and the BACKLOG x STEP product. It is
+checked in simulation by `a_iter_fits`, `a_restart_fits` and `a_iter_flag`.
+
+## 6 Results
 
 The following table lists the properties, their SVA counterparts and the
 result of `make formal`. Parameters are given by task suffix: `d4`, `d3`,
 `d1` are FIFO depths (WIDTH 2), `n4`, `n3` requester counts, `l4`, `l2` lane
-counts (NBANK equal to NLANE).
+counts (NBANK equal to NLANE). A bounded proof states its depth in cycles,
+and the cover tasks show what that depth reaches.
 
 | Property | Unit | Parameters | Statement | SVA in RTL | Proof | Result |
 |---|---|---|---|---|---|---|
@@ -74,13 +126,61 @@ counts (NBANK equal to NLANE).
 | wait_bound | `tol_msgmem_arb` | l4, l2 | a lane is granted in a subset below the lane count of its bank, and an operation takes exactly the largest bank load in subsets (at most NLANE) | `a_lane_wait`, `a_slot_length`, `a_wait_bound` | unbounded, k-induction depth 8 | PASS |
 | held | `tol_msgmem_arb` | l4, l2 | every subset carries the accepted operation unchanged | `a_held` | unbounded | PASS |
 | log | `tol_msgmem_arb` | l4, l2 | the log entry of a slot counts its subsets and names the subset of every lane | `a_log` | unbounded | PASS |
+| order | `tol_window` | small | a header names the first uncommitted round and its own number | `a_window_order` | bounded, depth 36 | PASS |
+| range | `tol_window` | small | ordinary and final window lengths and commits, the drain point, windows start on closed rounds at the ring head, the drain completes with every round committed | `a_window_ordinary`, `a_window_final`, `a_drain_covered`, `a_start_ring` | bounded, depth 20 | PASS |
+| tag | `tol_window` | small | a header carries the tag of its first round | `a_window_order` | bounded, depth 16 | PASS |
+| swap | `tol_window` | small | no window runs or starts while the swap grant is up, and the grant holds until the swap is done | `a_swap_grant`, `a_grant_held`, `a_grant_no_start` | unbounded | PASS |
+| cover | `tol_window` | small | a window starts (step 9), its header leaves (11), it is released (13), a drain completes (14), a second header and a final window after an ordinary one leave (20) | | cover, depth 22 | PASS |
+| order | `tol_commit` | small | one record per taken header, beat 0 names its window, first round, C, length and final flag | `a_record_pending`, `a_record_one_open`, `a_record_first` | bounded, depth 24 | PASS |
+| record | `tol_commit` | small | the last beat is the last of the geometry, and `o_record_done` follows it once | `a_record_last`, `a_record_done` | unbounded | PASS |
+| cover | `tol_commit` | small | the first record ends (step 14) and the second ends (28) | | cover, depth 30 | PASS |
+| swap | `tol_csr` | small | the active copy and the configuration change only with `o_swap_done`, which comes only while the grant is held | `a_swap_point` | unbounded | PASS |
+| cover | `tol_csr` | small | an accepted swap flips the active copy | | cover, depth 20 | PASS |
+| settle | `tol_iterctl` | NCP 2 | with the engine quiet, an iteration begins or done comes within 24 cycles | `a_settle`, `a_iter_fits` | bounded, depth 40 | PASS |
 
-`make formal` ran all 33 proof tasks to PASS and all 14 faults of section 5
-to FAIL in 141 s with two parallel tasks. The ordering of windows and
-records through `tol_commit` and the round numbering of `tol_ingest` have no
-proof yet.
+The bounded depths cover the behaviour as follows. At the small size a
+window of `tol_window` runs from its start to its release in about 5 cycles,
+so depth 20 holds two whole windows and the final window of a drain, and
+depth 36 three to four. The tag task stops at depth 16, one whole window and
+the drain after it, because each further cycle of the ring's tag array costs
+more than the CI budget allows, so the tags of later windows are checked in
+simulation only. A record of `tol_commit` takes 14 cycles from reset,
+so depth 24 holds one whole record and the first beat of the next. In
+`tol_iterctl` a quiet spell longer than 24 cycles would show within depth 40
+from a window started in the first cycles.
 
-## 5 Deliberate faults
+The following table gives the tasks added for the windows, records, swap and
+budget as `make formal` reported them, with the time of each task on a
+shared machine with two tasks in parallel.
+
+| Task | Result | Kind | Depth | Time |
+|---|---|---|---|---|
+| window.order | PASS | bounded, abc bmc3 | 36 | 29 s |
+| window.range | PASS | bounded, abc bmc3 | 20 | 72 s |
+| window.tag | PASS | bounded, abc bmc3 | 16 | 47 s |
+| window.swap | PASS | unbounded, abc pdr | | 5 s |
+| window.cover | PASS | cover, smtbmc | 22 | 23 s |
+| commit.order | PASS | bounded, abc bmc3 | 24 | 31 s |
+| commit.record | PASS | unbounded, abc pdr | | 7 s |
+| commit.cover | PASS | cover, smtbmc | 30 | 3 s |
+| csr.swap | PASS | unbounded, abc pdr | | 11 s |
+| csr.cover | PASS | cover, smtbmc | 20 | 9 s |
+| iterctl.settle | PASS | bounded, abc bmc3 | 40 | 44 s |
+
+`make formal` ran all 44 proof tasks to PASS and all 22 faults of section 8
+to FAIL in 5 min 27 s with two parallel tasks (`FORMAL_JOBS=2`), and in
+7 min 4 s with one.
+
+## 7 Not proved
+
+The guarantee of `tol_ingest` at the first cut (rounds created with
+contiguous sequence numbers, each exactly once), the noise copy of a round
+(every beat of a round reads one noise copy, and the noise swap completes
+only when the last round of the old copy has closed) and the budget
+arithmetic of section 5 have no proof yet. The first two are assumed by the
+window proof or checked only by the tests and the round-tag Murphi model.
+
+## 8 Deliberate faults
 
 Each fault below is a deliberate test bug. `run.sh` applies it as a
 one-line change to a copy of the RTL in the build folder and runs one task,
@@ -106,3 +206,11 @@ loaded bank idle.
 | arb_wait_bound | msgmem_arb.wait_bound_l4 | one bank served per subset | `g_bank_busy[2].a_bank_busy` (strengthening) |
 | arb_held | msgmem_arb.held_l4 | held operation overwritten while busy | `a_held` |
 | arb_log | msgmem_arb.log_l4 | every lane logged with the last subset | `g_log[0].a_log_subset` |
+| win_order | window.order | a window advances the base by its length in place of C | `a_first` |
+| win_range | window.range | the final window commits one round fewer than it holds | `a_final` |
+| win_tag | window.tag | the header tag is read at the next window's first slot | `a_tag` |
+| win_swap | window.swap | the grant is raised while a window runs | `a_grant_idle` |
+| csr_swap | csr.swap | a pending swap is checked without the grant | `a_done_granted` |
+| commit_order | commit.order | beat 0 carries the window length in place of C | `a_beat0` |
+| commit_record | commit.record | the last beat flag is set on the X logical frame beat | `a_last` |
+| iterctl_settle | iterctl.settle | the drain after a run waits for a restart | `a_settle` |
