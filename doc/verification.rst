@@ -248,9 +248,18 @@ pieces.
      - with a quiet engine, an iteration begins or done comes within 24
        cycles
      - bounded, depth 40
+   * - ``tol_ingest``
+     - rounds in consecutive ring slots, later beats of a round in its slot
+       and on its noise copy, no round into a full ring
+     - bounded, depth 16, fails
 
-The guarantee of ``tol_ingest`` (rounds created with contiguous sequence
-numbers, each exactly once), the noise copy of a round and the budget
-arithmetic of ``tol_iterctl_budget`` have no proof. They are covered by the
-tests, the round-tag model and the assertions of those modules.
+The ``tol_ingest`` proofs fail. A resynchronization whose target is the tag
+of the open round, which rules 3 and 8 of section 4.3 of the interface
+specification allow, opens a new round with the same tag and no CLOSE item,
+and ``tol_window`` takes its beats as beats of the open round. Both tasks are
+listed in ``formal/known_failures.tsv``, so ``make formal`` requires them to
+fail on their listed assertions until the design is fixed. The window proof
+assumes the guarantee of ``tol_ingest`` instead. The budget arithmetic of
+``tol_iterctl_budget`` and the noise swap completion have no proof, and are
+covered by the tests and the assertions of those modules.
 

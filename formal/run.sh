@@ -3,9 +3,10 @@
 # run.sh : run the formal proofs and their fault checks
 # =============================================================================
 # Usage: run.sh [OUTDIR]. Every task of every formal/<unit>/<unit>.sby must
-# end in PASS, and every fault of faults.tsv, applied to a copy of its RTL
-# file, must end in FAIL. A missing tool, an error, an unknown result or a
-# time-out fails the run. FORMAL_JOBS sets the parallel runs (default 2).
+# end in PASS, except a task of known_failures.tsv, which must end in FAIL on
+# its listed assertion. Every fault of faults.tsv, applied to a copy of its
+# RTL file, must end in FAIL. A missing tool, an error, an unknown result or
+# a time-out fails the run. FORMAL_JOBS sets the parallel runs (default 2).
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$(pwd)
@@ -41,7 +42,7 @@ mkdir -p "$out/results"
 # Prints one line and writes it to results/. The third argument is the result
 # that counts as a success (PASS for a proof, FAIL for a fault).
 run_task() {
-  local unit_dir=$1 unit=$2 task=$3 want=$4 name=$5
+  local unit_dir=$1 unit=$2 task=$3 want=$4 name=$5 expect=${6:-}
   local work="$out/run/$name"
   local start end status kind depth
 
@@ -66,15 +67,18 @@ run_task() {
     kind="bounded, depth ${depth:-20}"
   fi
 
+  local failed
+  failed=$(sed -n 's/.*failed assertion \([^ ]*\).*/\1/p' "$out/run/$name.log" \
+    | head -n 1 | sed 's/^[^.]*\.//; s/\\//')
   local verdict
-  if [ "$status" = "$want" ]; then
+  if [ "$status" = "$want" ] && { [ -z "$expect" ] || [ "$failed" = "$expect" ]; }; then
     verdict=ok
   else
     verdict=BAD
   fi
-  local failed
-  failed=$(sed -n 's/.*failed assertion \([^ ]*\).*/\1/p' "$out/run/$name.log" \
-    | head -n 1 | sed 's/^[^.]*\.//; s/\\//')
+  if [ -n "$expect" ]; then
+    failed="$failed (known failure)"
+  fi
   printf '%-4s %-40s %-8s %-36s %4ss %s\n' "$verdict" "$name" "$status" \
     "$kind" "$((end - start))" "$failed" | tee "$out/results/$name"
 }
@@ -86,14 +90,19 @@ mkdir -p "$out/run"
 # -----------------------------------------------------------------------------
 # Proofs
 # -----------------------------------------------------------------------------
-echo "formal: proofs (expected PASS)"
+echo "formal: proofs (expected PASS, known failures FAIL)"
 list="$out/proofs.txt"
 : > "$list"
 for sby_file in formal/*/*.sby; do
   unit=$(basename "$sby_file" .sby)
   unit_dir="$root/$(dirname "$sby_file")"
   for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "$sby_file" | awk '{print $1}'); do
-    echo "$unit_dir $unit $task PASS $unit.$task" >> "$list"
+    expect=$(awk -F'\t' -v t="$unit.$task" '$1 == t {print $2}' formal/known_failures.tsv)
+    if [ -n "$expect" ]; then
+      echo "$unit_dir $unit $task FAIL $unit.$task $expect" >> "$list"
+    else
+      echo "$unit_dir $unit $task PASS $unit.$task" >> "$list"
+    fi
   done
 done
 xargs -r -P "$jobs" -L 1 bash -c 'run_task "$@"' _ < "$list"

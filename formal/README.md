@@ -34,7 +34,10 @@ parameters of that testbench, and are checked by `make lint`.
 `formal/faults.tsv`. It prints one line per task, with its result, the proof
 kind and the time, and exits non-zero when a proof does not end in PASS, a
 fault does not end in FAIL, a tool is missing or a task errs or times out
-(240 s per task). Two tasks run in parallel (`FORMAL_JOBS`). A task named
+(240 s per task). Two tasks run in parallel (`FORMAL_JOBS`). A task listed
+in `formal/known_failures.tsv` with its assertion and reason is a proof that
+fails on a known design problem (section 7): it must end in FAIL on that
+assertion, and the run is bad when it passes or fails on another. A task named
 `cover` checks that its cover statements are reached within its depth, and
 fails when one is not.
 
@@ -46,7 +49,7 @@ assumes at its input what the piece before it guarantees at its output.
 
 | Cut | Assumed at the input | Proved at the output |
 |---|---|---|
-| `tol_ingest` to `tol_window` | (no proof yet, see section 7) | rounds are created in sequence order in consecutive ring slots, an opening beat may imply skipped slots as erased rounds, a CLOSE comes only for an open round, one DRAIN per drain, and no round is created into a full ring |
+| `tol_ingest` to `tol_window` | a steady configuration that meets section 4.3 of the specification, and a ring head that follows the closed rounds | rounds are created in consecutive ring slots (an opening beat may imply skipped slots as erased rounds), every later beat of a round stays in its slot and reads the round's noise copy, a CLOSE comes only for an open round, and no round is created into a full ring. This proof fails today (section 7). |
 | `tol_window` to `tol_commit` | the item stream above, with the tag of every created round equal to its sequence number, its first item QUIET cycles after the stream starts, a configuration that changes only at an accepted swap, engines that finish only a started window | every header names the first round not yet committed (`window_base_r`, and the tag of that round) and its own number, an ordinary window has W rounds and commits C, a final window commits all its rounds and ends exactly at the drain point, ordinary windows run while more than W rounds up to the drain point remain, a window starts only on closed rounds at the ring head, the drain completes only when every round up to its point is committed |
 | `tol_commit` to the output | a header is held until taken, words come only while a header is collected and stay inside the geometry | every record belongs to one taken header, no header is taken over an unfinished record, beat 0 carries the header's window number, first-round tag, C, length and final flag, the last beat is the last of the geometry, and `o_record_done` follows it once |
 
@@ -137,6 +140,8 @@ and the cover tasks show what that depth reaches.
 | swap | `tol_csr` | small | the active copy and the configuration change only with `o_swap_done`, which comes only while the grant is held | `a_swap_point` | unbounded | PASS |
 | cover | `tol_csr` | small | an accepted swap flips the active copy | | cover, depth 20 | PASS |
 | settle | `tol_iterctl` | NCP 2 | with the engine quiet, an iteration begins or done comes within 24 cycles | `a_settle`, `a_iter_fits` | bounded, depth 40 | PASS |
+| rounds | `tol_ingest` | small | rounds in consecutive slots, later beats in the round's slot, CLOSE only for an open round, no round into a full ring | (none, section 7) | bounded, depth 16 | FAIL (known) |
+| noise | `tol_ingest` | small | every later beat of a round reads the noise copy the round opened with | (none, section 7) | bounded, depth 16 | FAIL (known) |
 
 The bounded depths cover the behaviour as follows. At the small size a
 window of `tol_window` runs from its start to its release in about 5 cycles,
@@ -166,19 +171,54 @@ shared machine with two tasks in parallel.
 | csr.swap | PASS | unbounded, abc pdr | | 11 s |
 | csr.cover | PASS | cover, smtbmc | 20 | 9 s |
 | iterctl.settle | PASS | bounded, abc bmc3 | 40 | 44 s |
+| ingest.rounds | FAIL (known) | bounded, abc bmc3 | 16 | 198 s (one task at a time, load average 20) |
+| ingest.noise | FAIL (known) | bounded, abc bmc3 | 16 | 61 s (one task at a time, load average 20) |
 
-`make formal` ran all 44 proof tasks to PASS and all 22 faults of section 8
-to FAIL in 5 min 27 s with two parallel tasks (`FORMAL_JOBS=2`), and in
-7 min 4 s with one.
+Before the two `tol_ingest` tasks were added, `make formal` ran all 44 proof
+tasks to PASS and all 22 faults of section 8 to FAIL in 5 min 27 s with two
+parallel tasks (`FORMAL_JOBS=2`), and in 7 min 4 s with one. The two
+`tol_ingest` tasks were then timed in a run with one task at a time on a
+machine with a load average near 20, in which every task took two to four
+times its usual time, so the total with them has not been measured on a
+quiet machine.
 
-## 7 Not proved
+## 7 Known failures and gaps
 
-The guarantee of `tol_ingest` at the first cut (rounds created with
-contiguous sequence numbers, each exactly once), the noise copy of a round
-(every beat of a round reads one noise copy, and the noise swap completes
-only when the last round of the old copy has closed) and the budget
-arithmetic of section 5 have no proof yet. The first two are assumed by the
-window proof or checked only by the tests and the round-tag Murphi model.
+`tol_ingest` is checked against the guarantee of the first cut with a
+bounded proof (`ingest.rounds`, `ingest.noise`, abc bmc3, depth 16). Both
+tasks fail, and `formal/known_failures.tsv` lists them, so `run.sh` requires
+each to fail on its listed assertion and reports the run as bad once it
+passes. A counterexample found with drains and swaps held off, with GAP 1,
+CONFIRM 1, BURST 1, INTERVAL 7, IDLE 0, N 7, M_X 2 and M_Z 1 held steady,
+is as follows (cycles of the stream, one beat each).
+
+| Cycle | Beat (tag, type, index) | Outcome |
+|---|---|---|
+| 1, 2 | 0xC000 X 0, 0xC000 X 0 | confirmed, round 0 (0xC000) opens in slot 0, bucket empty |
+| 3, 4 | 0xBFFE Z 0, 0xBFFE X 8 | d = -2 beyond GAP, confirmed, candidate (0xBFFE, 1), no token, dropped |
+| 5, 6 | 0xBFFF X 0, 0xBFFF Z 0 | rule 3, candidate (0xBFFF, 2), no token, dropped |
+| 7, 8 | 0xC000 X 0, 0xC000 Z 0 | rule 3, candidate (0xC000, 3), a token has come, resynchronization |
+
+Section 4.3 allows this: rule 3 sends a beat with the candidate's tag plus 1
+to rule 8 whatever d is, so the resynchronization reopens the tag of the
+open round. The expected outcome is round 0 closed and round 1 (0xC000)
+open in slot 1. `tol_ingest` sends the new round's beats with slot 1 and no
+CLOSE item, because the opening beat of a new round implies the close.
+`tol_window_rounds` recognizes an opening beat only by a tag change
+(its comment states that every resynchronization moves the tag), so it
+takes them as beats of round 0 in slot 0: round 1 is never created in the
+window and the ring slot of every later round is off by one. With CONFIRM 2
+the same stream also implies an erased round for the skipped slot, which is
+lost as well, and after a noise swap the beats of the new round, which read
+the new copy, are mixed into a round of the old copy. `a_beat_slot` and
+`a_one_copy` report it. By reading of the RTL, `p_beat_slot` of
+`tol_window_rounds` would fire on the same stream in simulation, which was
+not run.
+
+The budget arithmetic of section 5 has no proof. The noise swap completion
+(the swap is done only when the last round of the old copy has closed) has
+no proof either, and the window proof assumes the first cut rather than
+using a passing proof of it.
 
 ## 8 Deliberate faults
 
