@@ -88,7 +88,9 @@ that runs them.
      - ``make test``
    * - proofs
      - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,
-       every lane served once per slot, bounded waits (``formal/README.md``)
+       every lane served once per slot, bounded waits; round order through
+       the windows and records, the swap point, the iteration controller's
+       settling (section 6)
      - ``make formal``
    * - coverage
      - lines and branches of ``rtl/`` and the cover points of
@@ -253,10 +255,65 @@ restarts. It found that the idle cycle of an odd iteration must come before
 the iteration's last slot, and that a pair must be writable in the cycle its
 last word arrives.
 
-6 Layout and gate level
+6 Formal proofs
+===============
+
+``make formal`` runs the SymbiYosys proofs of ``formal/`` at the small size
+(an 8-qubit code, W up to 3, two lanes) and one deliberate fault per
+property, which must be caught. ``formal/README.md`` gives every task with
+its result, kind, depth and time, the assumptions of every harness and the
+faults. Each property is also written as concurrent SVA at the end of its
+RTL module and runs in every testbench that contains the module.
+
+Round order is proved per unit boundary, each proof assuming at its input
+what the one before guarantees at its output. The following table gives the
+pieces.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Unit
+     - Proved
+     - Proof
+   * - ``tol_window``
+     - from a contiguous round stream, windows whose committed ranges are
+       contiguous, do not overlap and cover every round up to a drain point
+       exactly once, headers in order with the right first-round tag, W and
+       C, windows started only on closed rounds
+     - bounded, depth 20 and 36
+   * - ``tol_commit``
+     - one record per header in header order, beat 0 with the header's
+       window, tag, C and length, the last beat where the geometry puts it
+     - bounded, depth 24, and unbounded
+   * - ``tol_csr``, ``tol_window``
+     - the active copy and the latched registers change only at a swap done,
+       and no window runs or starts while the swap grant is up
+     - unbounded
+   * - ``tol_iterctl``
+     - with a quiet engine, an iteration begins or done comes within 24
+       cycles
+     - bounded, depth 40
+   * - ``tol_ingest``
+     - rounds in consecutive ring slots, later beats of a round in its slot
+       and on its noise copy, no round into a full ring
+     - bounded, depth 16, fails
+
+The ``tol_ingest`` proofs fail. A resynchronization whose target is the tag
+of the open round, which rules 3 and 8 of section 4.3 of the interface
+specification allow, opens a new round with the same tag and no CLOSE item,
+and ``tol_window`` takes its beats as beats of the open round. Both tasks are
+listed in ``formal/known_failures.tsv``, so ``make formal`` requires them to
+fail on their listed assertions until the design is fixed. The window proof
+assumes the guarantee of ``tol_ingest`` instead. The budget arithmetic of
+``tol_iterctl_budget`` and the noise swap completion have no proof, and are
+covered by the tests and the assertions of those modules.
+
+
+7 Layout and gate level
 =======================
 
-6.1 Layout
+7.1 Layout
 ----------
 
 ``make pnr`` runs ``tol_top`` through the OpenROAD flow on ASAP7 in
@@ -320,7 +377,7 @@ flow runs only with ``TOL_MOCK_MEMORIES=1``, which shrinks each of them to one
 row, and the check fails such a run because it is not a layout of the whole
 design.
 
-6.2 Gate level
+7.2 Gate level
 --------------
 
 ``make gate`` synthesizes the layout configuration with the flow and simulates
