@@ -7,8 +7,22 @@ BUILD       ?= build
 TOP_F       := rtl/tol_top.f
 WAIVERS     := rtl/lint/waivers.vlt
 SMALL_PARAMS := -GN_MAX=8 -GM_MAX=8 -GW_MAX=3 -GG_MAX=4 -GK_MAX=4 -GNCP=1 -GMSG_WORDS=64
+PYTEST      := $(PYTHON) -m pytest -q -p no:cacheprovider
 
-.PHONY: all lint elab elab-full formal test coverage model mutants quality synth clean
+# Parallel jobs: pytest workers and mutants, top-level simulations, compile
+# jobs of one Verilator build, tb_top and tb_engine builds at once (about a
+# gigabyte each), and the processes of make quality
+JOBS                    ?= 4
+export TOL_SIM_JOBS     ?= $(JOBS)
+export TOL_BUILD_JOBS   ?= 2
+export TOL_HEAVY_BUILDS ?= 1
+QUALITY_JOBS            ?= 2
+
+# TOL_COVERAGE=1 makes make test collect coverage and make coverage report it
+TOL_COVERAGE ?=
+export JOBS TOL_COVERAGE
+
+.PHONY: all lint elab elab-full formal test coverage model mutants quality soak synth clean
 
 all: lint elab test
 
@@ -39,16 +53,18 @@ formal:
 	bash formal/run.sh $(BUILD)/formal
 
 # -----------------------------------------------------------------------------
-# Tests: unit and top-level, fixed seeds
+# Tests: unit and top-level, fixed seeds, with coverage builds if TOL_COVERAGE=1
 # -----------------------------------------------------------------------------
 test:
-	$(PYTHON) -m pytest -q -rP -p no:cacheprovider -n 4 --dist loadfile dv/tests
+	$(PYTEST) -rP -n $(JOBS) --dist loadfile --durations=25 dv/tests
 
 # -----------------------------------------------------------------------------
 # Coverage: lines, branches and cover points of rtl/ over the whole suite
 # -----------------------------------------------------------------------------
+# With TOL_COVERAGE=1 the data of the last make test is reported, otherwise
+# the suite is run here with coverage builds first.
 coverage:
-	$(PYTHON) dv/coverage/run_coverage.py
+	$(PYTHON) dv/coverage/run_coverage.py --jobs $(JOBS) $(if $(filter 1,$(TOL_COVERAGE)),--report-only)
 
 # -----------------------------------------------------------------------------
 # Protocol models, outside CI
@@ -60,13 +76,19 @@ model:
 # Mutants: deliberate test bugs, each on a copy of rtl/
 # -----------------------------------------------------------------------------
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py
+	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
 # Decoding quality: engine RTL against the model, then the sweep, outside CI
 # -----------------------------------------------------------------------------
 quality:
-	$(PYTHON) dv/quality/quality.py
+	$(PYTHON) dv/quality/quality.py --workers $(QUALITY_JOBS)
+
+# -----------------------------------------------------------------------------
+# Throughput soak: 2,000 rounds at one round per 768 cycles, outside CI
+# -----------------------------------------------------------------------------
+soak:
+	TOL_LONG=1 $(PYTEST) -rP dv/tests/test_top.py::test_soak_throughput
 
 # -----------------------------------------------------------------------------
 # Synthesis: Yosys and OpenSTA on ASAP7, units then tol_top, outside CI

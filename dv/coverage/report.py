@@ -68,15 +68,36 @@ def check_runs(folder, errors):
     return files, failed
 
 
-def check_sources(folder, errors):
-    """Points are mapped to the current source text, which must be the tested one."""
-    record = folder / "rtl.json"
+def check_suite(folder, errors):
+    """The data must come from one whole, passing suite run on the current RTL."""
+    record = folder / "suite.json"
     if not record.is_file():
-        return
-    for name, digest in json.loads(record.read_text()).items():
+        errors.append(f"no suite record {record}, run make test TOL_COVERAGE=1 or "
+                      f"make coverage")
+        return None
+    suite = json.loads(record.read_text())
+    paths = [arg for arg in suite["args"] if not arg.startswith("-")
+             and (ROOT / arg).exists()]
+    selected = [arg for arg in suite["args"] if arg in ("-k", "-m", "--deselect", "--lf")
+                or arg.startswith("--deselect") or "::" in arg]
+    if selected or [Path(arg) for arg in paths] != [Path("dv/tests")]:
+        errors.append(f"suite.json: the data is not from a run of the whole of dv/tests "
+                      f"({' '.join(suite['args'])})")
+    if suite.get("status") is None:
+        errors.append("suite.json: the suite run did not finish")
+    elif suite["status"] != 0:
+        errors.append(f"suite.json: the suite run exited with {suite['status']}, "
+                      f"{suite.get('failed')} tests failed")
+
+    # points are mapped to the current source text, which must be the tested one
+    for name, digest in suite["rtl"].items():
         path = vsim.RTL / name
         if not path.is_file() or hashlib.sha256(path.read_bytes()).hexdigest() != digest:
             errors.append(f"{name}: changed since the suite started, line numbers may not match")
+    for path in sorted(vsim.RTL.glob("*.sv")):
+        if path.name not in suite["rtl"]:
+            errors.append(f"{path.name}: added since the suite started")
+    return suite
 
 
 def merge(folder, files, errors):
@@ -273,8 +294,8 @@ def main():
     folder = vsim.coverage_dir()
     errors = []
     out = []
+    suite = check_suite(folder, errors)
     files, failed = check_runs(folder, errors)
-    check_sources(folder, errors)
     merged = merge(folder, files, errors)
     points = parse(merged, errors) if merged else []
     rows = load_exclusions(errors)
@@ -282,7 +303,8 @@ def main():
     plan, counts = cover_figures(points, errors) if points else ({}, {})
 
     # per file
-    out.append(f"Coverage of rtl/ from {len(files)} data files in {folder}")
+    tests = suite.get("tests") if suite else None
+    out.append(f"Coverage of rtl/ from {len(files)} data files of {tests} tests in {folder}")
     out.append("")
     out.append(f"{'file':<26} {'lines':>14} {'%':>6} {'branches':>14} {'%':>6} {'excl':>5}")
     total = [0, 0, 0, 0]
@@ -306,7 +328,7 @@ def main():
     out.append("")
 
     # worst files and their missed points
-    out.append("Worst-covered files, missed points (line, kind)")
+    out.append(f"Worst-covered files, missed points (line, kind), all in {folder / 'missed.txt'}")
     for _, name in sorted(ranked)[:WORST]:
         missed = ", ".join(f"{line} {kind}" for line, kind in figures[name]["missed"][:12])
         more = len(figures[name]["missed"]) - 12
@@ -352,6 +374,12 @@ def main():
     text = "\n".join(out) + "\n"
     if folder.is_dir():
         (folder / "report.txt").write_text(text)
+        missed = []
+        for name, figure in sorted(figures.items()):
+            source = (vsim.RTL / name).read_text().splitlines()
+            for line, kind in figure["missed"]:
+                missed.append(f"{name}:{line}\t{kind}\t{source[line - 1].strip()}")
+        (folder / "missed.txt").write_text("\n".join(missed) + "\n")
     sys.stdout.write(text)
     return 0 if passed else 1
 

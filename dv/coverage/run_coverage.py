@@ -2,59 +2,46 @@
 # =============================================================================
 # run_coverage.py : test suite with coverage builds, then the report
 # =============================================================================
-"""Run the whole test suite with TOL_COVERAGE=1 and report its coverage.
+"""Report the coverage of a suite run, running the suite first if asked.
 
-The data of an earlier run is removed first, so every data file in
-build/<prefix>/coverage comes from this run. The exit status is non-zero when
-the suite fails, when the report finds missing or unparsed data, or when a
-figure is below its target.
+Usage: run_coverage.py [--report-only] [--jobs N]
+
+Without --report-only the whole suite runs here with TOL_COVERAGE=1, as
+`make test TOL_COVERAGE=1` runs it. With --report-only the data of the last
+such run is reported, which is how CI gets coverage from its one suite run.
+The exit status is non-zero when the suite failed or did not finish, when the
+report finds missing or unparsed data, or when a figure is below its target.
 """
 
-import hashlib
-import json
+import argparse
 import os
-import shutil
 import subprocess
 import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-sys.path.insert(0, str(ROOT / "dv" / "tests"))
-
-import vsim  # noqa: E402
-
-PYTEST = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "-n", "4",
-          "--dist", "loadfile", "dv/tests"]
 
 
 def main():
-    folder = vsim.coverage_dir()
-    if folder.exists():
-        shutil.rmtree(folder)
-    folder.mkdir(parents=True)
-
-    # RTL as tested, so the report can see an edit made during the run
-    digests = {path.name: hashlib.sha256(path.read_bytes()).hexdigest()
-               for path in sorted(vsim.RTL.glob("*.sv"))}
-    (folder / "rtl.json").write_text(json.dumps(digests, indent=1))
-
-    # test suite
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--report-only", action="store_true")
+    parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "4")))
+    args = parser.parse_args()
     env = {**os.environ, "TOL_COVERAGE": "1", "PYTHONUNBUFFERED": "1"}
-    log = folder / "pytest.log"
-    with open(log, "w") as handle:
-        process = subprocess.Popen(PYTEST, cwd=ROOT, env=env, stdout=subprocess.PIPE,
-                                   stderr=subprocess.STDOUT, text=True)
-        for line in process.stdout:
-            sys.stdout.write(line)
-            handle.write(line)
-        suite = process.wait()
-    (folder / "pytest.rc").write_text(f"{suite}\n")
+
+    # test suite, which clears the data of the last run
+    suite = 0
+    if not args.report_only:
+        suite = subprocess.run([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                                "-n", str(args.jobs), "--dist", "loadfile", "--durations=25",
+                                "dv/tests"],
+                               cwd=ROOT, env=env).returncode
 
     # report
     report = subprocess.run([sys.executable, str(Path(__file__).parent / "report.py")],
                             cwd=ROOT, env=env)
     if suite != 0:
-        print(f"coverage: FAIL, the test suite exited with {suite}, see {log}")
+        print(f"coverage: FAIL, the test suite exited with {suite}")
     return 1 if (suite != 0 or report.returncode != 0) else 0
 
 

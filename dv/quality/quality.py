@@ -19,7 +19,8 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import vsim  # noqa: E402
-from test_engine import FAR, Case, bases, program_of  # noqa: E402
+from test_engine import (FAR, Case, binary, compare_windows, program_of,  # noqa: E402
+                         records_of)
 from tolmodel import codes, compiler, decoder, floatmodel  # noqa: E402
 
 # =============================================================================
@@ -52,9 +53,7 @@ def say(text, report=None):
 # RTL match
 # =============================================================================
 def build_engines():
-    sources = vsim.filelist("tol_engine") + [str(vsim.TB / "tb_engine.sv")]
-    return {p: vsim.build("tb_engine", sources, f"quality/type{p}", params={"TYPE": p})
-            for p in (0, 1)}
+    return {p: binary(p) for p in (0, 1)}
 
 
 def run_chunk(job):
@@ -83,31 +82,11 @@ def run_chunk(job):
     if len(done) != len(items) or len(bits) != sum(len(r) for r in reads):
         return [f"{name}: {len(done)} done lines and {len(bits)} readouts"], []
 
-    n, m = table.n, table.m
-    errors, timing = [], []
-    cursor = 0
-    for item, window_reads, record in zip(items, reads, done):
-        start, finish, iterations, restarts, converged, limited, stalls, iter_len = \
-            map(int, record[1:])
-        result = item.result
-        label = f"stream {item.stream} window {item.window} type {ptype}"
-        expected = (min(result.iterations, 255), result.restarts, int(result.converged),
-                    int(result.budget_limited))
-        if (iterations, restarts, converged, limited) != expected:
-            errors.append(f"{label}: iterations {iterations} restarts {restarts} "
-                          f"converged {converged} limited {limited}, model {expected}")
-        wrong = 0
-        for meas, t, base in window_reads:
-            word = bits[cursor]
-            cursor += 1
-            count = m if meas else n
-            for lane in range(min(2 * table.params.NCP, count - base)):
-                variable = (n * length + t * m if meas else t * n) + base + lane
-                if ((word >> lane) & 1) != int(result.state[variable]):
-                    wrong += 1
-        if wrong:
-            errors.append(f"{label}: {wrong} decisions differ from the model")
-        timing.append((length, finish - start, stalls, iter_len))
+    labels = [f"stream {item.stream} window {item.window} type {ptype}" for item in items]
+    errors = compare_windows(table, length, labels, reads, done, bits,
+                             lambda index, record: items[index].result)
+    timing = [(length, record.finish - record.start, record.stalls, record.iter_len)
+              for record in records_of(done)]
     return errors, timing
 
 

@@ -1,14 +1,25 @@
 # =============================================================================
-# conftest.py : known issues, marked as strict expected failures
+# conftest.py : known issues and the coverage record of a suite run
 # =============================================================================
-"""Every test listed here fails on the design as it stands.
+"""Every test listed in KNOWN_ISSUES fails on the design as it stands.
 
 It stays in the suite and runs in CI as a strict expected failure, so a fix
 shows up as an unexpected pass. The same list is in the README's known-issue
 table.
+
+With TOL_COVERAGE=1 a run clears the coverage data of the last one when it
+starts, and records its RTL digests, its tests and its exit status in
+build/<prefix>/coverage/suite.json, which dv/coverage/report.py reads.
 """
 
+import hashlib
+import json
+import shutil
+import time
+
 import pytest
+
+import vsim
 
 KNOWN_ISSUES = {
 }
@@ -19,3 +30,51 @@ def pytest_collection_modifyitems(config, items):
         for key, reason in KNOWN_ISSUES.items():
             if item.nodeid.endswith(key):
                 item.add_marker(pytest.mark.xfail(reason=reason, strict=True))
+
+
+# =============================================================================
+# Coverage record
+# =============================================================================
+def _controller(config):
+    """True in the process that runs the session, not in an xdist worker."""
+    return not hasattr(config, "workerinput")
+
+
+_COUNT = [0]
+
+
+def _suite_record():
+    return vsim.coverage_dir() / "suite.json"
+
+
+def pytest_configure(config):
+    if not vsim.COVERAGE or not _controller(config):
+        return
+    folder = vsim.coverage_dir()
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+
+    # RTL as tested, so the report can see an edit made during the run
+    digests = {path.name: hashlib.sha256(path.read_bytes()).hexdigest()
+               for path in sorted(vsim.RTL.glob("*.sv"))}
+    record = {"args": list(config.invocation_params.args), "started": time.time(),
+              "rtl": digests, "tests": None, "status": None}
+    _suite_record().write_text(json.dumps(record, indent=1))
+
+
+def pytest_runtest_logreport(report):
+    # xdist workers send their reports to the controller, one teardown a test
+    if vsim.COVERAGE and report.when == "teardown":
+        _COUNT[0] += 1
+
+
+def pytest_sessionfinish(session, exitstatus):
+    if not vsim.COVERAGE or not _controller(session.config) or not _suite_record().is_file():
+        return
+    record = json.loads(_suite_record().read_text())
+    record["status"] = int(exitstatus)
+    record["finished"] = time.time()
+    record["failed"] = session.testsfailed
+    record["tests"] = _COUNT[0]
+    _suite_record().write_text(json.dumps(record, indent=1))

@@ -12,7 +12,6 @@ write phase starts RW_LATENCY cycles after its last read, which is
 READ_PATH cycles before its last input reaches tol_cnp.
 """
 
-import os
 import random
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -30,7 +29,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 from tolmodel.decoder import min_sum_int, sum_product_int  # noqa: E402
 
 BUILD_NAME = "cnp"
-OUT = vsim.BUILD / os.environ.get("TOL_BUILD_PREFIX", "") / BUILD_NAME
+OUT = vsim.out_dir(BUILD_NAME)
 
 SOURCES = [
     vsim.RTL / "tol_pkg.sv",
@@ -388,8 +387,7 @@ _BINARIES = {}
 
 
 def _build(ncp):
-    return vsim.build("tb_cnp", SOURCES, f"{BUILD_NAME}/ncp{ncp}", params={"NCP": ncp},
-                      extra=["--build-jobs", "4"])
+    return vsim.build("tb_cnp", SOURCES, f"{BUILD_NAME}/ncp{ncp}", params={"NCP": ncp})
 
 
 def binary(ncp):

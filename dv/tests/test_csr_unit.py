@@ -19,7 +19,7 @@ import pytest
 import vsim
 
 BUILD_NAME = "csr"
-OUT = vsim.BUILD / BUILD_NAME
+OUT = vsim.out_dir(BUILD_NAME)
 SOURCES = [
     vsim.RTL / "tol_pkg.sv",
     vsim.RTL / "tol_fifo.sv",

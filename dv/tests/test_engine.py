@@ -20,7 +20,6 @@ window is abandoned without a record, and every window after it must still
 equal the model.
 """
 
-import os
 import sys
 from dataclasses import dataclass
 from pathlib import Path
@@ -37,7 +36,7 @@ from tolmodel import codes, compiler, decoder, fixed, image, stim  # noqa: E402
 from tolmodel.bitexact import window_inputs  # noqa: E402
 
 BUILD_NAME = "engine"
-OUT = vsim.BUILD / os.environ.get("TOL_BUILD_PREFIX", "") / BUILD_NAME
+OUT = vsim.out_dir(BUILD_NAME)
 
 NCP = 32
 NLANE = 2 * NCP
@@ -297,9 +296,60 @@ def run_case(case):
     return table, windows, reads, readback, lines
 
 
+@dataclass(frozen=True)
+class Done:
+    start: int
+    finish: int
+    iterations: int
+    restarts: int
+    converged: int
+    limited: int
+    stalls: int
+    iter_len: int
+
+
+def records_of(done):
+    """Done lines of the testbench log as records."""
+    return [Done(*map(int, line[1:9])) for line in done]
+
+
+def compare_windows(table, length, labels, reads, done, bits, expect):
+    """Compare every window's done record and readout words with the model.
+
+    labels names the windows in the order of their done lines, reads holds
+    each window's readout requests (meas, t, base) and bits the answers in
+    request order. expect(index, record) returns the model's result of the
+    window. Returns the list of differences.
+    """
+    n, m = table.n, table.m
+    errors = []
+    cursor = 0
+    for index, (label, window_reads, record) in enumerate(zip(labels, reads,
+                                                               records_of(done))):
+        result = expect(index, record)
+        got = (min(result.iterations, 255), result.restarts, int(result.converged),
+               int(result.budget_limited))
+        if (record.iterations, record.restarts, record.converged, record.limited) != got:
+            errors.append(f"{label}: iterations {record.iterations} restarts "
+                          f"{record.restarts} converged {record.converged} limited "
+                          f"{record.limited}, model {got}")
+        wrong = 0
+        for meas, t, base in window_reads:
+            word = bits[cursor]
+            cursor += 1
+            count = m if meas else n
+            for lane in range(min(NLANE, count - base)):
+                variable = (n * length + t * m if meas else t * n) + base + lane
+                if ((word >> lane) & 1) != int(result.state[variable]):
+                    wrong += 1
+        if wrong:
+            errors.append(f"{label}: {wrong} decisions differ from the model")
+    return errors
+
+
 def check_case(case):
     table, all_windows, reads, readback, lines = run_case(case)
-    n, m, length = table.n, table.m, length_of(case)
+    length = length_of(case)
     flushed = {flush.window for flush in case.flushes}
     windows = [window for k, window in enumerate(all_windows) if k not in flushed]
     numbers = [k for k in range(len(all_windows)) if k not in flushed]
@@ -323,35 +373,23 @@ def check_case(case):
         report.append(f"{case.name} window {flush.window}: flushed in cycles {first} to {last}")
     assert len(done) == len(windows), "one done per window"
     assert len(bits) == sum(len(r) for r in reads), "one answer per readout request"
-    cursor = 0
-    for k, (prior, det), window_reads, record in zip(numbers, windows, reads, done):
-        start, finish, iterations, restarts, converged, limited, stalls, iter_len = \
-            map(int, record[1:])
-        budget = iterations if limited else None
-        result = expected_of(case, table, prior, det, budget)
-        got = (min(result.iterations, 255), result.restarts, int(result.converged),
-               int(result.budget_limited))
-        if (iterations, restarts, converged, limited) != got:
-            errors.append(f"window {k}: iterations {iterations} restarts {restarts} "
-                          f"converged {converged} limited {limited}, model {got}")
-        wrong = 0
-        for meas, t, base in window_reads:
-            word = bits[cursor]
-            cursor += 1
-            count = m if meas else n
-            for lane in range(min(NLANE, count - base)):
-                variable = (n * length + t * m if meas else t * n) + base + lane
-                if ((word >> lane) & 1) != int(result.state[variable]):
-                    wrong += 1
-        if wrong:
-            errors.append(f"window {k}: {wrong} decisions differ from the model")
+    labels = [f"window {k}" for k in numbers]
+
+    def expect(index, record):
+        prior, det = windows[index]
+        budget = record.iterations if record.limited else None
+        return expected_of(case, table, prior, det, budget)
+
+    errors += compare_windows(table, length, labels, reads, done, bits, expect)
+    for k, record in zip(numbers, records_of(done)):
         # the default table never waits and runs at the compiled iteration length
-        if default_table(case) and (stalls != 0 or iter_len != table.timing.cycles):
-            errors.append(f"window {k}: {stalls} stall cycles and iteration length "
-                          f"{iter_len}, expected 0 and {table.timing.cycles}")
-        report.append(f"{case.name} window {k}: cycles {finish - start} iterations {iterations} "
-                      f"restarts {restarts} converged {converged} limited {limited} "
-                      f"stalls {stalls} iter_len {iter_len}")
+        if default_table(case) and (record.stalls != 0 or record.iter_len != table.timing.cycles):
+            errors.append(f"window {k}: {record.stalls} stall cycles and iteration length "
+                          f"{record.iter_len}, expected 0 and {table.timing.cycles}")
+        report.append(f"{case.name} window {k}: cycles {record.finish - record.start} "
+                      f"iterations {record.iterations} restarts {record.restarts} "
+                      f"converged {record.converged} limited {record.limited} "
+                      f"stalls {record.stalls} iter_len {record.iter_len}")
     with open(OUT / "report.txt", "a") as handle:
         handle.write("\n".join(report) + "\n")
     print("\n".join(report))

@@ -19,7 +19,7 @@ from scipy.special import logsumexp
 import vsim
 
 BUILD_NAME = "gkp_llr"
-OUT = vsim.BUILD / BUILD_NAME
+OUT = vsim.out_dir(BUILD_NAME)
 SOURCES = [
     vsim.RTL / "tol_pkg.sv",
     vsim.RTL / "tol_lse_table.sv",

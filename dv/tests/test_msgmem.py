@@ -20,7 +20,7 @@ import pytest
 import vsim
 
 BUILD_NAME = "msgmem"
-OUT = vsim.BUILD / BUILD_NAME
+OUT = vsim.out_dir(BUILD_NAME)
 
 SOURCES = [
     vsim.RTL / "tol_pkg.sv",

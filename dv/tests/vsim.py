@@ -1,11 +1,26 @@
 # =============================================================================
 # vsim.py : Verilator build and run helpers for the tests
 # =============================================================================
-"""Build a Verilator testbench once per build folder and run it with plusargs."""
+"""Build a Verilator testbench once and run it with plusargs.
 
+Builds are kept in build/testbenches under a digest of the Verilator options,
+its version and the text of every listed source. A file that Verilator found
+by itself in rtl/ or dv/tb is recorded, and the build is made again when its
+text changes. A later build()
+with the same digest, from any test file, prefix or pytest worker, takes the
+binary already there, and concurrent requests for one digest wait on a lock
+while the first one builds. The binary is then linked into
+build/<prefix>/<build_name>, where the tests have always found it.
+"""
+
+import contextlib
+import fcntl
+import hashlib
 import json
 import os
+import shutil
 import subprocess
+import time
 import uuid
 from pathlib import Path
 
@@ -13,12 +28,29 @@ ROOT = Path(__file__).resolve().parents[2]
 BUILD = ROOT / "build"
 RTL = Path(os.environ.get("TOL_RTL_DIR", ROOT / "rtl")).resolve()
 TB = ROOT / "dv" / "tb"
+CACHE = BUILD / "testbenches"
+PREFIX = os.environ.get("TOL_BUILD_PREFIX", "")
 
+# The generated code is compiled at -O1, not Verilator's -Os: -Os takes five
+# times as long on the multi-megabyte functions of tb_engine and tb_top.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall",
     "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-    "-O2", "--threads", "1",
+    "-O2", "--threads", "1", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
+
+# Options that change how a build runs, not what it builds
+BUILD_ONLY = {"-j", "--build-jobs"}
+
+# Include folders, searched by `include and hashed with the sources
+INCLUDE_DIRS = [RTL, TB]
+
+# Simulation-only file lists of rtl/, added to every testbench that exists
+SIM_LISTS = []
+
+# Testbenches whose builds need about a gigabyte each; TOL_HEAVY_BUILDS=N lets
+# at most N of them build at once on the machine's build folder
+HEAVY_TOPS = {"tb_top", "tb_engine"}
 
 # Coverage builds, TOL_COVERAGE=1 only
 COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
@@ -26,50 +58,208 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
 
 
+def out_dir(build_name):
+    """Return build/<prefix>/<build_name>, the folder of a test's own files."""
+    return BUILD / PREFIX / build_name
+
+
+# =============================================================================
+# File lists
+# =============================================================================
+def _source_path(text, base):
+    path = Path(text)
+    if path.is_absolute():
+        return path
+    if path.parts and path.parts[0] == "rtl":
+        return RTL.joinpath(*path.parts[1:])
+    return base / path
+
+
 def filelist(name):
-    """Return the source files of rtl/<name>.f, paths relative to the root."""
+    """Return the source files of rtl/<name>.f, paths relative to the root.
+
+    A line `-f other.f` (or -F) reads that list in its place, and `+` options
+    such as +incdir+ are skipped.
+    """
+    path = Path(name)
+    if path.suffix != ".f":
+        path = RTL / f"{name}.f"
+    elif not path.is_absolute():
+        path = RTL / path
     sources = []
-    for line in (RTL / f"{name}.f").read_text().splitlines():
+    for line in path.read_text().splitlines():
         line = line.split("//")[0].strip()
-        if line and not line.startswith("+") and not line.startswith("-"):
-            path = Path(line)
-            if path.parts and path.parts[0] == "rtl":
-                path = RTL.joinpath(*path.parts[1:])
-            else:
-                path = ROOT / path
-            sources.append(str(path))
+        if not line or line.startswith("+"):
+            continue
+        if line.startswith("-f ") or line.startswith("-F "):
+            nested = _source_path(line[3:].strip(), ROOT)
+            sources += [item for item in filelist(str(nested)) if item not in sources]
+        elif not line.startswith("-"):
+            sources.append(str(_source_path(line, ROOT)))
     return sources
 
 
+def sim_sources():
+    """Sources of the simulation-only lists in SIM_LISTS that exist."""
+    sources = []
+    for name in SIM_LISTS:
+        if (RTL / f"{name}.f").is_file():
+            sources += filelist(name)
+    return sources
+
+
+# =============================================================================
+# Build
+# =============================================================================
+def _file_digest(path):
+    return hashlib.sha256(Path(path).read_bytes()).hexdigest()
+
+
+_VERSION = []
+
+
+def _build_key(options, sources):
+    """Digest of what the build makes: options, version and source text."""
+    if not _VERSION:
+        result = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
+        _VERSION.append(result.stdout)
+    digest = hashlib.sha256(_VERSION[0].encode())
+    skip = False
+    for token in options:
+        if skip:
+            skip = False
+            continue
+        if token in BUILD_ONLY:
+            skip = True
+            continue
+        digest.update(token.encode() + b"\0")
+    for source in sources:
+        # coverage points name their file, so a coverage build keeps its paths
+        name = str(source) if COVERAGE else Path(source).name
+        digest.update(f"{name}:{_file_digest(source)}\0".encode())
+    return digest.hexdigest()[:20]
+
+
+def _read_files(entry, top, sources):
+    """Files Verilator read beyond the listed sources, found in the include folders."""
+    listed = {Path(s).resolve() for s in sources}
+    depend = entry / "obj" / f"V{top}__ver.d"
+    found = {}
+    for word in depend.read_text().split():
+        path = Path(word.rstrip(":")).resolve() if word.rstrip(":") else None
+        if path is None or path in listed or not path.is_file():
+            continue
+        if any(folder.resolve() == path.parent for folder in INCLUDE_DIRS):
+            found[path.name] = _file_digest(path)
+    return found
+
+
+def _current(read):
+    """True when every file recorded by _read_files still has its text."""
+    for name, digest in read.items():
+        paths = [folder / name for folder in INCLUDE_DIRS if (folder / name).is_file()]
+        if not paths or _file_digest(paths[0]) != digest:
+            return False
+    return True
+
+
+@contextlib.contextmanager
+def _heavy_slot(top):
+    """Hold one of TOL_HEAVY_BUILDS slot locks while a heavy testbench builds."""
+    slots = int(os.environ.get("TOL_HEAVY_BUILDS", "0") or 0)
+    if top not in HEAVY_TOPS or slots <= 0:
+        yield
+        return
+    while True:
+        for index in range(slots):
+            handle = open(CACHE / f"heavy-{index}.lock", "w")
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                handle.close()
+                continue
+            try:
+                yield
+            finally:
+                handle.close()
+            return
+        time.sleep(2)
+
+
+def _install(binary, target):
+    """Link (or copy) the cached binary to target, replacing it atomically."""
+    temporary = target.with_name(f".{target.name}.{uuid.uuid4().hex[:8]}")
+    try:
+        os.link(binary, temporary)
+    except OSError:
+        shutil.copy2(binary, temporary)
+    os.replace(temporary, target)
+
+
 def build(top, sources, build_name, params=None, defines=None, extra=None):
-    """Verilate top from sources into build/<build_name>; return the binary path."""
-    out = BUILD / os.environ.get("TOL_BUILD_PREFIX", "") / build_name
-    out.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--top-module", top,
-           "-Mdir", str(out / "obj"), "-o", str(out / top),
-           f"-I{RTL}", f"-I{TB}"]
-    for key, value in (params or {}).items():
-        cmd.append(f"-G{key}={value}")
-    for key, value in (defines or {}).items():
-        cmd.append(f"+define+{key}={value}")
-    cmd += list(extra or [])
-    cmd += [str(s) for s in sources]
+    """Verilate top from sources, or reuse that build; return the binary path.
+
+    The binary is placed in build/<prefix>/<build_name>.
+    """
+    sources = [str(s) for s in sources]
+    sources += [s for s in sim_sources() if s not in sources]
     if COVERAGE:
-        cmd[1:1] = COVERAGE_FLAGS
-        cmd.append(str(COVER_BIND))
-    log = out / "build.log"
-    with open(log, "w") as handle:
-        result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT,
-                                cwd=out, env={**os.environ, "CCACHE_DISABLE": "1"})
-    if result.returncode != 0:
-        raise RuntimeError(f"verilator build of {top} failed, see {log}:\n"
-                           + log.read_text()[-4000:])
+        sources.append(str(COVER_BIND))
+    options = [*VERILATOR_FLAGS, "--top-module", top]
+    if COVERAGE:
+        options = [*COVERAGE_FLAGS, *options]
+    for key, value in (params or {}).items():
+        options.append(f"-G{key}={value}")
+    for key, value in (defines or {}).items():
+        options.append(f"+define+{key}={value}")
+    options += [str(item) for item in (extra or [])]
+    if not BUILD_ONLY & set(options):
+        options += ["--build-jobs", os.environ.get("TOL_BUILD_JOBS", "2")]
+
+    key = _build_key(options, sources)
+    entry = CACHE / f"{top}-{key}"
+    CACHE.mkdir(parents=True, exist_ok=True)
+    with open(CACHE / f"{top}-{key}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        done = entry / "built.json"
+        if not done.is_file() or not _current(json.loads(done.read_text())["read"]):
+            if entry.exists():
+                shutil.rmtree(entry)
+            entry.mkdir(parents=True)
+            cmd = ["verilator", *options, "-Mdir", str(entry / "obj"),
+                   "-o", str(entry / top), f"-I{RTL}", f"-I{TB}", *sources]
+            log = entry / "build.log"
+            with _heavy_slot(top), open(log, "w") as handle:
+                result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT,
+                                        cwd=entry,
+                                        env={**os.environ, "CCACHE_DISABLE": "1"})
+            if result.returncode != 0:
+                text = log.read_text()
+                failed = entry.with_name(entry.name + ".failed.log")
+                failed.write_text(text)
+                shutil.rmtree(entry)
+                raise RuntimeError(f"verilator build of {top} failed, see {failed}:\n"
+                                   + text[-4000:])
+            # the objects are not needed again, the binary and its log are kept
+            read = _read_files(entry, top, sources)
+            shutil.rmtree(entry / "obj")
+            done.write_text(json.dumps({"top": top, "build_name": build_name, "cmd": cmd,
+                                        "read": read}, indent=1))
+
+    out = out_dir(build_name)
+    out.mkdir(parents=True, exist_ok=True)
+    _install(entry / top, out / top)
+    (out / "build.log").write_text(f"testbench {entry.name}\n"
+                                   + (entry / "build.log").read_text())
     return out / top
 
 
+# =============================================================================
+# Run
+# =============================================================================
 def coverage_dir():
     """Return build/<prefix>/coverage, where every coverage run leaves its data."""
-    return BUILD / os.environ.get("TOL_BUILD_PREFIX", "") / "coverage"
+    return BUILD / PREFIX / "coverage"
 
 
 def _coverage_record(binary, cmd):

@@ -2,13 +2,21 @@
 
 ## 1 Measurement
 
-`make coverage` runs the whole test suite with the command of `make test` and
-`TOL_COVERAGE=1` in the environment. With that variable set, `dv/tests/vsim.py`
-verilates every testbench with `--coverage-line --coverage-user`, adds
-`dv/coverage/tol_cover.sv` to its sources, and gives every testbench run its
-own data file, `build/<prefix>/coverage/<build>-<id>.dat`, named with
+Coverage is collected by a normal suite run with `TOL_COVERAGE=1` in the
+environment, either `make test TOL_COVERAGE=1` (as CI runs it) or `make
+coverage`, which runs the suite that way itself before it reports. With that
+variable set, `dv/tests/vsim.py` verilates every testbench with
+`--coverage-line --coverage-user`, adds `dv/coverage/tol_cover.sv` to its
+sources, and gives every testbench run its own data file,
+`build/<prefix>/coverage/<build>-<id>.dat`, named with
 `+verilator+coverage+file+`. A run record beside it in `runs/` names the file
-the run should leave. Without the variable the builds and runs are unchanged.
+the run should leave. When the run starts, `dv/tests/conftest.py` removes the
+data of the previous run and writes `suite.json` with the pytest arguments and
+a digest of every file of `rtl/`. When the run ends it adds the exit status and
+the number of tests. Without the variable the builds and runs are unchanged.
+
+`make coverage TOL_COVERAGE=1` only reports the data of the last such run.
+This is how CI gets its coverage from its one suite run.
 
 `dv/coverage/report.py` then merges the data files with
 `verilator_coverage --write` into `merged.dat` and counts only points in files
@@ -30,13 +38,14 @@ An `else` point without an `S` field is the implicit arm of an `if` without
 ## 2 Targets
 
 Lines and branches of `rtl/` must each reach 90 %, and every cover point must
-be hit. `make coverage` fails when a figure is short, and also when the suite
-fails, when a recorded run left no data file, when a line of the merged data
+be hit. `make coverage` fails when a figure is short, and also when
+`suite.json` is missing, records a failed or unfinished run or a run of less
+than the whole of `dv/tests`, when a recorded run left no data file, when a line of the merged data
 does not parse, when a file of `rtl/tol_top.f` with procedural code has no
 points, when an exclusion row has no reason or matches no point, or when a
 cover point of `cover_points.tsv` is missing from the data. Points are mapped
-to the current source text, so `run_coverage.py` records a digest of every
-file of `rtl/` when the suite starts and the report fails if one has changed.
+to the current source text, so the report also fails when a file of `rtl/`
+has changed or been added since the suite started.
 
 ## 3 Exclusions
 
@@ -86,9 +95,11 @@ The targets and scripts are listed in the following table.
 
 | Command                                   | Action                                                          |
 |-------------------------------------------|-----------------------------------------------------------------|
+| `make test TOL_COVERAGE=1`                | suite with coverage builds, data in `build/coverage`            |
+| `make coverage TOL_COVERAGE=1`            | `report.py` on the data of the last such run                    |
 | `make coverage`                           | suite with coverage builds, then `report.py`                    |
 | `python3 dv/coverage/report.py`           | report of the data already in `build/<prefix>/coverage`         |
-| `TOL_COVERAGE=1 python3 -m pytest ...`    | any test with coverage builds, data kept beside the suite's     |
 
-`TOL_BUILD_PREFIX` moves the builds and the data to `build/<prefix>/` as for
-`make test`.
+A run of part of the suite with `TOL_COVERAGE=1` replaces the data and is
+reported as such, so its figures never pass. `TOL_BUILD_PREFIX` moves the
+data to `build/<prefix>/` as for `make test`.
