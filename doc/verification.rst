@@ -91,6 +91,11 @@ that runs them.
      - 500 windows of the engine RTL against the model, then the bit-exact
        and float64 failure rates over 20,000 windows
      - ``make quality``
+   * - throughput soak
+     - 2,000 rounds at one round per 768 cycles at sigma 0.30 through
+       ``tol_top``, no input overflow and every window within the latency
+       bound (``test_top``, ``TOL_LONG=1``)
+     - ``make soak``
    * - round-tag model
      - contiguous rounds, one round per corrupted tag, resync, no deadlock
      - ``make model``
@@ -206,3 +211,87 @@ It leaves out data values, the flooding schedule, epochs, window starts and
 restarts. It found that the idle cycle of an odd iteration must come before
 the iteration's last slot, and that a pair must be writable in the cycle its
 last word arrives.
+
+6 Coverage
+==========
+
+Coverage is collected from the suite run itself. ``make test
+TOL_COVERAGE=1`` builds every testbench with Verilator line and user
+coverage and the cover points of ``dv/coverage/tol_cover.sv`` bound in, and
+``make coverage TOL_COVERAGE=1`` merges the data of that run and reports it.
+``make coverage`` alone runs the suite that way first. The figures count
+only points in files of ``rtl/``, summed over every instance, parameter set
+and testbench. ``dv/coverage/README.md`` defines how lines and branches are
+counted.
+
+Lines and branches must each reach 90 %, and every cover point of section 3
+must be hit. The report also fails when the data does not come from one
+whole, passing run of ``dv/tests`` on the current RTL, when a run left no
+data file, when a line of the data does not parse, or when an exclusion has
+no reason or matches no point.
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason.
+The following table lists them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Excluded
+     - Reason
+   * - every point inside an ```ifndef SYNTHESIS`` block
+     - assertion-only code: the properties and their helper logic at the end
+       of each module are checked by the assertions, not run as design code
+
+No complete coverage run of the whole suite has been recorded yet, so no
+figure is given here. ``dv/coverage/README.md`` lists the partial figures
+measured so far.
+
+7 Continuous integration
+========================
+
+``.ci/run`` installs the Python packages and then runs the test command
+``make lint elab formal test coverage mutants TOL_COVERAGE=1``, one target at
+a time, and fails on the first target that fails. The suite runs once, with
+coverage builds, so a failing test fails ``make test`` and CI stops there.
+
+``dv/tests/vsim.py`` keeps every Verilator build in ``build/testbenches``
+under a digest of its options, the Verilator version and the text of its
+sources. A test file, a pytest worker or a mutant that asks for the same
+testbench reuses that build, and concurrent requests wait for the first one.
+Builds of ``tb_top`` and ``tb_engine`` need about a gigabyte each, so at most
+``TOL_HEAVY_BUILDS`` of them (default 1) run at once. ``make mutants``
+elaborates every mutant's copy of ``rtl/`` first and then runs the mutants'
+tests ``JOBS`` at a time, longest first. A mutant shares every testbench
+whose sources it leaves unchanged.
+
+The parallel jobs are set by make variables, as the following table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Variable
+     - Default
+     - Use
+   * - ``JOBS``
+     - 4
+     - pytest workers of the suite, mutants run at once
+   * - ``TOL_SIM_JOBS``
+     - ``JOBS``
+     - top-level simulations run at once by ``test_top``
+   * - ``TOL_BUILD_JOBS``
+     - 2
+     - compile jobs of one Verilator build
+   * - ``TOL_HEAVY_BUILDS``
+     - 1
+     - builds of ``tb_top`` or ``tb_engine`` at once
+   * - ``QUALITY_JOBS``
+     - 2
+     - worker processes of ``make quality``
+
+@@TIMES@@
+
+The following targets run outside CI because of their length: ``make
+quality`` (section 2), ``make soak``, which runs the 2,000-round throughput
+test of ``test_top`` with ``TOL_LONG=1``, ``make model`` and ``make synth``.

@@ -247,9 +247,11 @@ def code_figures(points, rows, errors):
             figure["branches"][1] += 1
         if not hit:
             figure["missed"].append((line, kind))
+    # Verilator puts no points in package functions, so only modules count here
     for path in map(Path, vsim.filelist("tol_top")):
-        code = re.search(r"\b(always_ff|always_comb|always|function)\b", path.read_text())
-        if code and path.name not in files:
+        text = path.read_text()
+        code = re.search(r"\b(always_ff|always_comb|always|function)\b", text)
+        if code and re.search(r"^\s*module\b", text, re.M) and path.name not in files:
             errors.append(f"{path.name}: no line or branch points in the data")
     for row in rows:
         if row["points"] == 0:

@@ -25,11 +25,22 @@ KNOWN_ISSUES = {
 }
 
 
+# Files with the longest build and run first, so xdist starts them first
+FIRST = ["test_top.py", "test_engine.py", "test_frontend_unit.py", "test_msgmem.py",
+         "test_cnp.py", "test_csr_unit.py"]
+
+
 def pytest_collection_modifyitems(config, items):
     for item in items:
         for key, reason in KNOWN_ISSUES.items():
             if item.nodeid.endswith(key):
                 item.add_marker(pytest.mark.xfail(reason=reason, strict=True))
+
+    def rank(item):
+        name = item.path.name
+        return FIRST.index(name) if name in FIRST else len(FIRST)
+
+    items.sort(key=rank)
 
 
 # =============================================================================

@@ -39,13 +39,18 @@ An `else` point without an `S` field is the implicit arm of an `if` without
 
 Lines and branches of `rtl/` must each reach 90 %, and every cover point must
 be hit. `make coverage` fails when a figure is short, and also when
-`suite.json` is missing, records a failed or unfinished run or a run of less
-than the whole of `dv/tests`, when a recorded run left no data file, when a line of the merged data
-does not parse, when a file of `rtl/tol_top.f` with procedural code has no
-points, when an exclusion row has no reason or matches no point, or when a
-cover point of `cover_points.tsv` is missing from the data. Points are mapped
-to the current source text, so the report also fails when a file of `rtl/`
-has changed or been added since the suite started.
+`suite.json` is missing or records a failed or unfinished run or a run of
+less than the whole of `dv/tests`, when a recorded run left no data file,
+when a line of the merged data does not parse, when a module file of
+`rtl/tol_top.f` with procedural code has no points, when an exclusion row has
+no reason or matches no point, or when a cover point of `cover_points.tsv` is
+missing from the data. Points are mapped to the current source text, so the
+report also fails when a file of `rtl/` has changed or been added since the
+suite started.
+
+Verilator 5.052 puts no points in the functions of a package, so the
+saturation functions of `tol_pkg.sv` are counted nowhere and that file is not
+required to have points.
 
 ## 3 Exclusions
 
@@ -82,12 +87,31 @@ design. These readings are listed in the following table.
 ## 5 Results
 
 `make coverage` prints the figures and keeps them in
-`build/coverage/report.txt`. The run takes longer than `make test`, because
-every testbench is built again with coverage counters and the merge reads one
-data file per testbench run.
+`build/coverage/report.txt`, and every missed point with its source line in
+`missed.txt` beside it.
 
-No complete `make coverage` figure has been recorded yet, so no line, branch
-or cover point figure is quoted here.
+No run of the whole suite with coverage has completed yet. The coverage
+builds of `tb_engine` and `tb_top` are the longest builds of the suite, and
+they did not finish within the time available on the shared machine, so no
+figure for the whole suite is quoted. A run of the seven test files that
+build no `tb_engine` or `tb_top` was reported with
+
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covlight python3 -m pytest -q -p no:cacheprovider \
+        -n 2 --dist loadfile dv/tests/test_frontend_unit.py dv/tests/test_msgmem.py \
+        dv/tests/test_cnp.py dv/tests/test_csr_unit.py dv/tests/test_gkp_llr.py \
+        dv/tests/test_model.py dv/tests/test_tables.py
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covlight python3 dv/coverage/report.py
+
+and its 220 tests passed. The report fails, as it must for part of the suite.
+Over the 29 files of `rtl/` those tests compile, it counts 2,411 of 2,488
+lines (96.9 %) and 952 of 1,016 branches (93.7 %), with 227 points excluded
+as assertion-only code. 31 of the 54 cover points were hit. The files of the
+engine control (`tol_graph_*`, `tol_iterctl*`, `tol_decimate`) and
+`tol_top.sv` are compiled only by `test_engine` and `test_top`, so they have
+no figure. The lowest branch figures are `tol_csr.sv` (78.5 %) and
+`tol_csr_table.sv` (84.1 %), whose missed points are mostly `case` items of
+the register and table address decoders. `test_top`, which also accesses the
+registers and tables, was not part of this run.
 
 ## 6 Running
 
