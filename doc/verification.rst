@@ -290,7 +290,41 @@ The parallel jobs are set by make variables, as the following table shows.
      - 2
      - worker processes of ``make quality``
 
-@@TIMES@@
+The following table gives the time of each target, measured one target at a
+time on the eight-core machine while it was shared with other work (load
+average 25 to 30). None of these figures comes from a full CI run, and no
+full CI run has been timed since builds are shared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Target
+     - Time
+     - Conditions
+   * - ``lint``
+     - 296 s
+     - two Verilator and two slang runs
+   * - ``elab``
+     - 21 s
+     - Yosys with slang
+   * - ``formal``
+     - 243 s
+     - ``FORMAL_JOBS=2``
+   * - ``test``
+     - not measured
+     - with ``TOL_COVERAGE=1`` the coverage build of ``tb_engine`` had
+       compiled 10 of its 105 C++ files after 30 minutes and was stopped.
+       The seven files that build neither ``tb_engine`` nor ``tb_top`` ran
+       their 220 tests in 269 s, two at a time, partly on earlier builds.
+   * - ``coverage``
+     - not measured
+     - needs a complete ``test`` run
+   * - ``mutants``
+     - 1,459 s for 22 rows
+     - the 22 rows of units other than the engine control, three at a time
+       (``run_mutants.py --jobs 3`` with those units named), 21 killed and
+       one waived. The eight rows whose test builds ``tb_engine`` were not run.
 
 The following targets run outside CI because of their length: ``make
 quality`` (section 2), ``make soak``, which runs the 2,000-round throughput

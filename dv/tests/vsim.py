@@ -48,8 +48,8 @@ INCLUDE_DIRS = [RTL, TB]
 # Simulation-only file lists of rtl/, added to every testbench that exists
 SIM_LISTS = []
 
-# Testbenches whose builds need about a gigabyte each; TOL_HEAVY_BUILDS=N lets
-# at most N of them build at once on the machine's build folder
+# These builds need about a gigabyte each, so at most TOL_HEAVY_BUILDS of them
+# (default 1, 0 for no limit) run at once from one build folder.
 HEAVY_TOPS = {"tb_top", "tb_engine"}
 
 # Coverage builds, TOL_COVERAGE=1 only
@@ -166,7 +166,7 @@ def _current(read):
 @contextlib.contextmanager
 def _heavy_slot(top):
     """Hold one of TOL_HEAVY_BUILDS slot locks while a heavy testbench builds."""
-    slots = int(os.environ.get("TOL_HEAVY_BUILDS", "0") or 0)
+    slots = int(os.environ.get("TOL_HEAVY_BUILDS", "1") or 0)
     if top not in HEAVY_TOPS or slots <= 0:
         yield
         return
