@@ -359,13 +359,19 @@ def main():
 
     # verdict
     verdict = []
+    if not total[1] or not total[3]:
+        verdict.append("no line or branch figure")
     if line_pct < TARGET:
         verdict.append(f"line coverage {line_pct:.1f}% is below the {TARGET:.0f}% target")
     if branch_pct < TARGET:
         verdict.append(f"branch coverage {branch_pct:.1f}% is below the {TARGET:.0f}% target")
     if missed_covers:
         verdict.append(f"{len(missed_covers)} cover points not hit")
-    out.append(f"Lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}% each")
+    if total[1] and total[3]:
+        out.append(f"Lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+                   f"target {TARGET:.0f}% each")
+    else:
+        out.append("Lines and branches: no data")
     for error in errors:
         out.append(f"ERROR: {error}")
     for item in verdict:
