@@ -310,7 +310,7 @@ class Done:
 
 def records_of(done):
     """Done lines of the testbench log as records."""
-    return [Done(*map(int, line[1:9])) for line in done]
+    return [Done(*map(int, line[1:])) for line in done]
 
 
 def compare_windows(table, length, labels, reads, done, bits, expect):
