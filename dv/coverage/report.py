@@ -68,15 +68,36 @@ def check_runs(folder, errors):
     return files, failed
 
 
-def check_sources(folder, errors):
-    """Points are mapped to the current source text, which must be the tested one."""
-    record = folder / "rtl.json"
+def check_suite(folder, errors):
+    """The data must come from one whole, passing suite run on the current RTL."""
+    record = folder / "suite.json"
     if not record.is_file():
-        return
-    for name, digest in json.loads(record.read_text()).items():
+        errors.append(f"no suite record {record}, run make test TOL_COVERAGE=1 or "
+                      f"make coverage")
+        return None
+    suite = json.loads(record.read_text())
+    paths = [arg for arg in suite["args"] if not arg.startswith("-")
+             and (ROOT / arg).exists()]
+    selected = [arg for arg in suite["args"] if arg in ("-k", "-m", "--deselect", "--lf")
+                or arg.startswith("--deselect") or "::" in arg]
+    if selected or [Path(arg) for arg in paths] != [Path("dv/tests")]:
+        errors.append(f"suite.json: the data is not from a run of the whole of dv/tests "
+                      f"({' '.join(suite['args'])})")
+    if suite.get("status") is None:
+        errors.append("suite.json: the suite run did not finish")
+    elif suite["status"] != 0:
+        errors.append(f"suite.json: the suite run exited with {suite['status']}, "
+                      f"{suite.get('failed')} tests failed")
+
+    # points are mapped to the current source text, which must be the tested one
+    for name, digest in suite["rtl"].items():
         path = vsim.RTL / name
         if not path.is_file() or hashlib.sha256(path.read_bytes()).hexdigest() != digest:
             errors.append(f"{name}: changed since the suite started, line numbers may not match")
+    for path in sorted(vsim.RTL.glob("*.sv")):
+        if path.name not in suite["rtl"]:
+            errors.append(f"{path.name}: added since the suite started")
+    return suite
 
 
 def merge(folder, files, errors):
@@ -226,9 +247,11 @@ def code_figures(points, rows, errors):
             figure["branches"][1] += 1
         if not hit:
             figure["missed"].append((line, kind))
+    # Verilator puts no points in package functions, so only modules count here
     for path in map(Path, vsim.filelist("tol_top")):
-        code = re.search(r"\b(always_ff|always_comb|always|function)\b", path.read_text())
-        if code and path.name not in files:
+        text = path.read_text()
+        code = re.search(r"\b(always_ff|always_comb|always|function)\b", text)
+        if code and re.search(r"^\s*module\b", text, re.M) and path.name not in files:
             errors.append(f"{path.name}: no line or branch points in the data")
     for row in rows:
         if row["points"] == 0:
@@ -273,8 +296,8 @@ def main():
     folder = vsim.coverage_dir()
     errors = []
     out = []
+    suite = check_suite(folder, errors)
     files, failed = check_runs(folder, errors)
-    check_sources(folder, errors)
     merged = merge(folder, files, errors)
     points = parse(merged, errors) if merged else []
     rows = load_exclusions(errors)
@@ -282,7 +305,8 @@ def main():
     plan, counts = cover_figures(points, errors) if points else ({}, {})
 
     # per file
-    out.append(f"Coverage of rtl/ from {len(files)} data files in {folder}")
+    tests = suite.get("tests") if suite else None
+    out.append(f"Coverage of rtl/ from {len(files)} data files of {tests} tests in {folder}")
     out.append("")
     out.append(f"{'file':<26} {'lines':>14} {'%':>6} {'branches':>14} {'%':>6} {'excl':>5}")
     total = [0, 0, 0, 0]
@@ -306,7 +330,7 @@ def main():
     out.append("")
 
     # worst files and their missed points
-    out.append("Worst-covered files, missed points (line, kind)")
+    out.append(f"Worst-covered files, missed points (line, kind), all in {folder / 'missed.txt'}")
     for _, name in sorted(ranked)[:WORST]:
         missed = ", ".join(f"{line} {kind}" for line, kind in figures[name]["missed"][:12])
         more = len(figures[name]["missed"]) - 12
@@ -335,13 +359,19 @@ def main():
 
     # verdict
     verdict = []
+    if not total[1] or not total[3]:
+        verdict.append("no line or branch figure")
     if line_pct < TARGET:
         verdict.append(f"line coverage {line_pct:.1f}% is below the {TARGET:.0f}% target")
     if branch_pct < TARGET:
         verdict.append(f"branch coverage {branch_pct:.1f}% is below the {TARGET:.0f}% target")
     if missed_covers:
         verdict.append(f"{len(missed_covers)} cover points not hit")
-    out.append(f"Lines {line_pct:.1f}%, branches {branch_pct:.1f}%, target {TARGET:.0f}% each")
+    if total[1] and total[3]:
+        out.append(f"Lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+                   f"target {TARGET:.0f}% each")
+    else:
+        out.append("Lines and branches: no data")
     for error in errors:
         out.append(f"ERROR: {error}")
     for item in verdict:
@@ -352,6 +382,12 @@ def main():
     text = "\n".join(out) + "\n"
     if folder.is_dir():
         (folder / "report.txt").write_text(text)
+        missed = []
+        for name, figure in sorted(figures.items()):
+            source = (vsim.RTL / name).read_text().splitlines()
+            for line, kind in figure["missed"]:
+                missed.append(f"{name}:{line}\t{kind}\t{source[line - 1].strip()}")
+        (folder / "missed.txt").write_text("\n".join(missed) + "\n")
     sys.stdout.write(text)
     return 0 if passed else 1
 
