@@ -147,12 +147,12 @@ module tol_iterctl_budget (
         i_cycle + ref_room, ref_limit
     ));
   endproperty
-  // an allowed iteration ends by the deadline less TAIL, a restart 64 cycles earlier
+  // an allowed iteration ends by the deadline less TAIL, a restart with its drain too
   logic signed [CYCLE_W-1:0] ref_iter_slack;
   logic signed [CYCLE_W-1:0] ref_restart_slack;
 
   assign ref_iter_slack = $signed(i_deadline - CYCLE_W'(i_tail) - i_cycle - CYCLE_W'(i_iter_len));
-  assign ref_restart_slack = ref_iter_slack - $signed(RESTART_ROOM);
+  assign ref_restart_slack = $signed(i_deadline - CYCLE_W'(i_tail) - i_cycle - ref_room);
 
   property p_iter_fits;
     @(posedge i_clk) disable iff (!i_rst_n) o_valid && o_iter_ok |-> (ref_iter_slack >= 0);
