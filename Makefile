@@ -81,9 +81,11 @@ synth:
 # -----------------------------------------------------------------------------
 # The flow runs in build/pnr from syn/pnr/config.mk. The check reads its
 # reports whether or not the flow finished, and either failure fails pnr.
+# The flow is run with -j1 because its synthesis rule has two targets, and
+# under -j2 two syntheses of the same design start at once.
 PNR_CONFIG   := syn/pnr/config.mk
 PNR_WORK     := $(abspath $(BUILD)/pnr)
-PNR_FLOW      = TMPDIR=/tmp $(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+PNR_FLOW      = TMPDIR=/tmp $(MAKE) -j1 -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_WORK)
 GATE_NETLIST ?= $(PNR_WORK)/results/asap7/tol_top/base/1_2_yosys.v
 
