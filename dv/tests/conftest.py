@@ -25,16 +25,11 @@ KNOWN_ISSUES = {
     "test_noise_read.py::test_one_type_stream_wait":
         "a read of the noise copy in use waits as long as beats of its type follow "
         "back to back, so rounds of one type only hold it past the bound of section 9.3",
-    "test_top_modes.py::test_degenerate_seed[2]":
-        "from Verilator initial state 2 a RAM wrapper address-range assertion "
-        "of the engine graph tables fires in the first reset cycle "
-        "(tol_ram_1r1w a_rd_addr_range, g_row[31]), so the run stops before "
-        "reset ends",
 }
 
 
 # Files with the longest build and run first, so xdist starts them first
-FIRST = ["test_top.py", "test_engine.py", "test_frontend_unit.py", "test_msgmem.py",
+FIRST = ["test_top.py", "test_top_modes.py", "test_engine.py", "test_top_resync.py", "test_frontend_unit.py", "test_msgmem.py",
          "test_cnp.py", "test_csr_unit.py"]
 
 
