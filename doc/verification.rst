@@ -307,7 +307,10 @@ pieces.
 The ``tol_ingest`` proofs fail. A resynchronization whose target is the tag
 of the open round, which rules 3 and 8 of section 4.3 of the interface
 specification allow, opens a new round with the same tag and no CLOSE item,
-and ``tol_window`` takes its beats as beats of the open round. Both tasks are
+and ``tol_window`` takes its beats as beats of the open round. The proofs
+still fail this way on the pipelined ``tol_ingest`` (``tol_ingest_ring``, item
+queue in ``tol_ram_1r1w``), read with a formal model of the register-file
+macro that replaces the rtl model, empty under ``SYNTHESIS``. Both tasks are
 listed in ``formal/known_failures.tsv``, so ``make formal`` requires them to
 fail on their listed assertions until the design is fixed. The window proof
 assumes the guarantee of ``tol_ingest`` instead. The budget arithmetic of

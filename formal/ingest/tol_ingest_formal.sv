@@ -79,9 +79,9 @@ module tol_ingest_formal #(
   // The configuration follows the rules of section 4.3 of the specification
   // and is steady while the stream runs. The ring head moves forward by one
   // round at a time, never past the closed rounds, as tol_window moves it.
-  // Items of the old stream still leave up to two cycles after i_run falls
-  // and are dropped by tol_window, so the round stream is followed from the
-  // third cycle of a stream.
+  // Items of the old stream can still leave just after i_run falls and are
+  // dropped by tol_window, so the round stream is followed from the third
+  // cycle of a stream.
   logic       init_r = 1'b1;
   logic [1:0] live_r;
   logic       run_r;

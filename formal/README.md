@@ -171,8 +171,8 @@ shared machine with two tasks in parallel.
 | csr.swap | PASS | unbounded, abc pdr | | 11 s |
 | csr.cover | PASS | cover, smtbmc | 20 | 9 s |
 | iterctl.settle | PASS | bounded, abc bmc3 | 40 | 44 s |
-| ingest.rounds | FAIL (known) | bounded, abc bmc3 | 16 | 198 s (one task at a time, load average 20) |
-| ingest.noise | FAIL (known) | bounded, abc bmc3 | 16 | 61 s (one task at a time, load average 20) |
+| ingest.rounds | FAIL (known) | bounded, abc bmc3 | 16 | 49 s |
+| ingest.noise | FAIL (known) | bounded, abc bmc3 | 16 | 37 s |
 
 Before the two `tol_ingest` tasks were added, `make formal` ran all 44 proof
 tasks to PASS and all 22 faults of section 8 to FAIL in 5 min 27 s with two
@@ -181,7 +181,11 @@ parallel tasks (`FORMAL_JOBS=2`), and in 7 min 4 s with one. The two
 machine with a load average near 20, in which every task took two to four
 times its usual time. That run (`FORMAL_JOBS=1 make formal`) ended with all
 68 tasks as expected in 19 min 40 s of wall time and 7 min 12 s of CPU time,
-so the total with them has not been measured on a quiet machine.
+After the port of the two `tol_ingest` tasks to the pipelined RTL,
+`FORMAL_JOBS=2 make formal` ended with all 68 tasks as expected (46 proof
+tasks, the two known failures among them, and 22 faults) in 4 min 10 s of
+wall time. The times in the table above for the `tol_ingest` tasks are
+from that run.
 
 ## 7 Known failures and gaps
 
@@ -189,32 +193,50 @@ so the total with them has not been measured on a quiet machine.
 bounded proof (`ingest.rounds`, `ingest.noise`, abc bmc3, depth 16). Both
 tasks fail, and `formal/known_failures.tsv` lists them, so `run.sh` requires
 each to fail on its listed assertion and reports the run as bad once it
-passes. A counterexample found with drains and swaps held off, with GAP 1,
-CONFIRM 1, BURST 1, INTERVAL 7, IDLE 0, N 7, M_X 2 and M_Z 1 held steady,
-is as follows (cycles of the stream, one beat each).
+passes. They were first written against the single-stage `tol_ingest` and
+failed there. They now run on the pipelined `tol_ingest` (`tol_ingest_ring`,
+item queue in `tol_ram_1r1w`) and still fail on the same assertions, so the
+rewrite did not fix the problem.
 
-| Cycle | Beat (tag, type, index) | Outcome |
+The queue (32 x 337 bits) is above the wrapper's 4,096-bit limit, so
+`tol_ram_1r1w` takes six `fakeregfile_64x64` macros, whose rtl model is
+empty under `SYNTHESIS`. The harness reads `formal/ingest/fakeregfile_64x64.sv`
+in its place, a model with the same ports and the registered read of the
+macro, and reads no `rtl/fakeregfile_*.sv`. Its output holds after a cycle
+without a read, which the wrapper never uses. A beat now leaves as an item
+six cycles after it enters the port, and both counterexamples end at step
+13, so depth 16 still holds them.
+
+The `ingest.rounds` counterexample of the pipelined RTL has no swap, a
+drain request at step 2 whose DRAIN item leaves at step 6 ahead of every
+round, and GAP 1, CONFIRM 1, BURST 1, INTERVAL 7,
+IDLE 4097, N 6, M_X 4 and M_Z 0 held steady (steps of the trace, one beat
+each).
+
+| Step | Beat (tag, type, index) | Outcome |
 |---|---|---|
-| 1, 2 | 0xC000 X 0, 0xC000 X 0 | confirmed, round 0 (0xC000) opens in slot 0, bucket empty |
-| 3, 4 | 0xBFFE Z 0, 0xBFFE X 8 | d = -2 beyond GAP, confirmed, candidate (0xBFFE, 1), no token, dropped |
-| 5, 6 | 0xBFFF X 0, 0xBFFF Z 0 | rule 3, candidate (0xBFFF, 2), no token, dropped |
-| 7, 8 | 0xC000 X 0, 0xC000 Z 0 | rule 3, candidate (0xC000, 3), a token has come, resynchronization |
+| 1, 2 | 0x7C00 Z 0, 0x7C00 X 8 | round 0 (0x7C00) opens in slot 0, its beat leaves at step 7 |
+| 3, 4 | 0x7BFE X 8, 0x7BFE X 8 | d = -2 beyond GAP, candidate |
+| 5, 6 | 0x7BFF Z 0, 0x7BFF X 8 | rule 3, candidate |
+| 7, 8 | 0x7C00 Z 0, 0x7C00 Z 0 | rule 3, resynchronization to the tag of the open round |
+| 13 | item: BEAT, slot 3, tag 0x7C00, Z 0 | no CLOSE and no ERASED item before it: `a_beat_slot` (open round in slot 0) |
 
 Section 4.3 allows this: rule 3 sends a beat with the candidate's tag plus 1
 to rule 8 whatever d is, so the resynchronization reopens the tag of the
-open round. The expected outcome is round 0 closed and round 1 (0xC000)
-open in slot 1. `tol_ingest` sends the new round's beats with slot 1 and no
-CLOSE item, because the opening beat of a new round implies the close.
-`tol_window_rounds` recognizes an opening beat only by a tag change
-(its comment states that every resynchronization moves the tag), so it
-takes them as beats of round 0 in slot 0: round 1 is never created in the
-window and the ring slot of every later round is off by one. With CONFIRM 2
-the same stream also implies an erased round for the skipped slot, which is
-lost as well, and after a noise swap the beats of the new round, which read
-the new copy, are mixed into a round of the old copy. `a_beat_slot` and
-`a_one_copy` report it. By reading of the RTL, `p_beat_slot` of
-`tol_window_rounds` would fire on the same stream in simulation, which was
-not run.
+open round. The expected outcome is round 0 closed and the candidate rounds
+(0x7BFE, 0x7BFF) and the new round (0x7C00) created in slots 1 to 3.
+`tol_ingest` fills the candidate rounds and opens the new round in slot 3,
+and sends its beats with no CLOSE item, because an opening beat implies the
+close and the slots it skips. `tol_window_rounds` recognizes an opening beat
+only by a tag change (its comment states that every resynchronization moves
+the tag), so it takes them as beats of round 0 in slot 0: the new round and
+the two filled rounds are never created in the window and the ring slot of
+every later round is off. The `ingest.noise` counterexample is the same
+stream with CONFIRM 2 and a noise swap at step 6: the beats of the new round
+(0xFA2B, slot 3) carry noise copy 1 and are taken as beats of the open round
+0xFA2B (slot 0), which read copy 0, and `a_one_copy` reports it. By reading
+of the RTL, `p_beat_slot` of `tol_window_rounds` would fire on the same
+stream in simulation, which was not run.
 
 The budget arithmetic of section 5 has no proof. The noise swap completion
 (the swap is done only when the last round of the old copy has closed) has
