@@ -312,7 +312,9 @@ tag, modulo 2^16, read as a signed 16-bit value. The position of a beat is
 2. Before the first round of a stream every beat goes to rule 6, and a
    confirmed tag opens the first round (one token) with no erased rounds.
 3. A beat whose tag equals the resynchronization candidate's tag, or that tag
-   plus 1, goes to rule 6 whatever d is.
+   plus 1, goes to rule 6 whatever d is, unless d = 0. A beat on the current
+   tag always goes to rule 4, so a resynchronization never opens a second
+   round with the tag of the current one.
 4. d = 0. A held beat is dropped and counted as CORRUPT_TAG. If the current
    round is open, a beat whose position was already accepted in the round is
    dropped and counted as DUP_BEAT, and any other beat is accepted. If the

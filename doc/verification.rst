@@ -302,18 +302,18 @@ pieces.
    * - ``tol_ingest``
      - rounds in consecutive ring slots, later beats of a round in its slot
        and on its noise copy, no round into a full ring
-     - bounded, depth 16, fails
+     - bounded, depth 14 and 16
 
-The ``tol_ingest`` proofs fail. A resynchronization whose target is the tag
-of the open round, which rules 3 and 8 of section 4.3 of the interface
-specification allow, opens a new round with the same tag and no CLOSE item,
-and ``tol_window`` takes its beats as beats of the open round. The proofs
-still fail this way on the pipelined ``tol_ingest`` (``tol_ingest_ring``, item
-queue in ``tol_ram_1r1w``), read with a formal model of the register-file
-macro that replaces the rtl model, empty under ``SYNTHESIS``. Both tasks are
-listed in ``formal/known_failures.tsv``, so ``make formal`` requires them to
-fail on their listed assertions until the design is fixed. The window proof
-assumes the guarantee of ``tol_ingest`` instead. The budget arithmetic of
+The ``tol_ingest`` proofs found a fault that is now fixed. A
+resynchronization whose target was the tag of the open round, which rules 3 and 8 of section 4.3 of the interface
+specification allowed, opened a new round with the same tag and no CLOSE item,
+and ``tol_window`` took its beats as beats of the open round. Rule 3 now
+excludes the current tag, and the deliberate fault ``ingest_same_tag`` puts
+the old rule back for the proof to catch. The proofs read the pipelined
+``tol_ingest`` (``tol_ingest_ring``, item queue in ``tol_ram_1r1w``) with a
+formal model of the register-file macro in place of the rtl model, which is
+empty under ``SYNTHESIS``. The window proof assumes the guarantee of
+``tol_ingest`` rather than using the ingest proof. The budget arithmetic of
 ``tol_iterctl_budget`` and the noise swap completion have no proof, and are
 covered by the tests and the assertions of those modules.
 

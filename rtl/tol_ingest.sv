@@ -233,7 +233,9 @@ module tol_ingest #(
   // Round-tag rules
   // ===========================================================================
   // Before the first round, and for a beat on the candidate's tag or the tag
-  // after it, only the held-beat pair rule applies, whatever the distance.
+  // after it, only the held-beat pair rule applies, whatever the distance. A
+  // beat on the current tag is excluded, so a candidate chain that runs into
+  // the open round never opens a second round with the same tag.
   distance_t       delta;
   logic            held_hit;
   logic            cand_same;
@@ -262,7 +264,7 @@ module tol_ingest #(
   assign cand_same = cand_new_r ? to_prev_r.zero : cand_eq_r;
   assign cand_succ = cand_new_r ? (to_prev_r.ahead && (to_prev_r.low == 4'd1)) : cand_next_r;
   assign cand_hit  = cand_valid_r && (cand_same || cand_succ);
-  assign paired    = !started_r || cand_hit;
+  assign paired    = !started_r || (cand_hit && !delta.zero);
 
   assign same      = good && !paired && delta.zero;
   assign late      = good && !paired && delta.behind && (5'd16 - 5'(delta.low) <= 5'(gap_r));

@@ -945,7 +945,9 @@ class IngestModel:
         tag = beat["tag"]
         cand = self.candidate
         # rules 2 and 3: no round yet, or the candidate's tag or the one after it
-        if self.started and not (cand and tag in (cand[0], (cand[0] + 1) & 0xFFFF)):
+        # unless that is the current tag
+        paired = cand and tag in (cand[0], (cand[0] + 1) & 0xFFFF) and tag != self.tag
+        if self.started and not paired:
             d = signed16(tag - self.tag)
             if d == 0:
                 self._drop_held()
@@ -1504,6 +1506,29 @@ def test_ingest_resync_after_refused_attempts(tmp_path):
                                     (0x503, False, full), (0x504, False, full)]
     faults = stream.model.faults
     assert faults["RESYNC"] == 1 and faults["MISSING"] == 3
+
+
+def test_ingest_candidate_into_open_round(tmp_path):
+    """A candidate chain that reaches the open round's tag never opens a second round."""
+    stream = IngestStream(6, 4, 4, seed=48, gap=1, confirm=1, interval=7, burst=1)
+    beat = stream.make_beat
+    stream.step(beat(0x7C00, 0, 0))
+    stream.step(beat(0x7C00, 0, 8))
+    stream.step(beat(0x7BFE, 1, 0))             # candidate, refused for tokens
+    stream.step(beat(0x7BFE, 1, 0))
+    stream.step(beat(0x7BFF, 0, 0))             # candidate successor, refused
+    stream.step(beat(0x7BFF, 0, 8))
+    stream.step(beat(0x7C00, 1, 0))             # current tag: into the open round
+    stream.step(beat(0x7C00, 1, 0))
+    stream.idle(40)
+    stream.send(stream.round_beats(0x7C01))
+    stream.idle(20)
+    run_ingest(tmp_path, stream)
+    tags = [tag for tag, _, _ in model_rounds(stream)]
+    assert tags == [0x7C00, 0x7C01]
+    assert model_rounds(stream)[0][2] == [(0, 0), (0, 8), (1, 0)]
+    faults = stream.model.faults
+    assert faults["RESYNC"] == 0 and faults["DUP_BEAT"] == 1
 
 
 def test_ingest_idle_and_drain_keep_held(tmp_path):

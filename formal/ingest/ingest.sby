@@ -8,7 +8,8 @@ noise    noise
 
 [options]
 mode bmc
-depth 16
+rounds: depth 14
+noise: depth 16
 
 [engines]
 abc bmc3

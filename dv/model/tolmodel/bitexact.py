@@ -769,10 +769,10 @@ class BlockModel:
             self._hold_or_confirm(stream, beat, None)
             return
 
-        # candidate and its successor
+        # candidate and its successor, never the current tag
         d = signed(beat["tag"] - stream.tag, 16)
         candidate = stream.candidate
-        if candidate is not None \
+        if candidate is not None and d != 0 \
                 and (beat["tag"] - candidate[0]) & 0xFFFF in (0, 1):
             self._hold_or_confirm(stream, beat, d)
             return

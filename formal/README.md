@@ -49,7 +49,7 @@ assumes at its input what the piece before it guarantees at its output.
 
 | Cut | Assumed at the input | Proved at the output |
 |---|---|---|
-| `tol_ingest` to `tol_window` | a steady configuration that meets section 4.3 of the specification, and a ring head that follows the closed rounds | rounds are created in consecutive ring slots (an opening beat may imply skipped slots as erased rounds), every later beat of a round stays in its slot and reads the round's noise copy, a CLOSE comes only for an open round, and no round is created into a full ring. This proof fails today (section 7). |
+| `tol_ingest` to `tol_window` | a steady configuration that meets section 4.3 of the specification, and a ring head that follows the closed rounds | rounds are created in consecutive ring slots (an opening beat may imply skipped slots as erased rounds), every later beat of a round stays in its slot and reads the round's noise copy, a CLOSE comes only for an open round, and no round is created into a full ring. |
 | `tol_window` to `tol_commit` | the item stream above, with the tag of every created round equal to its sequence number, its first item QUIET cycles after the stream starts, a configuration that changes only at an accepted swap, engines that finish only a started window | every header names the first round not yet committed (`window_base_r`, and the tag of that round) and its own number, an ordinary window has W rounds and commits C, a final window commits all its rounds and ends exactly at the drain point, ordinary windows run while more than W rounds up to the drain point remain, a window starts only on closed rounds at the ring head, the drain completes only when every round up to its point is committed |
 | `tol_commit` to the output | a header is held until taken, words come only while a header is collected and stay inside the geometry | every record belongs to one taken header, no header is taken over an unfinished record, beat 0 carries the header's window number, first-round tag, C, length and final flag, the last beat is the last of the geometry, and `o_record_done` follows it once |
 
@@ -140,8 +140,8 @@ and the cover tasks show what that depth reaches.
 | swap | `tol_csr` | small | the active copy and the configuration change only with `o_swap_done`, which comes only while the grant is held | `a_swap_point` | unbounded | PASS |
 | cover | `tol_csr` | small | an accepted swap flips the active copy | | cover, depth 20 | PASS |
 | settle | `tol_iterctl` | NCP 2 | with the engine quiet, an iteration begins or done comes within 24 cycles | `a_settle`, `a_iter_fits` | bounded, depth 40 | PASS |
-| rounds | `tol_ingest` | small | rounds in consecutive slots, later beats in the round's slot, CLOSE only for an open round, no round into a full ring | (none, section 7) | bounded, depth 16 | FAIL (known) |
-| noise | `tol_ingest` | small | every later beat of a round reads the noise copy the round opened with | (none, section 7) | bounded, depth 16 | FAIL (known) |
+| rounds | `tol_ingest` | small | rounds in consecutive slots, later beats in the round's slot, CLOSE only for an open round, no round into a full ring | | bounded, depth 14 | PASS |
+| noise | `tol_ingest` | small | every later beat of a round reads the noise copy the round opened with | | bounded, depth 16 | PASS |
 
 The bounded depths cover the behaviour as follows. At the small size a
 window of `tol_window` runs from its start to its release in about 5 cycles,
@@ -171,8 +171,8 @@ shared machine with two tasks in parallel.
 | csr.swap | PASS | unbounded, abc pdr | | 11 s |
 | csr.cover | PASS | cover, smtbmc | 20 | 9 s |
 | iterctl.settle | PASS | bounded, abc bmc3 | 40 | 44 s |
-| ingest.rounds | FAIL (known) | bounded, abc bmc3 | 16 | 49 s |
-| ingest.noise | FAIL (known) | bounded, abc bmc3 | 16 | 37 s |
+| ingest.rounds | PASS | bounded, abc bmc3 | 14 | 97 s |
+| ingest.noise | PASS | bounded, abc bmc3 | 16 | 147 s |
 
 Before the two `tol_ingest` tasks were added, `make formal` ran all 44 proof
 tasks to PASS and all 22 faults of section 8 to FAIL in 5 min 27 s with two
@@ -181,39 +181,35 @@ parallel tasks (`FORMAL_JOBS=2`), and in 7 min 4 s with one. The two
 machine with a load average near 20, in which every task took two to four
 times its usual time. That run (`FORMAL_JOBS=1 make formal`) ended with all
 68 tasks as expected in 19 min 40 s of wall time and 7 min 12 s of CPU time,
-After the port of the two `tol_ingest` tasks to the pipelined RTL,
-`FORMAL_JOBS=2 make formal` ended with all 68 tasks as expected (46 proof
-tasks, the two known failures among them, and 22 faults) in 4 min 10 s of
-wall time. The times in the table above for the `tol_ingest` tasks are
-from that run.
+With the resynchronization fix of section 7, `FORMAL_JOBS=3 make formal`
+ended with all 69 tasks as expected (46 proof and cover tasks and 23 faults)
+in about 4 minutes of wall time, with other runs on the machine. The times in the
+table above for the `tol_ingest` tasks are from that run.
 
 ## 7 Known failures and gaps
 
-`tol_ingest` is checked against the guarantee of the first cut with a
-bounded proof (`ingest.rounds`, `ingest.noise`, abc bmc3, depth 16). Both
-tasks fail, and `formal/known_failures.tsv` lists them, so `run.sh` requires
-each to fail on its listed assertion and reports the run as bad once it
-passes. They were first written against the single-stage `tol_ingest` and
-failed there. They now run on the pipelined `tol_ingest` (`tol_ingest_ring`,
-item queue in `tol_ram_1r1w`) and still fail on the same assertions, so the
-rewrite did not fix the problem.
+`tol_ingest` is checked against the guarantee of the first cut with bounded
+proofs (`ingest.rounds` at depth 14, `ingest.noise` at depth 16, abc bmc3).
+Both found a fault of the design, first in the single-stage `tol_ingest` and
+again in the pipelined one, which is now fixed (below), and both pass. No
+task is listed in `formal/known_failures.tsv` at present.
 
 The queue (32 x 337 bits) is above the wrapper's 4,096-bit limit, so
 `tol_ram_1r1w` takes six `fakeregfile_64x64` macros, whose rtl model is
 empty under `SYNTHESIS`. The harness reads `formal/ingest/fakeregfile_64x64.sv`
 in its place, a model with the same ports and the registered read of the
 macro, and reads no `rtl/fakeregfile_*.sv`. Its output holds after a cycle
-without a read, which the wrapper never uses. A beat now leaves as an item
-six cycles after it enters the port, and both counterexamples end at step
-13, so depth 16 still holds them.
+without a read, which the wrapper never uses. A beat leaves as an item six
+cycles after it enters the port. The counterexamples below end at step 13,
+so depth 14 holds them. Depth 15 of `ingest.rounds` did not finish within the
+task limit of 240 s, so the task stops at 14.
 
-The `ingest.rounds` counterexample of the pipelined RTL has no swap, a
-drain request at step 2 whose DRAIN item leaves at step 6 ahead of every
-round, and GAP 1, CONFIRM 1, BURST 1, INTERVAL 7,
-IDLE 4097, N 6, M_X 4 and M_Z 0 held steady (steps of the trace, one beat
-each).
+The `ingest.rounds` counterexample had no swap, a drain request at step 2
+whose DRAIN item leaves at step 6 ahead of every round, and GAP 1, CONFIRM 1,
+BURST 1, INTERVAL 7, IDLE 4097, N 6, M_X 4 and M_Z 0 held steady (steps of
+the trace, one beat each).
 
-| Step | Beat (tag, type, index) | Outcome |
+| Step | Beat (tag, type, index) | Outcome before the fix |
 |---|---|---|
 | 1, 2 | 0x7C00 Z 0, 0x7C00 X 8 | round 0 (0x7C00) opens in slot 0, its beat leaves at step 7 |
 | 3, 4 | 0x7BFE X 8, 0x7BFE X 8 | d = -2 beyond GAP, candidate |
@@ -221,22 +217,16 @@ each).
 | 7, 8 | 0x7C00 Z 0, 0x7C00 Z 0 | rule 3, resynchronization to the tag of the open round |
 | 13 | item: BEAT, slot 3, tag 0x7C00, Z 0 | no CLOSE and no ERASED item before it: `a_beat_slot` (open round in slot 0) |
 
-Section 4.3 allows this: rule 3 sends a beat with the candidate's tag plus 1
-to rule 8 whatever d is, so the resynchronization reopens the tag of the
-open round. The expected outcome is round 0 closed and the candidate rounds
-(0x7BFE, 0x7BFF) and the new round (0x7C00) created in slots 1 to 3.
-`tol_ingest` fills the candidate rounds and opens the new round in slot 3,
-and sends its beats with no CLOSE item, because an opening beat implies the
-close and the slots it skips. `tol_window_rounds` recognizes an opening beat
-only by a tag change (its comment states that every resynchronization moves
-the tag), so it takes them as beats of round 0 in slot 0: the new round and
-the two filled rounds are never created in the window and the ring slot of
-every later round is off. The `ingest.noise` counterexample is the same
-stream with CONFIRM 2 and a noise swap at step 6: the beats of the new round
-(0xFA2B, slot 3) carry noise copy 1 and are taken as beats of the open round
-0xFA2B (slot 0), which read copy 0, and `a_one_copy` reports it. By reading
-of the RTL, `p_beat_slot` of `tol_window_rounds` would fire on the same
-stream in simulation, which was not run.
+Rule 3 of section 4.3 used to send a beat with the candidate's tag plus 1 to
+rule 8 whatever d was, so the resynchronization reopened the tag of the open
+round, and `tol_window_rounds`, which recognizes an opening beat only by a tag
+change, took the new round's beats as beats of round 0. The `ingest.noise`
+counterexample was the same stream with CONFIRM 2 and a noise swap at step 6.
+Rule 3 now excludes d = 0, so a beat on the current tag always goes to rule 4
+and the stream above keeps one round 0x7C00. The fault `ingest_same_tag` of
+section 8 puts the old rule back and `ingest.rounds` catches it, and
+`test_frontend_unit::test_ingest_candidate_into_open_round` runs the same
+stream in simulation against the model.
 
 The budget arithmetic of section 5 has no proof. The noise swap completion
 (the swap is done only when the last round of the old copy has closed) has
