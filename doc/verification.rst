@@ -350,16 +350,18 @@ The following table lists them.
        of each module are checked by the assertions, not run as design code
 
 No complete coverage run of the whole suite has been recorded yet, so no
-figure is given here. ``dv/coverage/README.md`` lists the partial figures
-measured so far.
+figure is given here and coverage is not part of CI. A run of the seven test
+files that build neither ``tb_engine`` nor ``tb_top`` gave 96.9 % of lines and
+93.7 % of branches of the files they cover, and hit 31 of the 54 cover
+points. ``dv/coverage/README.md`` lists the partial figures.
 
 8 Continuous integration
 ========================
 
 ``.ci/run`` installs the Python packages and then runs the test command
-``make lint elab formal test coverage mutants TOL_COVERAGE=1``, one target at
-a time, and fails on the first target that fails. The suite runs once, with
-coverage builds, so a failing test fails ``make test`` and CI stops there.
+``make lint elab formal test mutants``, one target at a time, and fails on the
+first target that fails. On a machine of eight cores or more it sets
+``TOL_BUILD_JOBS`` to 4 and ``TOL_HEAVY_BUILDS`` to 2.
 
 ``dv/tests/vsim.py`` keeps every Verilator build in ``build/testbenches``
 under a digest of its options, the Verilator version and the text of its
@@ -396,10 +398,10 @@ The parallel jobs are set by make variables, as the following table shows.
      - 2
      - worker processes of ``make quality``
 
-The following table gives the time of each target, measured one target at a
-time on the eight-core machine while it was shared with other work (load
-average 25 to 30). None of these figures comes from a full CI run, and no
-full CI run has been timed since builds are shared.
+The following table gives the time of each target in the last runs of the
+design as committed, on the eight-core machine. The targets ran in three
+clones at once rather than one after another, so the times are longer than
+a CI run alone would take, and no full ``.ci/run`` has been timed.
 
 .. list-table::
    :header-rows: 1
@@ -409,28 +411,20 @@ full CI run has been timed since builds are shared.
      - Time
      - Conditions
    * - ``lint``
-     - 296 s
+     - 96 s
      - two Verilator and two slang runs
    * - ``elab``
-     - 21 s
+     - 10 s
      - Yosys with slang
    * - ``formal``
-     - 243 s
-     - ``FORMAL_JOBS=2``
+     - about 4 min
+     - ``FORMAL_JOBS=3``
    * - ``test``
-     - not measured
-     - with ``TOL_COVERAGE=1`` the coverage build of ``tb_engine`` had
-       compiled 10 of its 105 C++ files after 30 minutes and was stopped.
-       The seven files that build neither ``tb_engine`` nor ``tb_top`` ran
-       their 220 tests in 269 s, two at a time, partly on earlier builds.
-   * - ``coverage``
-     - not measured
-     - needs a complete ``test`` run
+     - 1,705 s
+     - ``JOBS=5``, ``TOL_BUILD_JOBS=3``, ``TOL_HEAVY_BUILDS=2``
    * - ``mutants``
-     - 1,459 s for 22 rows
-     - the 22 rows of units other than the engine control, three at a time
-       (``run_mutants.py --jobs 3`` with those units named), 21 killed and
-       one waived. The eight rows whose test builds ``tb_engine`` were not run.
+     - 3,507 s
+     - three at a time, ``TOL_BUILD_JOBS=2``, ``TOL_HEAVY_BUILDS=1``
 
 The following targets run outside CI because of their length: ``make
 quality`` (section 2), ``make soak``, which runs the 2,000-round throughput

@@ -78,8 +78,8 @@ size and the gate-level run in Icarus).
 
 ## Measured results
 
-The following table gives the figures measured on the design as committed
-and the make target that measured each.
+The following table gives the figures measured in the runs described below
+it and the make target that measured each.
 
 | Figure | Target | Measured | `make` target |
 |---|---|---|---|
@@ -92,20 +92,41 @@ and the make target that measured each.
 | Governor at one round per 384 cycles, sigma 0.36 | no overflow | BACKLOG up to 7, iterations 24 down to 14, no overflow, latency up to 3,741 | `test` (`test_top_modes::test_governor_rate`) |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 46 proof and cover tasks pass, 23 of 23 faults caught | `formal` |
-| Mutants (deliberate test bugs) | every row killed, at most 2 waived | MUTANTS_FIGURE | `mutants` |
+| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 28 killed, 2 waived, of 30 | `mutants` |
 | Bit-exact vs float64 model failure rate, 20,000 windows at sigma 0.29 | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--part sweep`) |
 
-The test suite ran as 292 passed, 3 skipped (the soak and the two long
-top-level variants, `TOL_LONG=1`) and 1 listed expected failure. The
-500-window RTL match of `make quality`, the soak and the coverage figure were
-not run.
+The whole suite (`make test`) ran as 292 passed, 3 skipped (the soak and the
+two long top-level variants, `TOL_LONG=1`) and 1 listed expected failure,
+before the last change to rule 3 of section 4.3. After that change
+`test_frontend_unit`, `test_model`, `test_top`, `test_top_resync` and
+`test_top_modes` ran again and passed, as did `make lint`, `make elab`,
+`make formal` and the `tol_ingest` mutant rows. The 500-window RTL match of
+`make quality`, the soak and the coverage figure were not run.
 
 `make synth` maps the RAM arrays above 4,096 bits to the platform macros and
 times them with the macros' Liberty views, which the platform gives at the
 typical corner only, so they stand for both corners. The following table
-gives the units synthesized alone at the full size. SYNTH_NOTE
+gives the units synthesized alone at the full size. The `tol_ingest` figure
+is from the RTL before the last change to rule 3 of section 4.3, which adds
+one gate to the pairing rule.
 
-SYNTH_TABLE
+| Unit | Cells | Flops | Macros | Macro bits | Setup slack, slow | Hold slack, fast |
+|---|---|---|---|---|---|---|
+| `tol_ingest` | 12,364 | 2,191 | 6 | 24,576 | +684 ps | -2.3 ps |
+| `tol_iterctl` | 6,658 | 1,000 | 0 | 0 | +467 ps | +27 ps |
+| `tol_decimate` | 8,194 | 497 | 0 | 0 | +443 ps | +27 ps |
+| `tol_csr` | 15,061 | 1,885 | 0 | 0 | +724 ps | +27 ps |
+| `tol_graph_hazard` | 6,999 | 1,088 | 0 | 0 | +373 ps | +27 ps |
+| `tol_graph_seq` | 40,973 | 7,068 | 0 | 0 | +363 ps | +27 ps |
+| `tol_gkp_llr` | 69,747 | 8,357 | 16 | 131,072 | +514 ps | +27 ps |
+| `tol_commit` | 57,192 | 6,974 | 288 | 2,359,296 | -14,651 ps | +27 ps |
+| `tol_window` | 157,591 | 20,478 | 200 | 1,605,632 | -5,218 ps | +7.5 ps |
+
+Three engine units were synthesized alone with the earlier form of the flow,
+in which every RAM array was a zero-delay black box: `tol_vnp` (87,868 cells,
+20,231 flops, +54 ps setup, +27 ps hold), `tol_msgmem_arb` (116,927 cells,
++208 ps, +27 ps) and `tol_crc32` (+1,402 ps, +42 ps). `tol_cnp`,
+`tol_msgmem`, `tol_graph`, `tol_bp_engine` and `tol_top` have no figure.
 
 ## Known issues
 
