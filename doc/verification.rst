@@ -398,10 +398,9 @@ The parallel jobs are set by make variables, as the following table shows.
      - 2
      - worker processes of ``make quality``
 
-The following table gives the time of each target in the last runs of the
-design as committed, on the eight-core machine. The targets ran in three
-clones at once rather than one after another, so the times are longer than
-a CI run alone would take, and no full ``.ci/run`` has been timed.
+The following table gives the time of each target of ``.ci/run`` on a clean
+clone on the eight-core machine. ``make mutants`` had not finished there, and
+its time is from a run of three at a time alongside other work.
 
 .. list-table::
    :header-rows: 1
@@ -411,20 +410,21 @@ a CI run alone would take, and no full ``.ci/run`` has been timed.
      - Time
      - Conditions
    * - ``lint``
-     - 96 s
+     - 94 s
      - two Verilator and two slang runs
    * - ``elab``
-     - 10 s
+     - 8 s
      - Yosys with slang
    * - ``formal``
-     - about 4 min
-     - ``FORMAL_JOBS=3``
+     - 333 s
+     - ``FORMAL_JOBS=2``
    * - ``test``
-     - 1,705 s
-     - ``JOBS=5``, ``TOL_BUILD_JOBS=3``, ``TOL_HEAVY_BUILDS=2``
+     - 1,033 s
+     - ``JOBS=4``, ``TOL_BUILD_JOBS=4``, ``TOL_HEAVY_BUILDS=2``
    * - ``mutants``
      - 3,507 s
-     - three at a time, ``TOL_BUILD_JOBS=2``, ``TOL_HEAVY_BUILDS=1``
+     - three at a time, ``TOL_BUILD_JOBS=2``, ``TOL_HEAVY_BUILDS=1``, not in
+       ``.ci/run``
 
 The following targets run outside CI because of their length: ``make
 quality`` (section 2), ``make soak``, which runs the 2,000-round throughput

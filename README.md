@@ -95,13 +95,14 @@ it and the make target that measured each.
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 28 killed, 2 waived, of 30 | `mutants` |
 | Bit-exact vs float64 model failure rate, 20,000 windows at sigma 0.29 | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--part sweep`) |
 
-The whole suite (`make test`) ran as 292 passed, 3 skipped (the soak and the
-two long top-level variants, `TOL_LONG=1`) and 1 listed expected failure,
-before the last change to rule 3 of section 4.3. After that change
-`test_frontend_unit`, `test_model`, `test_top`, `test_top_resync` and
-`test_top_modes` ran again and passed, as did `make lint`, `make elab`,
-`make formal` and the `tol_ingest` mutant rows. The 500-window RTL match of
-`make quality`, the soak and the coverage figure were not run.
+`.ci/run` on a clean clone of the design as committed ran `make lint` (94 s),
+`make elab` (8 s), `make formal` (333 s) and `make test` (293 passed,
+3 skipped: the soak and the two long top-level variants, `TOL_LONG=1`, and 1
+listed expected failure, 1,033 s). Its `make mutants` had not finished when
+the figures were taken; the mutant figure above is from a run of the same
+rows on the design before the last change to rule 3 of section 4.3, after
+which the three `tol_ingest` rows were run again and killed. The 500-window
+RTL match of `make quality`, the soak and the coverage figure were not run.
 
 `make synth` maps the RAM arrays above 4,096 bits to the platform macros and
 times them with the macros' Liberty views, which the platform gives at the
