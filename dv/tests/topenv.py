@@ -753,12 +753,14 @@ class Batch:
         self.pool.shutdown(wait=True, cancel_futures=True)
 
 
-def evaluate(name, log, timed=False, latency_limit=None, overflow=None):
+def evaluate(name, log, timed=False, latency_limit=None, overflow=None, replay=None):
     """Replay the model on a parsed log and compare everything.
 
     ``overflow`` names the rounds that overflow the ring, as
-    ``overflow(segment, stream, round) -> bool``.
+    ``overflow(segment, stream, round) -> bool``. ``replay`` is the budget
+    replay, replay_with_budget() unless given.
     """
+    replay = replay or replay_with_budget
     outcome = Outcome(name, log, [])
     if log.done is None or not log.runs:
         outcome.fail(f"{name}: the run did not finish, nothing compared")
@@ -770,11 +772,11 @@ def evaluate(name, log, timed=False, latency_limit=None, overflow=None):
         hooks = {}
         if overflow is not None:
             hooks["overflow"] = functools.partial(overflow, number)
-        model, budget = replay_with_budget(log, span, timed, **hooks)
+        model, budget = replay(log, span, timed, **hooks)
         choices = drain_splits(outcome, model, log, span, number)
         if any(model_choice(model, *key) != choice for key, choice in choices.items()):
             hooks["drain_start"] = lambda stream, first: choices.get((stream, first))
-            model, budget = replay_with_budget(log, span, timed, **hooks)
+            model, budget = replay(log, span, timed, **hooks)
         outcome.models.append(model)
         outcome.budget_limited += len(budget)
         compare_records(outcome, model, log, span, cut, number)
@@ -1426,32 +1428,8 @@ def replay_with_design_budget(log, span, timed=False, passes=6, **hooks):
 
 def evaluate_restarts(name, log, timed=False, latency_limit=None, overflow=None):
     """evaluate() on replay_with_design_budget()."""
-    outcome = Outcome(name, log, [])
-    if log.done is None or not log.runs:
-        outcome.fail(f"{name}: the run did not finish, nothing compared")
-        return outcome
-    started = time.time()
-    for number, span in enumerate(segments(log)):
-        cut = span[1] is not None
-        hooks = {}
-        if overflow is not None:
-            hooks["overflow"] = functools.partial(overflow, number)
-        model, budget = replay_with_design_budget(log, span, timed, **hooks)
-        choices = drain_splits(outcome, model, log, span, number)
-        if any(model_choice(model, *key) != choice for key, choice in choices.items()):
-            hooks["drain_start"] = lambda stream, first: choices.get((stream, first))
-            model, budget = replay_with_design_budget(log, span, timed, **hooks)
-        outcome.models.append(model)
-        outcome.budget_limited += len(budget)
-        compare_records(outcome, model, log, span, cut, number)
-        compare_reads(outcome, model, log, span)
-        compare_responses(outcome, model, log, span)
-    outcome.model_seconds = time.time() - started
-    check_latency(outcome, latency_limit)
-    check_budget_stops(outcome)
-    check_drain_completion(outcome)
-    check_irq(outcome)
-    return outcome
+    return evaluate(name, log, timed, latency_limit, overflow,
+                    replay=replay_with_design_budget)
 
 
 class RestartBatch(SeededBatch):
