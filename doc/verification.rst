@@ -516,3 +516,85 @@ outputs, ``o_irq``) to be known in every cycle after reset, and no transfer
 to be offered in reset. A table load with rounds and records is not run at
 gate level, because a netlist with mocked memories does not hold the window
 ring or the message memories.
+
+
+10 Synthesis and timing
+=======================
+
+10.1 Method
+-----------
+
+``make synth`` synthesizes the full-size design (N 1,152, M 576, W 12, 32
+check processors per engine) with Yosys and the ASAP7 RVT cells of the
+OpenROAD flow, and times it with OpenSTA at the slow (SS) and fast (FF)
+corners against ``syn/tol_top.sdc`` (2,604 ps, no timing exceptions). The
+design is too large to synthesize flat, so it is built bottom-up from the
+units of the following table. Each unit is synthesized once, flattened inside,
+with the units below it read as black boxes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit
+     - Units read as black boxes
+   * - ``tol_cnp``
+     - ``tol_cnp_row``
+   * - ``tol_msgmem``
+     - ``tol_msgmem_arb``
+   * - ``tol_bp_engine``
+     - ``tol_cnp``, ``tol_vnp``, ``tol_msgmem``, ``tol_graph``,
+       ``tol_iterctl``, ``tol_decimate``
+   * - ``tol_top``
+     - ``tol_csr``, ``tol_ingest``, ``tol_gkp_llr``, ``tol_window``,
+       ``tol_bp_engine``, ``tol_commit``
+
+``tol_cnp_row``, ``tol_vnp``, ``tol_msgmem_arb``, ``tol_graph``,
+``tol_iterctl``, ``tol_decimate``, ``tol_csr``, ``tol_ingest``,
+``tol_gkp_llr``, ``tol_window`` and ``tol_commit`` contain no other unit.
+The parameters of every unit are read top-down from the elaborated parents,
+and a unit is synthesized once for each distinct set of declared parameters
+among its instances. The two engines differ in ``TYPE``, so ``tol_bp_engine``,
+``tol_graph`` and ``tol_msgmem`` are built twice, with the value in the
+module name (``tol_graph_TYPE1``). After synthesis every black-box instance
+is matched to its copy, and the flow fails if an instance carries any
+parameter, derived ones included, that differs from that copy. The instance
+is then renamed to its copy and its parameters are dropped, so the stitched
+netlist defines every module exactly once.
+
+RAM arrays above 4,096 bits are platform macros behind the RAM wrappers.
+They are timed with their Liberty views, which the platform gives at the
+typical corner only, so those views stand for both corners.
+
+10.2 Repair step
+----------------
+
+Yosys and ABC build no buffer trees, so a synthesized net can drive hundreds
+of macro pins from one gate. Before timing, OpenROAD repairs each unit's
+netlist without placement. It links the netlist with the platform's
+technology, cell and macro LEFs, reads the SDC, puts one ``BUFx2`` on every
+port (``buffer_ports``), then runs ``repair_design`` (slew, capacitance and
+fan-out) and ``repair_timing -hold``. The units below are linked through
+generated LEF and Liberty views that hold only their pins, each input with the
+capacitance of its port buffer. The repaired netlists of all units are
+stitched into ``tol_top`` and timed as one design.
+
+No wire is modelled at this stage. Every net has pin capacitance only, so
+the slacks are those of an ideal layout with ideal clocks, and the layout flow
+(section 9.1) must still repair the wires it places. Each unit is also
+timed alone, with the SDC's port budgets at its own ports, before and after
+repair. ``build/synth/summary.txt`` gives both results per unit and the
+worst paths.
+
+10.3 Pass criteria
+------------------
+
+``make synth`` fails on any of the following, after it has written the
+table:
+
+1. a failed or timed-out step, or a missing or unparsed report,
+2. a black-box instance whose parameters differ from its synthesized copy,
+3. an array above 4,096 bits left as a memory,
+4. a combinational loop,
+5. negative setup slack at the slow corner or negative hold slack at the fast
+   corner after repair, in any unit or in the stitched ``tol_top``.

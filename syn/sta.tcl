@@ -1,8 +1,9 @@
 # =============================================================================
 # sta.tcl : OpenSTA setup and hold at the slow and fast corners
 # =============================================================================
-# Environment: STA_TOP, STA_NETLIST, STA_SDC, STA_SLOW_LIBS, STA_FAST_LIBS,
-# STA_MACRO_LIBS, STA_OUT.
+# Environment: STA_TOP, STA_NETLISTS, STA_SDC, STA_SLOW_LIBS, STA_FAST_LIBS,
+# STA_MACRO_LIBS, STA_ABSTRACTS (Liberty views of units left as black boxes)
+# and STA_OUT.
 
 set out $::env(STA_OUT)
 
@@ -28,8 +29,17 @@ foreach lib $::env(STA_MACRO_LIBS) {
   read_liberty -corner fast $lib
 }
 
-read_verilog $::env(STA_NETLIST)
-link_design $::env(STA_TOP)
+# A unit timed alone sees the units below it as cells without arcs
+foreach lib $::env(STA_ABSTRACTS) {
+  read_liberty -corner slow $lib
+  read_liberty -corner fast $lib
+}
+
+# every instance must resolve to a cell or a module
+foreach netlist $::env(STA_NETLISTS) {
+  read_verilog $netlist
+}
+link_design -no_black_boxes $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
 
 # =============================================================================

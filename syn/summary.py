@@ -1,13 +1,14 @@
 #!/usr/bin/env python3
 # =============================================================================
-# summary.py : synthesis and timing results table
+# summary.py : synthesis, repair and timing results table
 # =============================================================================
-"""Collect the Yosys and OpenSTA reports of each design into one table.
+"""Collect the reports of every unit and of the stitched tol_top in one table.
 
-Usage: summary.py OUTDIR DESIGN... Writes OUTDIR/summary.txt. Exits non-zero
-when a report or a report section is missing or cannot be read, when a
-setup or hold slack is negative, or when an array still inferred as a
-memory is larger than the flow's memory limit.
+Usage: summary.py OUTDIR. Reads OUTDIR/variants.txt and writes
+OUTDIR/summary.txt. Exits non-zero when a report or a report section is
+missing or cannot be read, when a repaired setup or hold slack is negative,
+or when an array still inferred as a memory is larger than the flow's
+memory limit.
 """
 
 import re
@@ -21,6 +22,10 @@ PIN_LINE = re.compile(
     r"^\s*(?:\d+\s+)?[-\d.]+\s+[-\d.]+\s+[\^v]\s+(\S+)\s+\((\S+)\)\s*$")
 NET_LINE = re.compile(r"^\s+(\S+)\s+\(net\)\s*$")
 SLACK_LINE = re.compile(r"^\s*(-?[\d.]+)\s+slack\s+\((MET|VIOLATED)\)")
+MACRO_NAME = re.compile(r"^fake(?:regfile|ram7)_(\d+)x(\d+)$")
+FLOP_PREFIXES = ("DFF", "ASYNC_DFF", "SDF")
+MODULE_LINE = re.compile(r"^module\s+(\\\S+|[\w$]+)\s*\(")
+INSTANCE_LINE = re.compile(r"^\s+(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$]*)\s*\(\s*(?:\.|$)")
 
 
 class ReportError(Exception):
@@ -33,94 +38,34 @@ def read(path):
     return path.read_text()
 
 
-MACRO_NAME = re.compile(r"^fake(?:regfile|ram7)_(\d+)x(\d+)$")
-CELL_LINE = re.compile(r"^\s+(\d+)\s+(\S+)\s+(\S+)\s*$")
-FLOP_PREFIXES = ("DFF", "ASYNC_DFF", "SDF")
-
-
-def parse_stat(text):
-    """Cells, flops and macros of the last cell table, submodules included."""
-    lines = text.splitlines()
-    starts = [index for index, line in enumerate(lines)
-              if re.match(r"^\s*\d+\s+\S+\s+cells\s*$", line)]
-    area = re.search(r"Chip area for (?:top )?module .*?:\s*([\d.]+)", text)
-    if not starts or not area:
-        raise ReportError("cell count or chip area not found in synth_stat.txt")
-    cells = int(lines[starts[-1]].split()[0])
+def cell_types(path):
+    """Instance count by cell or module type of a one-module netlist."""
     types = {}
-    for line in lines[starts[-1] + 1:]:
-        if not line.strip():
-            break
-        match = CELL_LINE.match(line)
-        if not match:
-            raise ReportError(f"unparsed line in synth_stat.txt: {line!r}")
-        if match.group(3) == "submodules":
-            break
-        types[match.group(3)] = types.get(match.group(3), 0) + int(match.group(1))
-    if sum(types.values()) != cells:
-        raise ReportError(f"cell types of synth_stat.txt add up to {sum(types.values())}, "
-                          f"not {cells}")
-    unmapped = [name for name in types if name.startswith("$")]
-    if unmapped:
-        raise ReportError(f"unmapped cells in synth_stat.txt: {', '.join(unmapped)}")
-    flops = sum(count for name, count in types.items() if name.startswith(FLOP_PREFIXES))
-    macros = {}
-    for name, count in types.items():
-        match = MACRO_NAME.match(name)
-        if match:
-            macros[name] = (count, count * int(match.group(1)) * int(match.group(2)))
-    return cells, float(area.group(1)), flops, macros
-
-
-def parse_modules(text):
-    """Local cell types and submodule counts of every module section."""
-    modules = {}
-    parts = re.split(r"^=== (.+) ===\s*$", text, flags=re.M)
-    for name, body in zip(parts[1::2], parts[2::2]):
-        if name == "design hierarchy":
+    modules = 0
+    for line in read(path).splitlines():
+        if MODULE_LINE.match(line):
+            modules += 1
             continue
-        lines = body.splitlines()
-        starts = [index for index, line in enumerate(lines)
-                  if re.match(r"^\s*\d+\s+\S+\s+cells\s*$", line)]
-        if len(starts) != 1:
-            raise ReportError(f"no cell table for module {name} in synth_stat.txt")
-        types = {}
-        subs = {}
-        target = types
-        for line in lines[starts[0] + 1:]:
-            if not line.strip():
-                break
-            match = CELL_LINE.match(line)
-            if not match:
-                raise ReportError(f"unparsed line in synth_stat.txt: {line!r}")
-            if match.group(3) == "submodules":
-                target = subs
-                continue
-            target[match.group(3)] = target.get(match.group(3), 0) + int(match.group(1))
-        modules[name] = (types, subs)
-    return modules
+        match = INSTANCE_LINE.match(line)
+        if match and match.group(1) not in ("module", "input", "output", "inout", "wire"):
+            name = match.group(1).lstrip("\\")
+            types[name] = types.get(name, 0) + 1
+    if modules != 1:
+        raise ReportError(f"{path} holds {modules} modules, not one")
+    if not types:
+        raise ReportError(f"no instances in {path}")
+    return types
 
 
-def subtree_types(modules, top):
-    """Cell types of top, submodules included."""
-    if top not in modules:
-        raise ReportError(f"module {top} missing from synth_stat.txt")
-    types, subs = modules[top]
-    total = dict(types)
-    for sub, count in subs.items():
-        for name, number in subtree_types(modules, sub).items():
-            total[name] = total.get(name, 0) + count * number
-    return total
-
-
-def type_figures(types):
+def type_figures(types, units):
+    cells = sum(count for name, count in types.items() if name not in units)
     flops = sum(count for name, count in types.items() if name.startswith(FLOP_PREFIXES))
     macros = {}
     for name, count in types.items():
         match = MACRO_NAME.match(name)
         if match:
             macros[name] = (count, count * int(match.group(1)) * int(match.group(2)))
-    return sum(types.values()), flops, macros
+    return cells, flops, macros
 
 
 def parse_time(text, name):
@@ -138,7 +83,8 @@ def parse_time(text, name):
     return seconds, int(peak.group(1)) / 1e6
 
 
-def parse_summary(text):
+def parse_summary(text, keys=("setup_wns_slow", "hold_wns_fast", "setup_tns_slow",
+                               "hold_tns_fast")):
     values = {}
     for line in text.splitlines():
         fields = line.split()
@@ -148,10 +94,10 @@ def parse_summary(text):
             values[fields[0]] = float(fields[1])
         except ValueError as error:
             raise ReportError(f"unparsed value in sta_summary.txt: {line!r}") from error
-    for key in ("setup_wns_slow", "hold_wns_fast", "setup_tns_slow", "hold_tns_fast"):
+    for key in ("setup_wns_slow", "hold_wns_fast") + tuple(keys):
         if key not in values:
             raise ReportError(f"{key} missing from sta_summary.txt")
-        if abs(values[key]) > 1e20:
+        if abs(values[key]) > 1e20 and key != "instances":
             raise ReportError(f"{key} has no timed path")
     return values
 
@@ -245,131 +191,208 @@ def describe(path):
             f"              via {nets}")
 
 
-def design_result(out, design):
-    folder = out / design
-    cells, area, flops, macros = parse_stat(read(folder / "synth_stat.txt"))
+
+def read_variants(out):
+    variants = {}
+    for line in read(out / "variants.txt").splitlines():
+        fields = line.split()
+        if len(fields) < 3 or not fields[2].isdigit():
+            raise ReportError(f"unparsed line in variants.txt: {line!r}")
+        variants[fields[0]] = {"module": fields[1], "instances": int(fields[2])}
+    if not variants:
+        raise ReportError("variants.txt lists no unit")
+    return variants
+
+
+def timing(folder):
     summary = parse_summary(read(folder / "sta_summary.txt"))
-    setup = parse_paths(read(folder / "setup_slow.rpt"), "setup_slow.rpt")
-    hold = parse_paths(read(folder / "hold_fast.rpt"), "hold_fast.rpt")
+    setup = parse_paths(read(folder / "setup_slow.rpt"), f"{folder.name}/setup_slow.rpt")
+    hold = parse_paths(read(folder / "hold_fast.rpt"), f"{folder.name}/hold_fast.rpt")
+    unconstrained, loops = parse_checks(read(folder / "check_setup.rpt"))
+    seconds, peak = parse_time(read(folder / "sta.time"), f"{folder.name}/sta.time")
+    return {"summary": summary, "setup": setup, "hold": hold, "unconstrained": unconstrained,
+            "loops": loops, "seconds": seconds, "peak": peak}
+
+
+def repair_figures(folder):
+    figures = {}
+    for stage in ("before", "after"):
+        values = parse_summary(read(folder / f"repair_{stage}.txt"), ("instances",))
+        figures[stage] = values
+    return figures
+
+
+def unit_result(out, name, variants):
+    folder = out / name
+    units = set(variants)
+    types = cell_types(folder / "repaired.v")
+    cells, flops, macros = type_figures(types, units)
+    children = {child: count for child, count in types.items() if child in units}
     arrays, large = parse_memories(read(folder / "memories.txt"))
-    unconstrained, loops = parse_checks(read(folder / "check_setup.rpt"))
-    yosys_time = parse_time(read(folder / "yosys.time"), "yosys.time")
-    sta_time = parse_time(read(folder / "sta.time"), "sta.time")
-    return {"cells": cells, "area": area, "flops": flops, "macros": macros,
-            "summary": summary, "setup": setup, "hold": hold, "arrays": arrays,
-            "large": large, "unconstrained": unconstrained, "loops": loops,
-            "seconds": yosys_time[0] + sta_time[0],
-            "peak": max(yosys_time[1], sta_time[1])}
+    repaired = timing(folder / "sta_repaired")
+    synthesized = timing(folder / "sta_synth")
+    repair = repair_figures(folder)
+    seconds = 0.0
+    peak = 0.0
+    for step in ("yosys", "repair"):
+        step_seconds, step_peak = parse_time(read(folder / f"{step}.time"), f"{name}/{step}.time")
+        seconds += step_seconds
+        peak = max(peak, step_peak)
+    return {"cells": cells, "flops": flops, "macros": macros, "children": children,
+            "arrays": arrays, "large": large, "repaired": repaired,
+            "synthesized": synthesized, "repair": repair,
+            "seconds": seconds + repaired["seconds"] + synthesized["seconds"],
+            "peak": max(peak, repaired["peak"], synthesized["peak"])}
 
 
-def unit_result(out, label, modules, top_memories):
-    """Figures of a unit kept as hierarchy in the tol_top run."""
-    folder = out / "tol_top" / "units" / label
-    names = read(folder / "modules").split()
-    cells, flops, macros = type_figures(subtree_types(modules, names[0]))
-    summary = parse_summary(read(folder / "sta_summary.txt"))
-    setup = parse_paths(read(folder / "setup_slow.rpt"), "setup_slow.rpt")
-    hold = parse_paths(read(folder / "hold_fast.rpt"), "hold_fast.rpt")
-    unconstrained, loops = parse_checks(read(folder / "check_setup.rpt"))
-    sta_time = parse_time(read(folder / "sta.time"), "sta.time")
-    arrays = [line for line in top_memories if line.split()[1].split("/")[0] in names]
-    count, large = parse_memories("\n".join(arrays + ["end"]))
-    return {"cells": cells, "area": float("nan"), "flops": flops, "macros": macros,
-            "summary": summary, "setup": setup, "hold": hold, "arrays": count,
-            "large": large, "unconstrained": unconstrained, "loops": loops,
-            "seconds": sta_time[0], "peak": sta_time[1]}
+def totals(name, results, variants):
+    """Cells, flops and macros of a unit with every unit below it."""
+    result = results[name]
+    cells = result["cells"]
+    flops = result["flops"]
+    macros = dict(result["macros"])
+    for child, count in result["children"].items():
+        if child not in results:
+            raise ReportError(f"{child} has no result")
+        child_cells, child_flops, child_macros = totals(child, results, variants)
+        cells += count * child_cells
+        flops += count * child_flops
+        for macro, (number, bits) in child_macros.items():
+            old = macros.get(macro, (0, 0))
+            macros[macro] = (old[0] + count * number, old[1] + count * bits)
+    return cells, flops, macros
 
 
-def failing(error):
-    raise error
+def path_lines(title, paths):
+    return [f"  {title}"] + [describe(path) for path in paths[:PATHS_LISTED]]
 
 
-def entries(out, designs):
-    """Name and a result function for each design and each unit of tol_top."""
-    for design in designs:
-        yield design, lambda design=design: design_result(out, design)
-        if design != "tol_top":
-            continue
-        try:
-            labels = read(out / "tol_top" / "units.txt").split()
-            stat = read(out / "tol_top" / "synth_stat.txt")
-            modules = parse_modules(stat)
-            memories = [line for line in read(out / "tol_top" / "memories.txt").splitlines()
-                        if line.startswith("memory ")]
-        except ReportError as error:
-            yield "tol_top units", lambda error=error: failing(error)
-            continue
-        if not labels:
-            yield "tol_top units", lambda: failing(ReportError("units.txt lists no unit"))
-        for label in labels:
-            yield (f"  {label}",
-                   lambda label=label: unit_result(out, label, modules, memories))
+def row(label, count, cells, flops, macro_count, macro_bits, setup, hold, setup_before,
+        hold_before, seconds, peak, verdict):
+    return (f"{label:<22} {count:>4} {cells:>9} {flops:>8} {macro_count:>6} {macro_bits:>10} "
+            f"{setup:>10} {hold:>9} {setup_before:>10} {hold_before:>9} {seconds:>7} "
+            f"{peak:>7}  {verdict}")
+
+
+def macro_figures(macros):
+    return (sum(count for count, _ in macros.values()),
+            sum(bits for _, bits in macros.values()))
+
+
+def number(value):
+    return f"{value:.1f}"
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: summary.py OUTDIR DESIGN...")
+    if len(sys.argv) != 2:
+        sys.exit("usage: summary.py OUTDIR")
     out = Path(sys.argv[1])
     failures = []
-    width = 36
-    table = [f"{'design':<{width}} {'cells':>8} {'flops':>7} {'area um2':>10} {'macros':>6} "
-             f"{'macro bits':>10} {'setup slow':>10} {'hold fast':>9} {'unconstr':>8} "
-             f"{'time s':>7} {'peak GB':>7}  result"]
+    table = [row("unit", "inst", "cells", "flops", "macros", "macro bits", "setup slow",
+                 "hold fast", "setup syn", "hold syn", "time s", "peak GB", "result")]
     details = []
-    for design, result_of in entries(out, sys.argv[2:]):
-        name = design.strip()
+    try:
+        variants = read_variants(out)
+    except ReportError as error:
+        variants = {}
+        failures.append(str(error))
+    results = {}
+    for name, variant in variants.items():
         try:
-            result = result_of()
+            result = unit_result(out, name, variants)
         except (ReportError, ValueError) as error:
             failures.append(f"{name}: {error}")
-            table.append(f"{design:<{width}} {'-':>8} {'-':>7} {'-':>10} {'-':>6} {'-':>10} "
-                         f"{'-':>10} {'-':>9} {'-':>8} {'-':>7} {'-':>7}  no result")
+            table.append(row(name, variant["instances"], *["-"] * 10, "no result"))
             continue
-        summary = result["summary"]
+        results[name] = result
+        repaired = result["repaired"]["summary"]
+        synthesized = result["synthesized"]["summary"]
         problems = []
-        if summary["setup_wns_slow"] < 0:
+        if repaired["setup_wns_slow"] < 0:
             problems.append("setup")
-        if summary["hold_wns_fast"] < 0:
+        if repaired["hold_wns_fast"] < 0:
             problems.append("hold")
         if result["large"]:
             problems.append("memory")
-        if result["loops"]:
+        if result["repaired"]["loops"]:
             problems.append("loop")
-        for problem in problems:
-            failures.append(f"{name}: {problem}")
-        macro_count = sum(count for count, _ in result["macros"].values())
-        macro_bits = sum(bits for _, bits in result["macros"].values())
-        area = "-" if result["area"] != result["area"] else f"{result['area']:.1f}"
-        table.append(
-            f"{design:<{width}} {result['cells']:>8} {result['flops']:>7} {area:>10} "
-            f"{macro_count:>6} {macro_bits:>10} {summary['setup_wns_slow']:>10.1f} "
-            f"{summary['hold_wns_fast']:>9.1f} {result['unconstrained']:>8} "
-            f"{result['seconds']:>7.0f} {result['peak']:>7.2f}  "
-            f"{'FAIL ' + ' '.join(problems) if problems else 'pass'}")
+        failures += [f"{name}: {problem}" for problem in problems]
+        table.append(row(name, variant["instances"], result["cells"], result["flops"],
+                         *macro_figures(result["macros"]), number(repaired["setup_wns_slow"]),
+                         number(repaired["hold_wns_fast"]),
+                         number(synthesized["setup_wns_slow"]),
+                         number(synthesized["hold_wns_fast"]), f"{result['seconds']:.0f}",
+                         f"{result['peak']:.2f}",
+                         "FAIL " + " ".join(problems) if problems else "pass"))
 
-        setup = sorted(result["setup"], key=lambda path: path["slack"])
-        registers = [path for path in setup if path["group"] == "reg2reg"]
-        hold = sorted(result["hold"], key=lambda path: path["slack"])
-        details.append(f"{name}")
-        details.append(f"  setup TNS slow {summary['setup_tns_slow']:.1f} ps, "
-                       f"hold TNS fast {summary['hold_tns_fast']:.1f} ps")
+        before = result["repair"]["before"]
+        after = result["repair"]["after"]
+        details.append(name)
+        details.append(f"  repair: {after['instances'] - before['instances']:.0f} cells added, "
+                       f"setup slow {before['setup_wns_slow']:.1f} -> "
+                       f"{after['setup_wns_slow']:.1f} ps, hold fast "
+                       f"{before['hold_wns_fast']:.1f} -> {after['hold_wns_fast']:.1f} ps")
+        details.append(f"  repaired: setup TNS slow {repaired['setup_tns_slow']:.1f} ps, "
+                       f"hold TNS fast {repaired['hold_tns_fast']:.1f} ps, "
+                       f"{result['repaired']['unconstrained']} unconstrained endpoints")
+        details.append(f"  unrepaired: setup slow {synthesized['setup_wns_slow']:.1f} ps "
+                       f"(TNS {synthesized['setup_tns_slow']:.1f}), hold fast "
+                       f"{synthesized['hold_wns_fast']:.1f} ps "
+                       f"(TNS {synthesized['hold_tns_fast']:.1f})")
+        for child, count in sorted(result["children"].items()):
+            details.append(f"  unit below: {child} x{count}")
         for macro, (count, bits) in sorted(result["macros"].items()):
             details.append(f"  macro {macro}: {count}, {bits} bits")
         details.append(f"  arrays inferred as memories: {result['arrays']}")
         for array in result["large"]:
             details.append(f"  array over {MEMORY_MAX_BITS} bits left as a memory: {array}")
-        details.append("  worst setup paths, slow corner")
-        details += [describe(path) for path in setup[:PATHS_LISTED]]
-        details.append("  worst register to register setup paths, slow corner")
-        details += [describe(path) for path in registers[:PATHS_LISTED]]
-        details.append("  worst hold paths, fast corner")
-        details += [describe(path) for path in hold[:PATHS_LISTED]]
+        setup = sorted(result["repaired"]["setup"], key=lambda path: path["slack"])
+        hold = sorted(result["repaired"]["hold"], key=lambda path: path["slack"])
+        unrepaired = sorted(result["synthesized"]["setup"], key=lambda path: path["slack"])
+        details += path_lines("worst setup paths, slow corner, repaired", setup)
+        details += path_lines("worst hold paths, fast corner, repaired", hold)
+        details += path_lines("worst setup paths, slow corner, unrepaired", unrepaired)
         details.append("")
 
-    notes = ""
-    if "tol_top" in sys.argv[2:]:
-        notes = ("Units indented under tol_top are its kept modules, timed alone from the\n"
-                 "tol_top netlist; their time and memory are those of that STA run only.\n\n")
+    # tol_top with every unit below it
+    try:
+        if "tol_top" not in results:
+            raise ReportError("tol_top has no unit result")
+        cells, flops, macros = totals("tol_top", results, variants)
+        whole = timing(out / "tol_top" / "sta_stitched")
+        summary = whole["summary"]
+        problems = []
+        if summary["setup_wns_slow"] < 0:
+            problems.append("setup")
+        if summary["hold_wns_fast"] < 0:
+            problems.append("hold")
+        if whole["loops"]:
+            problems.append("loop")
+        failures += [f"tol_top, all units: {problem}" for problem in problems]
+        table.append(row("tol_top, all units", 1, cells, flops, *macro_figures(macros),
+                         number(summary["setup_wns_slow"]), number(summary["hold_wns_fast"]),
+                         "-", "-", f"{whole['seconds']:.0f}", f"{whole['peak']:.2f}",
+                         "FAIL " + " ".join(problems) if problems else "pass"))
+        details.append("tol_top, all units")
+        details.append(f"  setup TNS slow {summary['setup_tns_slow']:.1f} ps, hold TNS fast "
+                       f"{summary['hold_tns_fast']:.1f} ps, {whole['unconstrained']} "
+                       f"unconstrained endpoints")
+        for macro, (count, bits) in sorted(macros.items()):
+            details.append(f"  macro {macro}: {count}, {bits} bits")
+        details += path_lines("worst setup paths, slow corner",
+                              sorted(whole["setup"], key=lambda path: path["slack"]))
+        details += path_lines("worst hold paths, fast corner",
+                              sorted(whole["hold"], key=lambda path: path["slack"]))
+        details.append("")
+    except (ReportError, ValueError) as error:
+        failures.append(f"tol_top, all units: {error}")
+        table.append(row("tol_top, all units", 1, *["-"] * 10, "no result"))
+
+    notes = ("Each unit is synthesized once for each parameter set of its instances (inst),\n"
+             "with the units below it as black boxes, and repaired and timed alone. Its\n"
+             "cells, flops and macros are its own. setup/hold slow/fast are after the\n"
+             "repair step, setup/hold syn before it. The last row is the stitched netlist\n"
+             "of every repaired unit, timed as one design; its cells include every unit.\n\n")
     text = "\n".join(table) + "\n\n" + notes + "\n".join(details)
     if failures:
         text += "\nFailures\n" + "\n".join(f"  {failure}" for failure in failures) + "\n"

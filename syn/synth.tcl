@@ -1,13 +1,15 @@
 # =============================================================================
 # synth.tcl : Yosys synthesis of one design to ASAP7 cells
 # =============================================================================
-# Environment: SYN_TOP, SYN_FILELIST, SYN_OUT, SYN_LIBS (slow corner),
-# SYN_DFF_LIB, SYN_MACRO_LIBS, SYN_PERIOD, SYN_ABC (area or speed) and
-# SYN_KEEP (modules kept as hierarchy, empty to flatten everything).
+# Environment: SYN_TOP, SYN_NAME (name of this copy), SYN_PARAMS (-G
+# overrides), SYN_BLACKBOX (units read as black boxes), SYN_FILELIST,
+# SYN_OUT, SYN_LIBS (slow corner), SYN_DFF_LIB, SYN_MACRO_LIBS, SYN_PERIOD
+# and SYN_ABC (area or speed).
 
 yosys -import
 
 set top      $::env(SYN_TOP)
+set name     $::env(SYN_NAME)
 set out      $::env(SYN_OUT)
 set period   $::env(SYN_PERIOD)
 set libs     $::env(SYN_LIBS)
@@ -40,29 +42,16 @@ foreach lib $::env(SYN_MACRO_LIBS) {
   lappend blackbox_args --blackboxed-module $cell
 }
 
+# units below this one are synthesized on their own
+foreach unit $::env(SYN_BLACKBOX) {
+  lappend blackbox_args --blackboxed-module $unit
+}
+
 read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions \
-  --unroll-limit=200000 --top $top {*}$blackbox_args -f $::env(SYN_FILELIST)
+  --unroll-limit=200000 --top $top {*}$::env(SYN_PARAMS) {*}$blackbox_args \
+  -f $::env(SYN_FILELIST)
 setattr -unset init
 hierarchy -check -top $top
-
-# =============================================================================
-# Hierarchy
-# =============================================================================
-# A design is flattened whole, unless SYN_KEEP names unit modules. Those
-# keep their own boundary, everything below them is flattened into them,
-# and abc maps each unit apart.
-set keep_modules {}
-foreach pattern $::env(SYN_KEEP) {
-  foreach module [split [string trim [tee -q -s result.string select -list-mod =$pattern]] "\n"] {
-    if { $module ne "" } {
-      lappend keep_modules $module
-    }
-  }
-}
-if { [llength $keep_modules] > 0 } {
-  setattr -mod -set keep_hierarchy 1 {*}$keep_modules
-}
-puts "kept modules: [llength $keep_modules]"
 
 # =============================================================================
 # Generic synthesis
@@ -139,8 +128,11 @@ set macro_lib_args {}
 foreach lib $::env(SYN_MACRO_LIBS) {
   lappend macro_lib_args -liberty $lib
 }
+if { $name ne $top } {
+  rename $top $name
+}
 tee -o $out/synth_check.txt check
-tee -o $out/synth_stat.txt stat -top $top {*}$lib_args {*}$macro_lib_args
+tee -o $out/synth_stat.txt stat -top $name {*}$lib_args {*}$macro_lib_args
 check -assert -mapped
 
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
