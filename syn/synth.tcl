@@ -97,8 +97,8 @@ opt -purge
 # =============================================================================
 # Technology mapping
 # =============================================================================
-extract_fa
-techmap -map $platform/yoSys/cells_adders_R.v
+# Adders are not extracted to full-adder cells, as in the layout flow with its
+# empty ADDER_MAP_FILE. extract_fa ran for over 20 minutes on tol_graph.
 techmap
 opt -fast -purge
 
