@@ -287,7 +287,8 @@ def synthesize(flow, sources, name, record):
            "SYN_LIBS": " ".join(map(str, flow.slow_libs)), "SYN_DFF_LIB": str(flow.dff_lib),
            "SYN_MACRO_LIBS": " ".join(map(str, flow.macro_libs)), "SYN_ABC": flow.abc}
     started = time.time()
-    flow.run(["yosys", "-q", "-c", str(SYN_DIR / "synth.tcl")], folder, "yosys", env)
+    flow.run(["yosys", "-q", "-l", str(folder / "yosys.full.log"), "-c",
+              str(SYN_DIR / "synth.tcl")], folder, "yosys", env)
     log(f"{name}: yosys {time.time() - started:.0f} s")
 
 
