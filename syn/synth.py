@@ -436,8 +436,11 @@ def main():
         sta(flow, folder / "sta_repaired", name, [folder / "repaired.v"], f"{name} repaired",
             abstracts)
 
-    failures.update(parallel(flow, unit_steps,
-                             [name for name in selected if name in links and name not in failures]))
+    # units named on the command line, and any unit not yet repaired
+    steps = [name for name in variants
+             if name in links and name not in failures
+             and (name in selected or not (flow.out / name / "repaired.v").is_file())]
+    failures.update(parallel(flow, unit_steps, steps))
 
     # tol_top with every unit's repaired netlist, each defined once
     if all(name not in failures for name in variants):

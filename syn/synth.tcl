@@ -129,7 +129,7 @@ foreach lib $::env(SYN_MACRO_LIBS) {
   lappend macro_lib_args -liberty $lib
 }
 if { $name ne $top } {
-  rename $top $name
+  yosys rename $top $name
 }
 tee -o $out/synth_check.txt check
 tee -o $out/synth_stat.txt stat -top $name {*}$lib_args {*}$macro_lib_args
