@@ -49,11 +49,15 @@ proc figures { stage } {
   set report [open $out/repair_$stage.txt w]
   puts $report "setup_wns_slow [worst_slack -corner slow -max]"
   puts $report "hold_wns_fast [worst_slack -corner fast -min]"
+  puts $report "setup_tns_slow [total_negative_slack -corner slow -max]"
+  puts $report "hold_tns_fast [total_negative_slack -corner fast -min]"
   puts $report "instances [llength [get_cells *]]"
   close $report
 }
 
 figures before
+report_checks -corner slow -path_delay max -group_path_count 3 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -fields {fanout net} -digits 1 > $out/setup_slow_before.rpt
 
 # One buffer on every port, so the parent sees one known load per port bit
 # and this unit's own fan-out trees start inside it.

@@ -217,7 +217,8 @@ def timing(folder):
 def repair_figures(folder):
     figures = {}
     for stage in ("before", "after"):
-        values = parse_summary(read(folder / f"repair_{stage}.txt"), ("instances",))
+        values = parse_summary(read(folder / f"repair_{stage}.txt"),
+                               ("instances", "setup_tns_slow", "hold_tns_fast"))
         figures[stage] = values
     return figures
 
@@ -230,8 +231,11 @@ def unit_result(out, name, variants):
     children = {child: count for child, count in types.items() if child in units}
     arrays, large = parse_memories(read(folder / "memories.txt"))
     repaired = timing(folder / "sta_repaired")
-    synthesized = timing(folder / "sta_synth")
     repair = repair_figures(folder)
+    synthesized = {"summary": repair["before"],
+                   "setup": parse_paths(read(folder / "setup_slow_before.rpt"),
+                                        f"{name}/setup_slow_before.rpt"),
+                   "seconds": 0.0, "peak": 0.0}
     seconds = 0.0
     peak = 0.0
     for step in ("yosys", "repair"):

@@ -431,8 +431,6 @@ def main():
         folder = flow.out / name
         abstracts = [flow.out / child / "abstract" / f"{child}.lib"
                      for child in sorted(links[name][0])]
-        sta(flow, folder / "sta_synth", name, [folder / "linked.v"], f"{name} unrepaired",
-            abstracts)
         sta(flow, folder / "sta_repaired", name, [folder / "repaired.v"], f"{name} repaired",
             abstracts)
 
