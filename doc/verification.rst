@@ -562,7 +562,9 @@ parameter, derived ones included, that differs from that copy. The instance
 is then renamed to its copy and its parameters are dropped, so the stitched
 netlist defines every module exactly once.
 
-RAM arrays above 4,096 bits are platform macros behind the RAM wrappers.
+Synthesis uses the platform's ABC area script and maps adders without
+full-adder extraction, as the layout flow does. RAM arrays above 4,096 bits
+are platform macros behind the RAM wrappers.
 They are timed with their Liberty views, which the platform gives at the
 typical corner only, so those views stand for both corners.
 
@@ -582,8 +584,8 @@ stitched into ``tol_top`` and timed as one design.
 No wire is modelled at this stage. Every net has pin capacitance only, so
 the slacks are those of an ideal layout with ideal clocks, and the layout flow
 (section 9.1) must still repair the wires it places. Each unit is also
-timed alone, with the SDC's port budgets at its own ports, before and after
-repair. ``build/synth/summary.txt`` gives both results per unit and the
+timed alone, with the SDC's port budgets at its own ports, by OpenROAD before
+repair and by OpenSTA after it. ``build/synth/summary.txt`` gives both results per unit and the
 worst paths.
 
 10.3 Pass criteria
