@@ -4,8 +4,9 @@
 # =============================================================================
 """Write a pin-only LEF macro and Liberty cell for one synthesized unit.
 
-Usage: abstract.py NETLIST NAME OUTDIR. NETLIST is the unit's synthesized
-netlist, of which only the port declarations are read. The parent's repair step links the unit through
+Usage: abstract.py NETLIST NAME OUTDIR [MODULE]. Only the port declarations
+of MODULE (NAME by default) are read from NETLIST, the unit's synthesized or
+elaborated netlist. The parent's repair step links the unit through
 these views. Every input pin has the input capacitance of the buffer that
 the unit's own repair step puts on each of its ports, and no pin has a
 timing arc.
@@ -85,10 +86,11 @@ def liberty(name, ports):
 
 
 def main():
-    if len(sys.argv) != 4:
-        sys.exit("usage: abstract.py NETLIST NAME OUTDIR")
+    if len(sys.argv) not in (4, 5):
+        sys.exit("usage: abstract.py NETLIST NAME OUTDIR [MODULE]")
     name = sys.argv[2]
-    ports = read_ports(Path(sys.argv[1]).read_text(), name)
+    module = sys.argv[4] if len(sys.argv) == 5 else name
+    ports = read_ports(Path(sys.argv[1]).read_text(), module)
     out = Path(sys.argv[3])
     out.mkdir(parents=True, exist_ok=True)
     (out / f"{name}.lef").write_text(lef(name, ports))

@@ -420,6 +420,18 @@ def main():
             failures[name] = str(error)
             log(f"{name}: FAILED: {error}")
 
+    # A unit without a netlist still gets pin views from its elaborated ports,
+    # so the unit above it can be repaired and timed alone.
+    for name, record in variants.items():
+        elaborated = flow.out / "params" / f"{name}.v"
+        if name in links or not elaborated.is_file():
+            continue
+        result = subprocess.run([sys.executable, str(SYN_DIR / "abstract.py"), str(elaborated),
+                                 name, str(flow.out / name / "abstract"), record["module"]],
+                                capture_output=True, text=True)
+        if result.returncode == 0:
+            log(f"{name}: pin views from the elaborated ports")
+
     if flow.until == "synth":
         for name, error in sorted(failures.items()):
             print(f"synth {name}: {error}", file=sys.stderr)
