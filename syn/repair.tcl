@@ -64,8 +64,10 @@ report_checks -corner slow -path_delay max -group_path_count 3 -endpoint_path_co
 buffer_ports -inputs -outputs -buffer_cell $port_buffer
 
 # No placement exists, so nets have no wire load and repair_design works
-# from pin capacitance, slew and fan-out alone.
-repair_design -verbose
+# from pin capacitance and slew alone. Without -pre_placement it only resizes
+# gates on an unplaced netlist and builds no buffer tree (tol_commit kept one
+# gate on 288 macro address pins).
+repair_design -pre_placement -verbose
 repair_timing -hold -verbose
 
 figures after
