@@ -575,8 +575,10 @@ Yosys and ABC build no buffer trees, so a synthesized net can drive hundreds
 of macro pins from one gate. Before timing, OpenROAD repairs each unit's
 netlist without placement. It links the netlist with the platform's
 technology, cell and macro LEFs, reads the SDC, puts one ``BUFx2`` on every
-port (``buffer_ports``), then runs ``repair_design`` (slew, capacitance and
-fan-out) and ``repair_timing -hold``. The units below are linked through
+port (``buffer_ports``), then runs ``repair_design -pre_placement`` (slew and
+capacitance) and ``repair_timing -hold``. Without ``-pre_placement``,
+``repair_design`` only resizes gates on an unplaced netlist and inserts no
+buffer, which left one gate of ``tol_commit`` on 288 macro address pins. The units below are linked through
 generated LEF and Liberty views that hold only their pins, each input with the
 capacitance of its port buffer. The repaired netlists of all units are
 stitched into ``tol_top`` and timed as one design.
