@@ -92,7 +92,7 @@ soak:
 	TOL_LONG=1 $(PYTEST) -rP dv/tests/test_top.py::test_soak_throughput
 
 # -----------------------------------------------------------------------------
-# Synthesis: Yosys and OpenSTA on ASAP7, units then tol_top, outside CI
+# Synthesis: Yosys, OpenROAD repair and OpenSTA on ASAP7, unit by unit, outside CI
 # -----------------------------------------------------------------------------
 synth:
 	mkdir -p $(BUILD)/synth
