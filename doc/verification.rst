@@ -564,9 +564,9 @@ netlist defines every module exactly once.
 
 Synthesis uses the platform's ABC area script and maps adders without
 full-adder extraction, as the layout flow does. RAM arrays above 4,096 bits
-are platform macros behind the RAM wrappers.
-They are timed with their Liberty views, which the platform gives at the
-typical corner only, so those views stand for both corners.
+are platform macros behind the RAM wrappers. They are timed with their
+Liberty views, which the platform gives at the typical corner only, so those
+views stand for both corners.
 
 10.2 Repair step
 ----------------
@@ -578,17 +578,17 @@ technology, cell and macro LEFs, reads the SDC, puts one ``BUFx2`` on every
 port (``buffer_ports``), then runs ``repair_design -pre_placement`` (slew and
 capacitance) and ``repair_timing -hold``. Without ``-pre_placement``,
 ``repair_design`` only resizes gates on an unplaced netlist and inserts no
-buffer, which left one gate of ``tol_commit`` on 288 macro address pins. The units below are linked through
-generated LEF and Liberty views that hold only their pins, each input with the
-capacitance of its port buffer. The repaired netlists of all units are
+buffer, which left one gate of ``tol_commit`` on 288 macro address pins. The
+units below are linked through generated LEF and Liberty views that hold only
+their pins, each input with the capacitance of its port buffer. The repaired netlists of all units are
 stitched into ``tol_top`` and timed as one design.
 
 No wire is modelled at this stage. Every net has pin capacitance only, so
 the slacks are those of an ideal layout with ideal clocks, and the layout flow
 (section 9.1) must still repair the wires it places. Each unit is also
 timed alone, with the SDC's port budgets at its own ports, by OpenROAD before
-repair and by OpenSTA after it. ``build/synth/summary.txt`` gives both results per unit and the
-worst paths.
+repair and by OpenSTA after it. ``build/synth/summary.txt`` gives both
+results per unit and the worst paths.
 
 10.3 Pass criteria
 ------------------
