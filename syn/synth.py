@@ -311,7 +311,6 @@ def link(flow, variants, name):
         return child
 
     lines = netlist.relink(modules[name], children, rename)
-    expected = {child: 0 for child, record in variants.items() if record["module"] in children}
     if children and not used:
         raise FlowError(f"{name}: no black-boxed unit left in the netlist")
     (folder / "linked.v").write_text("".join(lines))
@@ -321,7 +320,7 @@ def link(flow, variants, name):
         raise FlowError(f"{name}: {result.stderr.strip() or 'abstract.py failed'}")
     (folder / "children.txt").write_text(
         "".join(f"{child} {count}\n" for child, count in sorted(used.items())))
-    return {child: count for child, count in used.items()}, expected
+    return used
 
 
 def repair(flow, name, children):
@@ -439,10 +438,10 @@ def main():
 
     def unit_steps(name):
         if flow.start in ("synth", "repair"):
-            repair(flow, name, sorted(links[name][0]))
+            repair(flow, name, sorted(links[name]))
         folder = flow.out / name
         abstracts = [flow.out / child / "abstract" / f"{child}.lib"
-                     for child in sorted(links[name][0])]
+                     for child in sorted(links[name])]
         sta(flow, folder / "sta_repaired", name, [folder / "repaired.v"], f"{name} repaired",
             abstracts)
 
