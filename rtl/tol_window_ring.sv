@@ -48,6 +48,7 @@ module tol_window_ring #(
   localparam int unsigned QUBIT_W = tol_pkg::QUBIT_W;
   localparam int unsigned ROUND_W = tol_pkg::ROUND_W;
   localparam int unsigned SLOT_W = tol_pkg::SLOT_W;
+  localparam int unsigned BEAT_W = tol_pkg::BEAT_W;
   localparam int unsigned ROUNDS = tol_pkg::RING_ROUNDS;
   localparam int unsigned BEAT_LANES = 8;
   localparam int unsigned SAMPLES = N_MAX + M_MAX;
@@ -102,6 +103,48 @@ module tol_window_ring #(
   end
 
   // ===========================================================================
+  // Write stage
+  // ===========================================================================
+  // Ring writes and the beat bitmap run one cycle behind the item, so the
+  // macro pins are driven from flops. A window reads a round at the earliest
+  // two cycles after the round closed, one cycle after its last write.
+  logic [     ADDR_W-1:0] wr_addr;
+  logic [     WORD_W-1:0] wr_word;
+  logic [     ADDR_W-1:0] wr_addr_r;
+  logic [BANK_DATA_W-1:0] wr_data_r;
+  logic                   beat_valid_r;
+  logic [     BEAT_W-1:0] beat_r;
+  logic                   open_r;
+  logic                   close_r;
+  logic [     SLOT_W-1:0] close_slot_r;
+
+  assign wr_word = WORD_W'(i_wr_beat >> BANK_SHIFT);
+  assign wr_addr = ADDR_W'(i_wr_slot) * ADDR_W'(SLOT_WORDS) + ADDR_W'(wr_word);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+      open_r       <= 1'b0;
+      close_r      <= 1'b0;
+    end else begin
+      beat_valid_r <= i_wr_valid;
+      open_r       <= i_open;
+      close_r      <= i_close;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) begin
+      wr_addr_r <= wr_addr;
+      wr_data_r <= bank_word_t'(i_wr_llr);
+      beat_r    <= i_wr_beat;
+    end
+    if (i_close) begin
+      close_slot_r <= i_close_slot;
+    end
+  end
+
+  // ===========================================================================
   // Open round beat bitmap
   // ===========================================================================
   // A close in the cycle of an opening beat belongs to the round before it,
@@ -110,13 +153,13 @@ module tol_window_ring #(
   logic [ROW_W-1:0] beat_bits;
   logic [ROW_W-1:0] close_bits;
 
-  assign beat_bits  = i_wr_valid ? ({{(ROW_W - 1) {1'b0}}, 1'b1} << i_wr_beat) : '0;
-  assign close_bits = i_open ? open_bits_r : (open_bits_r | beat_bits);
+  assign beat_bits  = beat_valid_r ? ({{(ROW_W - 1) {1'b0}}, 1'b1} << beat_r) : '0;
+  assign close_bits = open_r ? open_bits_r : (open_bits_r | beat_bits);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_bits_r <= '0;
-    end else if (i_open) begin
+    end else if (open_r) begin
       open_bits_r <= beat_bits;
     end else begin
       open_bits_r <= open_bits_r | beat_bits;
@@ -133,20 +176,27 @@ module tol_window_ring #(
   logic [     SLOT_W-1:0] rd_slot;
   logic [BANK_DATA_W-1:0] bank_rd_data[BANKS];
   logic [      ROW_W-1:0] row_rd_data;
-  logic [     ADDR_W-1:0] wr_addr;
-  logic [     WORD_W-1:0] wr_word;
-
-  assign wr_word = WORD_W'(i_wr_beat >> BANK_SHIFT);
-  assign wr_addr = ADDR_W'(i_wr_slot) * ADDR_W'(SLOT_WORDS) + ADDR_W'(wr_word);
+  logic [      BANKS-1:0] bank_wr;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic bank_hit;
+    logic wr_en_r;
 
     if (BANKS > 1) begin : g_select
       assign bank_hit = (32'(i_wr_beat[BANK_SHIFT-1:0]) == $unsigned(bank));
     end else begin : g_single
       assign bank_hit = 1'b1;
     end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        wr_en_r <= 1'b0;
+      end else begin
+        wr_en_r <= i_wr_valid && bank_hit;
+      end
+    end
+
+    assign bank_wr[bank] = wr_en_r;
 
     tol_ram_1r1w #(
         .DEPTH(DEPTH),
@@ -156,9 +206,9 @@ module tol_window_ring #(
         .i_rd_en  (rd_en),
         .i_rd_addr(rd_addr),
         .o_rd_data(bank_rd_data[bank]),
-        .i_wr_en  (i_wr_valid && bank_hit),
-        .i_wr_addr(wr_addr),
-        .i_wr_data(bank_word_t'(i_wr_llr))
+        .i_wr_en  (wr_en_r),
+        .i_wr_addr(wr_addr_r),
+        .i_wr_data(wr_data_r)
     );
   end
 
@@ -170,8 +220,8 @@ module tol_window_ring #(
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_slot),
       .o_rd_data(row_rd_data),
-      .i_wr_en  (i_close),
-      .i_wr_addr(i_close_slot),
+      .i_wr_en  (close_r),
+      .i_wr_addr(close_slot_r),
       .i_wr_data(close_bits)
   );
 
@@ -202,6 +252,8 @@ module tol_window_ring #(
   logic [  ADDR_W-1:0] slot_base_r;
   logic [ INDEX_W-1:0] index_r;
   logic [SAMPLE_W-1:0] sample_r;
+  logic [  WORD_W-1:0] word_r;
+  logic [  ADDR_W-1:0] rd_addr_r;
   logic                active_nxt;
   logic                pre_nxt;
   logic                meas_nxt;
@@ -211,17 +263,27 @@ module tol_window_ring #(
   logic [  ADDR_W-1:0] slot_base_nxt;
   logic [ INDEX_W-1:0] index_nxt;
   logic [SAMPLE_W-1:0] sample_nxt;
+  logic [  WORD_W-1:0] word_nxt;
+  logic [  ADDR_W-1:0] rd_addr_nxt;
   logic                issue;
   logic                issue_push;
   logic                credit;
   logic                data_end;
   logic                round_end;
-  logic [SAMPLE_W-1:0] sample_last;
-  logic [SAMPLE_W-1:0] word_full;
-  logic [  WORD_W-1:0] word;
   logic [ QUBIT_W-1:0] base;
   logic [ QUBIT_W-1:0] remaining;
+  logic [  SLOT_W-1:0] previous_slot;
+  logic                start_pre;
   logic [  SLOT_W-1:0] start_slot;
+  logic [ INDEX_W-1:0] start_index;
+  logic [SAMPLE_W-1:0] start_sample;
+  logic [  ADDR_W-1:0] start_base;
+  logic [  WORD_W-1:0] start_word;
+  logic [  ADDR_W-1:0] next_base;
+  logic [SAMPLE_W-1:0] step_sample;
+  logic [  WORD_W-1:0] step_word;
+  logic [  WORD_W-1:0] meas_word;
+  logic [  WORD_W-1:0] round_word;
   logic [ LEVEL_W-1:0] fifo_level;
   logic [         2:0] inflight;
 
@@ -233,14 +295,16 @@ module tol_window_ring #(
     return (32'(slot_base) == DEPTH - SLOT_WORDS) ? '0 : slot_base + ADDR_W'(SLOT_WORDS);
   endfunction
 
-  assign start_slot = (i_load_slot == '0) ? SLOT_W'(ROUNDS - 1) : i_load_slot - 1'b1;
+  // word of the last lane of a beat, the ancillas of the last word clamped
+  function automatic logic [WORD_W-1:0] word_of(input logic [SAMPLE_W-1:0] sample);
+    logic [SAMPLE_W-1:0] full;
+    full = (sample + SAMPLE_W'(NLANE - 1)) >> WORD_SHIFT;
+    return (32'(full) >= SLOT_WORDS) ? WORD_W'(SLOT_WORDS - 1) : WORD_W'(full);
+  endfunction
 
   assign data_end = !meas_r && (index_r == data_beats_r - 1'b1);
   assign round_end = meas_r ? (index_r == meas_beats_r - 1'b1) : (data_end && (meas_beats_r == '0));
 
-  assign sample_last = sample_r + SAMPLE_W'(NLANE - 1);
-  assign word_full = sample_last >> WORD_SHIFT;
-  assign word = (32'(word_full) >= SLOT_WORDS) ? WORD_W'(SLOT_WORDS - 1) : WORD_W'(word_full);
   assign base = QUBIT_W'(32'(index_r) << LANE_SHIFT);
   assign remaining = (meas_r ? i_m : i_n) - base;
 
@@ -248,9 +312,28 @@ module tol_window_ring #(
   assign issue = active_r && (pre_r || credit) && i_rst_n;
   assign issue_push = issue && !pre_r;
   assign rd_en = issue;
-  assign rd_addr = slot_base_r + ADDR_W'(word);
+  assign rd_addr = rd_addr_r;
   assign rd_slot = slot_r;
 
+  // first beat of a load, from registered inputs only
+  assign previous_slot = (i_load_slot == '0) ? SLOT_W'(ROUNDS - 1) : i_load_slot - 1'b1;
+  assign start_pre = !i_load_first && (meas_beats_r != '0);
+  assign start_slot = start_pre ? previous_slot : i_load_slot;
+  assign start_index = start_pre ? data_beats_r - 1'b1 : '0;
+  assign start_sample = SAMPLE_W'(32'(start_index) << LANE_SHIFT);
+  assign start_base = ADDR_W'(start_slot) * ADDR_W'(SLOT_WORDS);
+  assign start_word = word_of(start_sample);
+
+  // next beat of a load
+  assign next_base = base_next(slot_base_r);
+  assign step_sample = sample_r + SAMPLE_W'(NLANE);
+  assign step_word = word_of(step_sample);
+  assign meas_word = word_of(SAMPLE_W'(i_n));
+  assign round_word = word_of('0);
+
+  // The read address is registered for the next beat, and every candidate
+  // sum is formed ahead of the selection, which keeps the macro address
+  // pins behind flops.
   always_comb begin
     active_nxt      = active_r;
     pre_nxt         = pre_r;
@@ -261,47 +344,53 @@ module tol_window_ring #(
     slot_base_nxt   = slot_base_r;
     index_nxt       = index_r;
     sample_nxt      = sample_r;
+    word_nxt        = word_r;
+    rd_addr_nxt     = rd_addr_r;
 
     if (i_load_start) begin
       active_nxt      = 1'b1;
-      pre_nxt         = !i_load_first && (meas_beats_r != '0);
+      pre_nxt         = start_pre;
       meas_nxt        = 1'b0;
       round_nxt       = '0;
       rounds_left_nxt = i_load_length - 1'b1;
-      if (pre_nxt) begin
-        slot_nxt   = start_slot;
-        index_nxt  = data_beats_r - 1'b1;
-        sample_nxt = SAMPLE_W'(32'(index_nxt) << LANE_SHIFT);
-      end else begin
-        slot_nxt   = i_load_slot;
-        index_nxt  = '0;
-        sample_nxt = '0;
-      end
-      slot_base_nxt = ADDR_W'(slot_nxt) * ADDR_W'(SLOT_WORDS);
+      slot_nxt        = start_slot;
+      slot_base_nxt   = start_base;
+      index_nxt       = start_index;
+      sample_nxt      = start_sample;
+      word_nxt        = start_word;
+      rd_addr_nxt     = start_base + ADDR_W'(start_word);
     end else if (issue) begin
       if (round_end) begin
         meas_nxt   = 1'b0;
         index_nxt  = '0;
         sample_nxt = '0;
+        word_nxt   = round_word;
         if (pre_r) begin
           pre_nxt       = 1'b0;
           slot_nxt      = slot_next(slot_r);
-          slot_base_nxt = base_next(slot_base_r);
+          slot_base_nxt = next_base;
+          rd_addr_nxt   = next_base + ADDR_W'(round_word);
         end else if (rounds_left_r == '0) begin
-          active_nxt = 1'b0;
+          active_nxt  = 1'b0;
+          rd_addr_nxt = slot_base_r + ADDR_W'(round_word);
         end else begin
           round_nxt       = round_r + 1'b1;
           rounds_left_nxt = rounds_left_r - 1'b1;
           slot_nxt        = slot_next(slot_r);
-          slot_base_nxt   = base_next(slot_base_r);
+          slot_base_nxt   = next_base;
+          rd_addr_nxt     = next_base + ADDR_W'(round_word);
         end
       end else if (data_end) begin
-        meas_nxt   = 1'b1;
-        index_nxt  = '0;
-        sample_nxt = SAMPLE_W'(32'(i_n));
+        meas_nxt    = 1'b1;
+        index_nxt   = '0;
+        sample_nxt  = SAMPLE_W'(32'(i_n));
+        word_nxt    = meas_word;
+        rd_addr_nxt = slot_base_r + ADDR_W'(meas_word);
       end else begin
-        index_nxt  = index_r + 1'b1;
-        sample_nxt = sample_r + SAMPLE_W'(NLANE);
+        index_nxt   = index_r + 1'b1;
+        sample_nxt  = step_sample;
+        word_nxt    = step_word;
+        rd_addr_nxt = slot_base_r + ADDR_W'(step_word);
       end
     end
   end
@@ -325,6 +414,8 @@ module tol_window_ring #(
     slot_base_r   <= slot_base_nxt;
     index_r       <= index_nxt;
     sample_r      <= sample_nxt;
+    word_r        <= word_nxt;
+    rd_addr_r     <= rd_addr_nxt;
   end
 
   // ===========================================================================
@@ -372,7 +463,7 @@ module tol_window_ring #(
       p1_remaining_r <= remaining;
       p1_offset_r    <= offset;
       p1_straddle_r  <= (32'(offset) + NLANE) > WORD_LANES;
-      p1_word_r      <= word;
+      p1_word_r      <= word_r;
       p1_erased_r    <= i_erased[slot_r];
     end
   end
@@ -615,6 +706,10 @@ module tol_window_ring #(
   property p_write_in_round;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_wr_valid |-> (32'(i_wr_beat) < BEATS);
   endproperty
+  logic [SAMPLE_W-1:0] word_full;
+
+  assign word_full = (sample_r + SAMPLE_W'(NLANE - 1)) >> WORD_SHIFT;
+
   property p_word_range;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       issue && (32'(word_full) >= SLOT_WORDS) |-> meas_r;
@@ -625,6 +720,18 @@ module tol_window_ring #(
   endproperty
   property p_geometry;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) (32'(i_n) <= N_MAX) && (32'(i_m) <= M_MAX);
+  endproperty
+  property p_read_address;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) issue |-> (word_r == word_of(
+        sample_r
+    )) && (rd_addr_r == slot_base_r + ADDR_W'(word_r));
+  endproperty
+  property p_word_write_read;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      issue && (bank_wr != '0) |-> (wr_addr_r != rd_addr_r);
+  endproperty
+  property p_bitmap_write_read;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) issue && close_r |-> (close_slot_r != rd_slot);
   endproperty
   a_push_space :
   assert property (p_push_space);
@@ -644,6 +751,12 @@ module tol_window_ring #(
   assert property (p_carry_index);
   a_geometry :
   assert property (p_geometry);
+  a_read_address :
+  assert property (p_read_address);
+  a_word_write_read :
+  assert property (p_word_write_read);
+  a_bitmap_write_read :
+  assert property (p_bitmap_write_read);
 `endif
 
 endmodule
