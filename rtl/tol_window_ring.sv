@@ -550,21 +550,21 @@ module tol_window_ring #(
   // ===========================================================================
   // Stage 3: priors and detectors
   // ===========================================================================
-  logic                                p3_valid_r;
-  logic                                p3_push_r;
-  logic                                p3_meas_r;
-  logic                                p3_first_r;
-  logic       [ROUND_W-1:0]            p3_round_r;
-  logic       [CARRY_W-1:0]            p3_index_r;
-  logic       [QUBIT_W-1:0]            p3_base_r;
-  logic       [  NLANE-1:0][LLR_W-1:0] p3_llr_r;
-  logic       [  NLANE-1:0]            p3_lane_r;
-  logic       [  NLANE-1:0]            syndrome_r [MEAS_BEATS];
-  logic       [  NLANE-1:0]            carry_r    [MEAS_BEATS];
-  logic       [  NLANE-1:0]            syndrome;
-  logic       [  NLANE-1:0]            previous;
-  logic       [  NLANE-1:0]            carry_in;
-  load_beat_t                          beat_out;
+  logic                                   p3_valid_r;
+  logic                                   p3_push_r;
+  logic                                   p3_meas_r;
+  logic                                   p3_first_r;
+  logic       [   ROUND_W-1:0]            p3_round_r;
+  logic       [   CARRY_W-1:0]            p3_index_r;
+  logic       [   QUBIT_W-1:0]            p3_base_r;
+  logic       [     NLANE-1:0][LLR_W-1:0] p3_llr_r;
+  logic       [     NLANE-1:0]            p3_lane_r;
+  logic       [MEAS_BEATS-1:0][NLANE-1:0] syndrome_r;
+  logic       [MEAS_BEATS-1:0][NLANE-1:0] carry_r;
+  logic       [     NLANE-1:0]            syndrome;
+  logic       [     NLANE-1:0]            previous;
+  logic       [     NLANE-1:0]            carry_in;
+  load_beat_t                             beat_out;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -597,25 +597,29 @@ module tol_window_ring #(
   assign previous = syndrome_r[p3_index_r];
   assign carry_in = p3_first_r ? carry_r[p3_index_r] : '0;
 
+  // The syndrome and carry words are packed so that synthesis keeps exactly
+  // MEAS_BEATS of them, where an inferred memory is rounded up to a power of
+  // two words.
+
   // syndrome of the previous round
   always_ff @(posedge i_clk) begin
-    if (i_load_start) begin
-      for (int unsigned index = 0; index < MEAS_BEATS; index++) begin
+    for (int unsigned index = 0; index < MEAS_BEATS; index++) begin
+      if (i_load_start) begin
         syndrome_r[index] <= '0;
+      end else if (p3_valid_r && p3_meas_r && (32'(p3_index_r) == index)) begin
+        syndrome_r[index] <= syndrome;
       end
-    end else if (p3_valid_r && p3_meas_r) begin
-      syndrome_r[p3_index_r] <= syndrome;
     end
   end
 
   // carry-in from the previous readout
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      for (int unsigned index = 0; index < MEAS_BEATS; index++) begin
+    for (int unsigned index = 0; index < MEAS_BEATS; index++) begin
+      if (!i_rst_n || !i_run) begin
         carry_r[index] <= '0;
+      end else if (i_carry_valid && (32'(i_carry_index) == index)) begin
+        carry_r[index] <= i_carry_bits;
       end
-    end else if (i_carry_valid) begin
-      carry_r[i_carry_index] <= i_carry_bits;
     end
   end
 
