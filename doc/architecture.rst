@@ -154,6 +154,16 @@ differ. Readout reads the
 data decisions of the committed rounds and the measurement flips of the last
 committed round, which are also kept as the next carry-in.
 
+Each type keeps its ring in eight one-read one-write banks of 80-bit words
+(one beat of eight samples per word, 27 words per slot at the full size) and
+a row RAM with the beat bitmap of every closed round. A beat is written one
+cycle after it arrives, and the bitmap of a round one cycle after it closes,
+so the address, data and enable pins of every macro are driven from flops.
+The first read of a window comes no earlier than two cycles after the close
+of its last round, one cycle after that round's last write. The load
+registers its read address for the next beat, so the read address pins are
+driven from flops as well.
+
 3 Engine
 ========
 

@@ -597,9 +597,8 @@ module tol_window_ring #(
   assign previous = syndrome_r[p3_index_r];
   assign carry_in = p3_first_r ? carry_r[p3_index_r] : '0;
 
-  // The syndrome and carry words are packed so that synthesis keeps exactly
-  // MEAS_BEATS of them, where an inferred memory is rounded up to a power of
-  // two words.
+  // The syndrome and carry words are packed registers, because synthesis
+  // rounds a memory inferred from an array up to a power of two words.
 
   // syndrome of the previous round
   always_ff @(posedge i_clk) begin
@@ -687,6 +686,10 @@ module tol_window_ring #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
+  logic [SAMPLE_W-1:0] word_full;
+
+  assign word_full = (sample_r + SAMPLE_W'(NLANE - 1)) >> WORD_SHIFT;
+
   property p_push_space;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) p3_push_r |-> fifo_ready;
   endproperty
@@ -710,10 +713,6 @@ module tol_window_ring #(
   property p_write_in_round;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_wr_valid |-> (32'(i_wr_beat) < BEATS);
   endproperty
-  logic [SAMPLE_W-1:0] word_full;
-
-  assign word_full = (sample_r + SAMPLE_W'(NLANE - 1)) >> WORD_SHIFT;
-
   property p_word_range;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       issue && (32'(word_full) >= SLOT_WORDS) |-> meas_r;
