@@ -107,6 +107,22 @@ def rows_from_log(outcome, img):
 # Checker
 # =============================================================================
 
+def drain_request(log):
+    return [w[0] for w in log.reg_writes
+            if w[1] == bx.REG_CTRL and w[2] & te.CTRL_DRAIN][0]
+
+
+def record_ends(log):
+    return [i for i, entry in enumerate(log.outputs) if entry[2]]
+
+
+def move_records(log, first, cycle):
+    """Delay output beats from index first on so that beat first is at cycle."""
+    shift = cycle - log.outputs[first][0]
+    assert shift > 0
+    log.outputs[first:] = [(c + shift, d, last) for c, d, last in log.outputs[first:]]
+
+
 def test_checker_catches_each_fault():
     """The comparison passes an ideal log and fails each planted fault."""
     img = te.make_image("gross", 12, 6, 0.30)
@@ -116,24 +132,28 @@ def test_checker_catches_each_fault():
     assert not outcome.failures, outcome.report()
     assert len(outcome.matched) == 5 and len(outcome.latencies) == 5
     assert [(d["first"], d["rule"], d["seen"]) for d in outcome.drains] == [(18, False, False)]
+    assert outcome.drains[0]["close"] == ideal.beats[-1][0]
 
     # records of the final window at round 18, as if it had started after the drain
-    final_at_18 = te.synthetic_log(img, source.beats,
-                                   drain_start=lambda stream, first: first == 18 or None)
-    assert [te.header(r.beats)["final"] for r in te.records_in(final_at_18, (0, None))] \
+    final_at_18 = functools.partial(te.synthetic_log, img, source.beats,
+                                    drain_start=lambda stream, first: first == 18 or None)
+    assert [te.header(r.beats)["final"] for r in te.records_in(final_at_18(), (0, None))] \
         == [0, 0, 0, 1]
+
+    def evaluate(log, **options):
+        return te.evaluate("checker_planted", log, latency_limit=BOUND, **options).failures
 
     def planted(change):
         log = copy.deepcopy(ideal)
         change(log)
-        return te.evaluate("checker_planted", log, latency_limit=BOUND).failures
+        return evaluate(log)
 
     def flip(log):
         cycle, data, last = log.outputs[20]
         log.outputs[20] = (cycle, data ^ (1 << 9), last)
 
     def drop_record(log):
-        ends = [i for i, entry in enumerate(log.outputs) if entry[2]]
+        ends = record_ends(log)
         del log.outputs[ends[0] + 1:ends[1] + 1]
 
     def late_record(log):
@@ -149,23 +169,64 @@ def test_checker_catches_each_fault():
         at = [e for e in log.logged if e[1] == bx.REG_IRQ_STATUS][0][0]
         log.irq.append((at - 1, 1))
 
-    def final_too_early(log):
-        log.outputs = list(final_at_18.outputs)
-
-    def ordinary_too_late(log):
-        request = [w[0] for w in log.reg_writes
-                   if w[1] == bx.REG_CTRL and w[2] & te.CTRL_DRAIN][0]
-        ends = [i for i, entry in enumerate(log.outputs) if entry[2]]
-        shift = request + te.READOUT_LAG + 1 - log.outputs[ends[2]][0]
-        log.outputs[ends[1] + 1:] = [(c + shift, d, last)
-                                     for c, d, last in log.outputs[ends[1] + 1:]]
-
     for change in (flip, drop_record, late_record, counter, irq_level):
         assert planted(change), f"planted fault {change.__name__} was not caught"
-    for change in (final_too_early, ordinary_too_late):
-        failures = planted(change)
+
+    # Drain split at the edges of each figure of section 5.3. Q is the drain
+    # request, C the closing beat of round 29, E the first beat of the
+    # previous record and L the last beat of the record before that.
+    def final_too_early():
+        return final_at_18(), {}
+
+    def final_at_close_margin():
+        return final_at_18(drain_after=te.SPLIT_CLOSE_MARGIN), {}
+
+    def final_engines_free(margin=te.SPLIT_ENGINES_FREE):
+        log = final_at_18()
+        move_records(log, record_ends(log)[1] + 1, drain_request(log) + margin)
+        return log, {}
+
+    def final_swap_late(travel=te.SPLIT_REQUEST_TRAVEL + 1):
+        log = final_at_18()
+        request = drain_request(log)
+        log.reg_writes.append((request + travel, bx.REG_CTRL, te.CTRL_ENABLE | te.CTRL_SWAP,
+                               0xF, te.OKAY))
+        return log, {}
+
+    def ordinary_after_close():
+        return te.synthetic_log(img, source.beats, drain_after=te.SPLIT_AFTER_CLOSE), {}
+
+    def ordinary_too_late(margin=te.SPLIT_BEFORE_READOUT, overflowed=False):
+        log = copy.deepcopy(ideal)
+        ends = record_ends(log)
+        move_records(log, ends[0] + 1,
+                     drain_request(log) + margin - (ends[1] - ends[0] - 1))
+        options = dict(overflow=lambda segment, stream, number: number == 29) \
+            if overflowed else {}
+        return log, options
+
+    for make in (final_too_early, final_at_close_margin, final_engines_free,
+                 final_swap_late, ordinary_after_close, ordinary_too_late):
+        log, options = make()
+        failures = evaluate(log, **options)
         assert any("wrong split" in f for f in failures), \
-            f"planted split {change.__name__} was not caught: {failures[:3]}"
+            f"planted split {make.__name__} was not caught: {failures[:3]}"
+
+    # one cycle inside each edge either split is allowed
+    allowed = {
+        "final_close_margin": (final_at_18(drain_after=te.SPLIT_CLOSE_MARGIN - 1), {}),
+        "final_engines_busy": final_engines_free(te.SPLIT_ENGINES_FREE + 1),
+        "final_swap_pending": final_swap_late(te.SPLIT_REQUEST_TRAVEL),
+        "ordinary_after_close": (te.synthetic_log(img, source.beats,
+                                                  drain_after=te.SPLIT_AFTER_CLOSE + 1), {}),
+        "ordinary_readout": ordinary_too_late(te.SPLIT_BEFORE_READOUT - 1),
+        "ordinary_overflowed": ordinary_too_late(overflowed=True),
+    }
+    for name, (log, options) in allowed.items():
+        failures = evaluate(log, **options)
+        assert not any("wrong split" in f for f in failures), (name, failures[:3])
+        if name in ("final_close_margin", "ordinary_after_close"):
+            assert not failures, (name, failures[:3])
 
 
 # =============================================================================

@@ -46,12 +46,12 @@ START = 32
 ITER_CYCLES = 144
 RING_ROUNDS = 24
 
-# Slack of the drain split check. The readout of a window ends a few cycles
-# before its last record beat, and a window starts a few cycles after its
-# start conditions hold; neither figure is given as a number, so both bounds
-# are wide and a request that falls between them is left undecided.
-READOUT_LAG = 32
-START_SLACK = 64
+# Drain split figures at the ports, interface section 5.3
+SPLIT_AFTER_CLOSE = 1        # Q <= C + 1 gives the final window
+SPLIT_BEFORE_READOUT = 47    # Q <= L - 47 gives the final window
+SPLIT_CLOSE_MARGIN = 34      # Q >= C + 34 ...
+SPLIT_ENGINES_FREE = 16      # ... and Q >= E - 16 give an ordinary window
+SPLIT_REQUEST_TRAVEL = 17 + 32
 
 CTRL_ENABLE, CTRL_FLUSH, CTRL_DRAIN, CTRL_SWAP, CTRL_CRC_CLEAR = 1, 2, 4, 8, 16
 ALGO_FLOODING = 2
@@ -420,8 +420,12 @@ class TopModel(bx.BlockModel):
         super()._request_drain()
 
     def _close(self, round_):
+        # A round closed by its own beat carries that beat's cycle as its
+        # stamp. A timeout closes later and an erased round has no beat.
         if not round_.closed:
             round_.closed_at = self.now
+            round_.closing_beat = (self.now if round_.accepted and round_.stamp == self.now
+                                   else None)
         super()._close(round_)
 
     def _start_stream(self, start):
@@ -802,23 +806,46 @@ def model_choice(model, stream, first):
     return None
 
 
+def split_rule(request, close, overflowed, first_of_stream, engines_free,
+               previous_left, swap_possible):
+    """Split that section 5.3 gives at the ports, or None when it allows both.
+
+    ``request`` is Q, ``close`` is C (None when the round was not closed by
+    a beat), ``engines_free`` is E and ``previous_left`` is L, each None
+    when the port log does not hold it. True means the final window.
+    """
+    final = ((close is not None and request <= close + SPLIT_AFTER_CLOSE)
+             or (not overflowed and previous_left is not None
+                 and request <= previous_left - SPLIT_BEFORE_READOUT))
+    ordinary = (close is not None and request >= close + SPLIT_CLOSE_MARGIN
+                and (first_of_stream or (engines_free is not None
+                                         and request >= engines_free - SPLIT_ENGINES_FREE))
+                and not swap_possible)
+    if final and ordinary:
+        raise AssertionError(f"drain split rules overlap at request cycle {request}")
+    return True if final else False if ordinary else None
+
+
 def drain_splits(outcome, model, log, span, segment):
     """Split of the last rounds at every drain, decided from the ports.
 
-    Section 5.3 leaves one window open to both splits: the window that ends
-    at the drain point, when that round closed before the request. It is an
-    ordinary window if it started before the request and the final window
-    otherwise. The window starts once its last round has closed and the
-    readout of the window before it has ended, and that readout ends shortly
-    before the previous record's last beat, so the start lies in
-    [lo, hi] below. The rule decides when the request is outside that range.
-    A decided split that the design did not take is a failure. Returns
-    {(stream, first round): started after the request} for the model.
+    The window that ends at the drain point may be ordinary or final when
+    its last round closed before the request. Section 5.3 decides it from
+    the cycles Q, C, E and L (split_rule), and a decided split that the
+    design did not take is a failure. A round closed by the IDLE timeout has
+    no closing beat, so only the L figure applies to it. A swap counts as
+    possibly pending when a SWAP write was accepted after the previous
+    window's last round closed (the stream start for the first window) and
+    before the request can have reached the sequencer. Returns {(stream,
+    first round): final} for the model's replay.
     """
     dut = [r for r in records_in(log, span) if r.complete]
     by_window = {(view.stream, view.number): record
                  for record, view in pair_windows(dut, model.windows)}
     width = model.config.w if model.config else 0
+    swaps = [w[0] for w in log.reg_writes
+             if inside(w[0], span) and w[1] == bx.REG_CTRL and w[2] & CTRL_SWAP
+             and w[3] & 1 and w[4] == OKAY]
     choices = {}
     for stream_number, request, point, closed_by_drain in model.drains:
         stream = model.all_streams[stream_number]
@@ -828,23 +855,28 @@ def drain_splits(outcome, model, log, span, segment):
         if not views:
             continue
         view = views[0]
-        closed = getattr(stream.rounds[point], "closed_at", request)
+        last_round = stream.rounds[point]
         previous = by_window.get((stream_number, view.number - 1))
-        if closed_by_drain:
-            lo = hi = closed
-        elif view.number == 0:
-            lo, hi = closed, closed + START_SLACK
-        elif previous is None:
-            lo, hi = None, None
-        else:
-            lo = max(closed, previous.last - READOUT_LAG)
-            hi = max(closed, previous.last) + START_SLACK
+        before = by_window.get((stream_number, view.number - 2))
+        since = stream.start
+        if view.number > 0:
+            earlier = [v for v in model.windows if v.stream == stream_number
+                       and v.number == view.number - 1]
+            since = (getattr(stream.rounds[earlier[0].last_round], "closed_at", None)
+                     if earlier else None)
+        close = None if closed_by_drain else getattr(last_round, "closing_beat", None)
+        figures = dict(
+            close=close,
+            engines_free=previous.first if previous else None,
+            previous_left=before.last if before else None,
+            swap_possible=since is None or any(
+                since <= cycle <= request + SPLIT_REQUEST_TRAVEL for cycle in swaps))
         if closed_by_drain:
             rule = True
-        elif lo is None:
-            rule = None
         else:
-            rule = True if lo > request else False if hi < request else None
+            rule = split_rule(request, close, last_round.overflow, view.number == 0,
+                              figures["engines_free"], figures["previous_left"],
+                              figures["swap_possible"])
 
         # the design's choice, from the header of its record of this window
         seen = None
@@ -859,27 +891,27 @@ def drain_splits(outcome, model, log, span, segment):
                     seen = False
                 break
 
+        closed_text = ("closed by the request" if closed_by_drain else
+                       f"closing beat in cycle {close}" if close is not None else
+                       "closed without a closing beat")
         where = (f"{outcome.name} segment {segment}: drain of stream {stream_number} "
                  f"requested in cycle {request}, window {view.number} (rounds "
-                 f"{view.first}..{point}, last round closed in cycle {closed})")
-        span_text = "unknown" if lo is None else f"{lo}..{hi}"
+                 f"{view.first}..{point}, last round {closed_text})")
+        figure_text = ", ".join(f"{key} {value}" for key, value in figures.items())
         if rule is not None and seen is not None and seen != rule:
             outcome.fail(f"{where}: wrong split, the design made it "
-                         f"{'the final' if seen else 'an ordinary'} window, but it "
-                         f"could start only in cycles {span_text}, "
-                         f"{'after' if rule else 'before'} the request, so the "
-                         f"window must be {'final' if rule else 'ordinary'}")
+                         f"{'the final' if seen else 'an ordinary'} window, but "
+                         f"section 5.3 gives {'the final' if rule else 'an ordinary'} "
+                         f"window ({figure_text})")
         choice = rule if rule is not None else seen
         if choice is not None:
             choices[(stream_number, view.first)] = choice
         outcome.drains.append(dict(segment=segment, stream=stream_number,
                                    window=view.number, first=view.first,
-                                   request=request, start=(lo, hi), rule=rule,
-                                   seen=seen))
+                                   request=request, rule=rule, seen=seen, **figures))
         if rule is None:
-            note(f"{where}: start in cycles {span_text}, the split is not decided "
-                 f"by the request, the design's "
-                 f"{'none' if seen is None else 'final' if seen else 'ordinary'} "
+            note(f"{where}: section 5.3 allows either split ({figure_text}), the "
+                 f"design's {'none' if seen is None else 'final' if seen else 'ordinary'} "
                  f"choice is taken")
     return choices
 
@@ -989,17 +1021,22 @@ def compare_responses(outcome, model, log, span):
 
 
 def deadline_starts(outcome):
-    """(record, deadline start) per matched record, section 12."""
+    """(record, deadline start) per matched record, section 12.
+
+    The readout of the window before a final window ends before that
+    window's record offers its first beat, so the later of the request and
+    that first beat is the latest the final window's deadline can start.
+    """
     starts = []
-    previous_last = {}
+    previous_first = {}
     for segment, i, record, view, model in outcome.matched:
         key = (segment, view.stream)
         if view.final:
-            start = max(view.drain_cycle, previous_last.get(key, view.drain_cycle))
+            start = max(view.drain_cycle, previous_first.get(key, view.drain_cycle))
         else:
             start = view.stamp
         starts.append((record, view, start))
-        previous_last[key] = record.last
+        previous_first[key] = record.first
     return starts
 
 
@@ -1201,13 +1238,14 @@ def matrix_from_row_words(words_by_index, n, m, groups, ncp):
 # Synthetic log for checking the checker
 # =============================================================================
 
-def synthetic_log(img, beats, delay=3000, drain_start=None):
+def synthetic_log(img, beats, delay=3000, drain_start=None, drain_after=2 * PERIOD):
     """Port log of an ideal run built without a simulator.
 
     The image, swap and enable are placed on consecutive cycles, the beats
-    follow, a drain ends the stream, and every record the model produces
-    leaves ``delay`` cycles after its deadline start. ``drain_start`` is
-    handed to the model that makes the records.
+    follow, a drain ends the stream ``drain_after`` cycles after the last
+    beat, and every record the model produces leaves ``delay`` cycles after
+    its deadline start. ``drain_start`` is handed to the model that makes
+    the records.
     """
     log = Log()
     log.runs = [0]
@@ -1223,7 +1261,7 @@ def synthetic_log(img, beats, delay=3000, drain_start=None):
     log.go = cycle + 8
     for beat in beats:
         log.beats.append((log.go + beat.cycle, beat.tdata, beat.tuser, beat.tlast))
-    drain = log.beats[-1][0] + 2 * PERIOD
+    drain = log.beats[-1][0] + drain_after
     log.reg_writes.append((drain, bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN, 0xF, OKAY))
     end = drain + 4 * BOUND
     log.done = dict(cycle=end, errors=0, records=0, lost=0)
@@ -1450,7 +1488,7 @@ def latency_register_range(outcome):
     An ordinary window's latency is known exactly. A final window's deadline
     start is the later of the drain request and the end of the previous
     window's readout, which is not seen at the ports, so its latency lies
-    between the figure measured from the previous record's last beat and
+    between the figure measured from the previous record's first beat and
     the one measured from the drain request.
     """
     starts = deadline_starts(outcome)
