@@ -429,6 +429,40 @@ def test_late_drain(sims):
     check(outcome)
 
 
+# Drains at the edges of the split figures of interface section 5.3, one
+# after every twelfth round, so each drain point ends a full window. The
+# first and second drains are decided (final, ordinary), the others fall one
+# cycle inside an edge, where either split is allowed.
+SPLIT_EDGES = ((te.SPLIT_AFTER_CLOSE, True), (te.SPLIT_CLOSE_MARGIN, False),
+               (te.SPLIT_AFTER_CLOSE + 1, None), (te.SPLIT_CLOSE_MARGIN - 1, None))
+
+
+@functools.lru_cache(maxsize=None)
+def plan_drain_split_edges():
+    img = te.make_image("gross", 12, 6, 0.30)
+    source = te.stream("gross", 12 * len(SPLIT_EDGES), stim.SEEDS["nominal"], 0.30)
+    script = te.Script().start(img)
+    for index, (offset, _) in enumerate(SPLIT_EDGES):
+        script.drain(close_of(source, 12 * index + 11) + offset)
+    script.poll(bx.REG_CTRL, te.CTRL_DRAIN, 0)
+    script.finish(drain=False, settle=64)
+    return te.Plan("drain_split_edges", script, source.beats)
+
+
+def test_drain_split_edges(sims):
+    outcome = sims.run(plan_drain_split_edges(), latency_limit=BOUND)
+    placed = [(d["request"] - d["close"] if d["close"] is not None else None, d["rule"])
+              for d in outcome.drains]
+    if placed != list(SPLIT_EDGES):
+        outcome.fail(f"drains placed at (Q - C, rule) {placed}, expected {list(SPLIT_EDGES)}")
+    finals = [h for h in headers(outcome) if h["final"]]
+    te.note(f"{outcome.name}: final windows at rounds "
+            f"{[h['tag'] for h in finals]}, drains {placed}")
+    if outcome.last_read(bx.REG_CTRL) & te.CTRL_DRAIN:
+        outcome.fail("the last drain never completed")
+    check(outcome)
+
+
 # =============================================================================
 # Ring overflow
 # =============================================================================

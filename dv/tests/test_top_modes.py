@@ -195,6 +195,9 @@ def test_restarts(sims):
         if not any(h[f"unconv_{name}"] for h in heads):
             outcome.fail(f"every window converged type {name.upper()}, the sigma no "
                          f"longer reaches the restarts")
+    if not any(h[f"restart_{name}"] == RESTARTS["restarts"] for h in heads for name in "xz"):
+        outcome.fail(f"no window made all {RESTARTS['restarts']} restarts, the limit was "
+                     f"not reached")
 
     # the model ended some run on oscillation, so the short window was used
     ended = [run["end"] for model in outcome.models for view in model.windows
@@ -638,6 +641,8 @@ def check_worst(outcome, w, bp):
         outcome.fail("a window converged, the run is no longer the worst case")
     if not any(h["budget_x"] or h["budget_z"] for h in heads):
         outcome.fail("no window was budget-limited")
+    if not any(h["restart_x"] or h["restart_z"] for h in heads):
+        outcome.fail("no window restarted, so no restart drain was timed")
     if not any(h["final"] for h in heads):
         outcome.fail("no final window of the drain")
     if outcome.log.done:

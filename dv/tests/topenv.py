@@ -777,10 +777,26 @@ def evaluate(name, log, timed=False, latency_limit=None, overflow=None, replay=N
         if overflow is not None:
             hooks["overflow"] = functools.partial(overflow, number)
         model, budget = replay(log, span, timed, **hooks)
-        choices = drain_splits(outcome, model, log, span, number)
-        if any(model_choice(model, *key) != choice for key, choice in choices.items()):
-            hooks["drain_start"] = lambda stream, first: choices.get((stream, first))
+
+        # A split changes the windows after it, so each later drain is
+        # decided again on the replay that takes the earlier splits.
+        for _ in range(len(model.drains) + 2):
+            choices, events = drain_splits(outcome, model, log, span, number)
+            if all(model_choice(model, *key) == choice for key, choice in choices.items()):
+                break
+            hooks["drain_start"] = (lambda stream, first, choices=choices:
+                                    choices.get((stream, first)))
             model, budget = replay(log, span, timed, **hooks)
+        else:
+            events.append(("fail", f"{name} segment {number}: the drain splits did not "
+                                   f"settle over {len(model.drains) + 2} replays"))
+        for kind, item in events:
+            if kind == "fail":
+                outcome.fail(item)
+            elif kind == "drain":
+                outcome.drains.append(item)
+            else:
+                note(item)
         outcome.models.append(model)
         outcome.budget_limited += len(budget)
         compare_records(outcome, model, log, span, cut, number)
@@ -833,11 +849,14 @@ def drain_splits(outcome, model, log, span, segment):
     its last round closed before the request. Section 5.3 decides it from
     the cycles Q, C, E and L (split_rule), and a decided split that the
     design did not take is a failure. A round closed by the IDLE timeout has
-    no closing beat, so only the L figure applies to it. A swap counts as
+    no closing beat, so only the L figure applies to it. When the drain-point
+    round did not overflow, no overflowed round can have been waiting at the
+    request, since rounds overflow in order. A swap counts as
     possibly pending when a SWAP write was accepted after the previous
     window's last round closed (the stream start for the first window) and
     before the request can have reached the sequencer. Returns {(stream,
-    first round): final} for the model's replay.
+    first round): final} for the model's replay, and the failures, drains
+    and notes of this model as (kind, item) events.
     """
     dut = [r for r in records_in(log, span) if r.complete]
     by_window = {(view.stream, view.number): record
@@ -846,7 +865,7 @@ def drain_splits(outcome, model, log, span, segment):
     swaps = [w[0] for w in log.reg_writes
              if inside(w[0], span) and w[1] == bx.REG_CTRL and w[2] & CTRL_SWAP
              and w[3] & 1 and w[4] == OKAY]
-    choices = {}
+    choices, events = {}, []
     for stream_number, request, point, closed_by_drain in model.drains:
         stream = model.all_streams[stream_number]
         views = [v for v in model.windows if v.stream == stream_number
@@ -899,21 +918,22 @@ def drain_splits(outcome, model, log, span, segment):
                  f"{view.first}..{point}, last round {closed_text})")
         figure_text = ", ".join(f"{key} {value}" for key, value in figures.items())
         if rule is not None and seen is not None and seen != rule:
-            outcome.fail(f"{where}: wrong split, the design made it "
+            events.append(("fail", f"{where}: wrong split, the design made it "
                          f"{'the final' if seen else 'an ordinary'} window, but "
                          f"section 5.3 gives {'the final' if rule else 'an ordinary'} "
-                         f"window ({figure_text})")
+                         f"window ({figure_text})"))
         choice = rule if rule is not None else seen
         if choice is not None:
             choices[(stream_number, view.first)] = choice
-        outcome.drains.append(dict(segment=segment, stream=stream_number,
-                                   window=view.number, first=view.first,
-                                   request=request, rule=rule, seen=seen, **figures))
+        events.append(("drain", dict(segment=segment, stream=stream_number,
+                                     window=view.number, first=view.first,
+                                     request=request, rule=rule, seen=seen, **figures)))
         if rule is None:
-            note(f"{where}: section 5.3 allows either split ({figure_text}), the "
-                 f"design's {'none' if seen is None else 'final' if seen else 'ordinary'} "
-                 f"choice is taken")
-    return choices
+            events.append(("note", f"{where}: section 5.3 allows either split "
+                                   f"({figure_text}), the design's "
+                                   f"{'none' if seen is None else 'final' if seen else 'ordinary'}"
+                                   f" choice is taken"))
+    return choices, events
 
 
 def compare_records(outcome, model, log, span, cut, segment):
