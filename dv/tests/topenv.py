@@ -46,6 +46,12 @@ START = 32
 ITER_CYCLES = 144
 RING_ROUNDS = 24
 
+# Wall-clock limit of a simulation. The cycle watchdog ends a hung run, so
+# the limit only has to allow the slowest simulation speed seen on a loaded
+# machine (about 100 cycles per second).
+SIM_SECONDS_MIN = 1800
+SIM_CYCLES_PER_SECOND_MIN = 50
+
 # Drain split figures at the ports, interface section 5.3
 SPLIT_AFTER_CLOSE = 1        # Q <= C + 1 gives the final window
 SPLIT_BEFORE_READOUT = 47    # Q <= L - 47 gives the final window
@@ -623,8 +629,12 @@ class Outcome:
         return "\n".join(lines)
 
 
+def wall_limit(max_cycles):
+    return max(SIM_SECONDS_MIN, max_cycles // SIM_CYCLES_PER_SECOND_MIN)
+
+
 def simulate(binary, name, script, beats=(), bp=0, seed=1, max_cycles=None,
-             timeout=1800):
+             timeout=None):
     """Run tb_top on a script and beats; return (log, seconds)."""
     folder = RUNS / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -636,6 +646,7 @@ def simulate(binary, name, script, beats=(), bp=0, seed=1, max_cycles=None,
     last = max((b.cycle for b in beats), default=0)
     if max_cycles is None:
         max_cycles = max(script.cycles, script.go_at + last) + 3 * BOUND + 10000
+    timeout = timeout or wall_limit(max_cycles)
     started = time.time()
     code, text = vsim.run(binary, [f"host={host_path}", f"stim={stim_path}",
                                    f"out={out_path}", f"bp={bp}", f"seed={seed}",
@@ -1350,7 +1361,7 @@ def build_top_shared(name):
 
 
 def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
-                    max_cycles=None, timeout=1800):
+                    max_cycles=None, timeout=None):
     """simulate() with ram_seed as the Verilator seed of the initial state.
 
     The run starts from +verilator+rand+reset+2, so every RAM word and
@@ -1368,6 +1379,7 @@ def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
     last = max((b.cycle for b in beats), default=0)
     if max_cycles is None:
         max_cycles = max(script.cycles, script.go_at + last) + 3 * BOUND + 10000
+    timeout = timeout or wall_limit(max_cycles)
     command = [str(binary), f"+verilator+seed+{int(ram_seed)}", "+verilator+rand+reset+2",
                f"+host={host_path}", f"+stim={stim_path}", f"+out={out_path}",
                f"+bp={bp}", f"+seed={seed}", f"+max_cycles={max_cycles}"]
