@@ -99,26 +99,33 @@ synth:
 	bash syn/synth.sh $(BUILD)/synth
 
 # -----------------------------------------------------------------------------
-# Layout and gate level: OpenROAD flow on ASAP7 at reduced size, outside CI
+# Layout and gate level: OpenROAD flow on ASAP7 unit by unit, outside CI
 # -----------------------------------------------------------------------------
-# The flow runs in build/pnr from syn/pnr/config.mk. The check reads its
-# reports whether or not the flow finished, and either failure fails pnr.
-# The flow is run with -j1 because its synthesis rule has two targets, and
-# under -j2 two syntheses of the same design start at once.
+# Each unit of PNR_UNITS runs the flow in build/pnr/<unit> from
+# syn/pnr/config.mk. The check reads its reports whether or not the flow
+# finished, and either failure fails pnr. The flow is run with -j1 because
+# its synthesis rule has two targets, and under -j2 two syntheses of the
+# same design start at once.
+PNR_UNITS    ?= tol_ingest
 PNR_CONFIG   := syn/pnr/config.mk
 PNR_WORK     := $(abspath $(BUILD)/pnr)
-PNR_FLOW      = TMPDIR=/tmp $(MAKE) -j1 -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
-                DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_WORK)
-GATE_NETLIST ?= $(PNR_WORK)/results/asap7/tol_top/base/1_2_yosys.v
+PNR_FLOW      = TMPDIR=/tmp $(MAKE) -j1 -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_WORK)/$(1) TOL_UNIT=$(1)
+GATE_NETLIST ?= $(PNR_WORK)/tol_top/results/asap7/tol_top/base/1_2_yosys.v
 
 pnr:
-	mkdir -p $(PNR_WORK)
-	flow=0; $(PNR_FLOW) || flow=$$?; \
-	$(PYTHON) syn/pnr/check.py $(PNR_WORK) $(PNR_CONFIG) syn/tol_top.sdc && [ $$flow -eq 0 ]
+	status=0; \
+	for unit in $(PNR_UNITS); do \
+	  mkdir -p $(PNR_WORK)/$$unit; \
+	  flow=0; $(call PNR_FLOW,$$unit) || flow=$$?; \
+	  $(PYTHON) syn/pnr/check.py $(PNR_WORK)/$$unit $(PNR_CONFIG) syn/tol_top.sdc $$unit \
+	    && [ $$flow -eq 0 ] || status=1; \
+	done; \
+	exit $$status
 
 gate:
-	mkdir -p $(PNR_WORK)
-	$(PNR_FLOW) synth
+	mkdir -p $(PNR_WORK)/tol_top
+	$(call PNR_FLOW,tol_top) synth
 	$(PYTHON) dv/tb/gate_run.py $(GATE_NETLIST) $(PNR_CONFIG) $(BUILD)/gate
 
 clean:

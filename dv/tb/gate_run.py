@@ -52,11 +52,22 @@ def cell_models():
     return models
 
 
+def macro_models():
+    """The project's own models of the platform RAM macros."""
+    listing = ROOT / "rtl" / "tol_macros.f"
+    models = [ROOT / line.strip() for line in listing.read_text().splitlines()
+              if line.strip() and not line.startswith("//")]
+    missing = [str(m) for m in models if not m.exists()]
+    if missing or not models:
+        raise SystemExit(f"gate: macro models missing: {missing or listing}")
+    return models
+
+
 def build(netlist, out):
     vvp = out / "tb_gate.vvp"
     cmd = ["iverilog", "-g2012", "-s", "tb_gate", "-o", str(vvp),
            str(ROOT / "rtl" / "tol_pkg.sv"), str(ROOT / "dv" / "tb" / "tb_gate.sv"),
-           str(netlist)] + [str(m) for m in cell_models()]
+           str(netlist)] + [str(m) for m in cell_models() + macro_models()]
     log = out / "build.log"
     with open(log, "w") as handle:
         result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT)

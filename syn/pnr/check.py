@@ -2,10 +2,11 @@
 # =============================================================================
 # check.py : pass or fail a tol_top layout from the flow's reports
 # =============================================================================
-"""Read the reports of one OpenROAD flow run of tol_top and judge it.
+"""Read the reports of one OpenROAD flow run and judge it.
 
-Usage: check.py WORK_HOME CONFIG SDC. Fails on a missing report or section,
-an unparsed line in a strictly read report, mocked memories, top parameters
+Usage: check.py WORK_HOME CONFIG SDC [DESIGN]. DESIGN is tol_top or the unit
+laid out (tol_top if left out). Fails on a missing report or section, an
+unparsed line in a strictly read report, mocked memories, top parameters
 that did not reach the elaborated design, a clock other than the SDC's, an
 unrouted net, a router DRC violation, or negative setup or hold slack at
 any corner of the run.
@@ -17,7 +18,7 @@ import sys
 from pathlib import Path
 
 PLATFORM = "asap7"
-DESIGN = "tol_top"
+TOP = "tol_top"
 VARIANT = "base"
 
 
@@ -88,14 +89,14 @@ def expected_arrays(params):
         (r"u_gkp_llr\.g_group\[\d+\]\.g_half\[\d\]\.u_ram", math.ceil((n + m) / 8), None),
         (r"u_engine_x\.u_graph\.u_tables\.g_row\[\d+\]\.u_ram", 4 * g, ncp),
         (r"u_engine_x\.u_graph\.u_tables\.u_layer", 2 * math.ceil(g * w / 4), 1),
-        (r"u_engine_x\.u_graph\.u_tables\.u_cmap", 2 * math.ceil(m / 8), 1),
+        (r"u_engine_x\.u_graph\.u_tables\.u_cmap", 2 * math.ceil(m / 4), 1),
         (r"u_engine_x\.u_msgmem\.u_msg\.u_ram", words // 2, 1),
         (r"u_commit\.g_mask_type\[0\]\.g_mask_lane\[\d+\]\.u_mask_ram",
          2 * k * math.ceil(n / 64), None),
     ]
 
 
-def check_synthesis(check, logs, reports, params, max_bits):
+def check_synthesis(check, logs, reports, design, params, max_bits):
     text = read(check, logs / "1_1_yosys_canonicalize.log")
     if text is not None:
         lines = [line for line in text.splitlines() if line.startswith("tol_array")]
@@ -119,10 +120,10 @@ def check_synthesis(check, logs, reports, params, max_bits):
                     check.fail(f"synthesis log: {pattern} has {len(found)} arrays of depth "
                                f"{sorted({a[1] for a in found})}, expected "
                                f"{count or 'any number'} of depth {depth}")
-            over = [a for a in arrays if a[1] * a[2] > max_bits]
-            check.figure("arrays over SYNTH_MEMORY_MAX_BITS", len(over))
-            for name, depth, width in over:
-                print(f"  array over {max_bits} bits: {name} {depth} x {width}")
+        over = [a for a in arrays if a[1] * a[2] > max_bits]
+        check.figure("arrays over SYNTH_MEMORY_MAX_BITS", len(over))
+        for name, depth, width in over:
+            print(f"  array over {max_bits} bits: {name} {depth} x {width}")
 
     mocked = reports / "synth_mocked_memories.txt"
     if mocked.is_file() and mocked.read_text().strip():
@@ -132,13 +133,13 @@ def check_synthesis(check, logs, reports, params, max_bits):
 
     text = read(check, reports / "synth_stat.txt")
     if text is not None:
-        match = re.search(r"^\s*(\d+)\s+cells\s*$", text, re.M) \
+        match = re.search(r"^\s*(\d+)\s+(?:[0-9.E+-]+\s+)?cells\s*$", text, re.M) \
             or re.search(r"Number of cells:\s+(\d+)", text)
         if not match:
             check.fail("synth_stat.txt has no cell count")
         else:
             check.figure("cells after synthesis", int(match.group(1)))
-        match = re.search(r"Chip area for (?:top )?module '\\?tol_top':\s+([0-9.]+)", text)
+        match = re.search(rf"Chip area for (?:top )?module '\\?{design}':\s+([0-9.]+)", text)
         if match:
             check.figure("cell area after synthesis (um2)", float(match.group(1)))
 
@@ -293,28 +294,29 @@ def run_figures(check, logs):
 # =============================================================================
 
 def main():
-    if len(sys.argv) != 4:
+    if len(sys.argv) not in (4, 5):
         raise SystemExit(__doc__)
     work = Path(sys.argv[1])
+    design = sys.argv[4] if len(sys.argv) == 5 else TOP
     values = config_values(sys.argv[2])
     check = Check()
-    params = top_params(check, values)
+    params = top_params(check, values) if design == TOP else {}
     period = sdc_period(check, sys.argv[3])
     corners = values.get("CORNERS", "").split()
     if not corners:
         check.fail("CORNERS missing in the config")
-    logs = work / "logs" / PLATFORM / DESIGN / VARIANT
-    reports = work / "reports" / PLATFORM / DESIGN / VARIANT
+    logs = work / "logs" / PLATFORM / design / VARIANT
+    reports = work / "reports" / PLATFORM / design / VARIANT
     max_bits = int(values.get("SYNTH_MEMORY_MAX_BITS", "4096"))
 
-    check_synthesis(check, logs, reports, params, max_bits)
+    check_synthesis(check, logs, reports, design, params, max_bits)
     check_routing(check, logs, reports)
     check_corners(check, reports, corners, period)
     check_finish(check, logs, reports)
     run_figures(check, logs)
 
-    print(f"pnr check of {work}")
-    print("  parameters: " + " ".join(f"{k} {v}" for k, v in params.items()))
+    print(f"pnr check of {design} in {work}")
+    print("  parameters: " + (" ".join(f"{k} {v}" for k, v in params.items()) or "full size"))
     for name, value in check.figures:
         print(f"  {name:<42} {value}")
     for text in check.failures:

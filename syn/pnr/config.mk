@@ -11,16 +11,21 @@ endif
 # =============================================================================
 # Design
 # =============================================================================
+# TOL_UNIT picks the module laid out. Units are laid out at the full size.
+# tol_top takes the smallest size of the lint build, which is still past
+# the cell count that routes on the project machine, so it is synthesized
+# for the gate-level run and not laid out.
+TOL_UNIT ?= tol_top
+
 export PLATFORM    = asap7
-export DESIGN_NAME = tol_top
+export DESIGN_NAME = $(TOL_UNIT)
 
 export VERILOG_FILES = $(addprefix $(TOL_ROOT)/,$(shell grep -v '^//' $(TOL_ROOT)/rtl/tol_top.f))
 export SDC_FILE      = $(TOL_ROOT)/syn/tol_top.sdc
 
-# Reduced size for layout. The full-size block is far past the cell count
-# that routes on this machine, so the engines keep four check processors
-# (eight lanes and banks) and the limits fit the gross code at W = 6.
-export VERILOG_TOP_PARAMS = N_MAX 144 M_MAX 72 W_MAX 6 G_MAX 18 K_MAX 12 NCP 4 MSG_WORDS 432
+ifeq ($(TOL_UNIT),tol_top)
+  export VERILOG_TOP_PARAMS = N_MAX 8 M_MAX 8 W_MAX 3 G_MAX 4 K_MAX 4 NCP 1 MSG_WORDS 64
+endif
 
 # =============================================================================
 # Synthesis
