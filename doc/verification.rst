@@ -437,43 +437,23 @@ test of ``test_top`` with ``TOL_LONG=1``, ``make model`` and ``make synth``.
 9.1 Layout
 ----------
 
-``make pnr`` runs ``tol_top`` through the OpenROAD flow on ASAP7 in
-``build/pnr``, from ``syn/pnr/config.mk`` and the constraints of
-``syn/tol_top.sdc`` (2,604 ps, separate minimum and maximum delays on every
-port, no timing exceptions). The flow synthesizes with the slang frontend and
-the ABC area script, and times every step at the WC and BC corners. The
-full-size block is too large to route on the project machine, so it is laid
-out at the reduced size of the following table. That size still holds the
-gross code at W = 6, with 18 groups of four rows per type.
+``make pnr`` runs the stock OpenROAD flow on ASAP7 once for every unit in
+``PNR_UNITS``, each in ``build/pnr/<unit>``, from ``syn/pnr/config.mk`` and
+the constraints of ``syn/tol_top.sdc`` (2,604 ps, separate minimum and
+maximum delays on every port, no timing exceptions). The unit is chosen by
+``TOL_UNIT`` in the config. Synthesis uses the slang frontend with
+``-noabc`` and the ABC area script, and every step is timed at the WC and BC
+corners. The RAM macros named in ``rtl/`` are given to the flow as LEF and
+Liberty views, with a halo of 2 um.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 20
-
-   * - Parameter
-     - Layout
-     - Full size
-   * - ``N_MAX``
-     - 144
-     - 1152
-   * - ``M_MAX``
-     - 72
-     - 576
-   * - ``W_MAX``
-     - 6
-     - 12
-   * - ``G_MAX``
-     - 18
-     - 36
-   * - ``K_MAX``
-     - 12
-     - 64
-   * - ``NCP``
-     - 4
-     - 32
-   * - ``MSG_WORDS``
-     - 432
-     - 1152
+The block is laid out unit by unit at the full size, because ``tol_top`` is
+far past the 40,000 cells that route on the project machine even at its
+smallest size. At the size of the lint build (``N_MAX`` 8, ``M_MAX`` 8,
+``W_MAX`` 3, ``G_MAX`` 4, ``K_MAX`` 4, ``NCP`` 1, ``MSG_WORDS`` 64) the flow
+synthesizes it to 320,977 cells, 59,728 of them flops, in 18 minutes and
+4.5 GB. The window ring, the GKP lanes and the check processors hold most of
+the flops, and the GKP lanes and the check-processor pipelines do not shrink
+with the parameters.
 
 Two hooks of the flow feed the check. ``syn/pnr/arrays.tcl`` prints the shape
 of every elaborated array into the synthesis log, and ``syn/pnr/corners.tcl``
@@ -483,36 +463,53 @@ then fails the run on any of the following:
 
 1. a missing report or report section, or a line of the corner or DRC report
    that it cannot parse,
-2. array depths in the synthesis log that do not follow from the parameters,
+2. for ``tol_top``, array depths in the synthesis log that do not follow from
+   the parameters,
 3. arrays shrunk to one row by the flow's memory mock,
 4. a clock period other than the one in the SDC,
 5. an unrouted signal net or a violation left by the detailed router,
 6. negative setup or hold slack at WC or BC.
 
-The flow refuses an array above 4,096 bits. At the layout size 33 arrays are
-larger (the window ring banks, the message memory, the update logs, the check
-processor results, the message banks, the row tables and the ingest item
-queue), and even the smallest legal size keeps two update logs and the item
-queue above the limit. Until those arrays map to the platform's macros, the
-flow runs only with ``TOL_MOCK_MEMORIES=1``, which shrinks each of them to one
-row, and the check fails such a run because it is not a layout of the whole
-design.
+RESULTS_PLACEHOLDER
 
 9.2 Gate level
 --------------
 
-``make gate`` synthesizes the layout configuration with the flow and simulates
-its netlist (``1_2_yosys.v``) in Icarus with the ASAP7 RVT cell models and
-``empty.v``, every flop starting at X. The testbench ``dv/tb/tb_gate.sv``
+``make gate`` synthesizes ``tol_top`` at the lint size with the flow
+(``TOL_UNIT=tol_top``) and simulates its netlist (``1_2_yosys.v``) in Icarus
+with the ASAP7 RVT cell models, ``empty.v`` and the project's models of the
+RAM macros, every flop starting at X. The testbench ``dv/tb/tb_gate.sv``
 reads the host scripts and writes the port log of ``tb_top``, so
 ``dv/tb/gate_run.py`` runs the registers-after-reset plan of ``test_top`` on
-the netlist and replays the log on the model at the layout size. The plan
-reads every register after reset, writes and reads back registers over
-AXI4-Lite with strobes and error responses, raises and clears the interrupt
-from beats dropped without a stream, and exercises the table port responses
-and CRC. The testbench also requires every control output (stream ready and
-valid, ``o_m_tlast``, the AXI4-Lite and AXI4 ready, valid, response and last
-outputs, ``o_irq``) to be known in every cycle after reset, and no transfer
-to be offered in reset. A table load with rounds and records is not run at
-gate level, because a netlist with mocked memories does not hold the window
-ring or the message memories.
+the netlist and replays the log on the model at the lint size. The plan reads
+every register after reset, writes and reads back registers over AXI4-Lite
+with strobes and error responses, raises and clears the interrupt from beats
+dropped without a stream, and exercises the table port responses and CRC.
+
+From the first cycle out of reset the testbench requires every control
+output (stream ready and valid, ``o_m_tlast``, the AXI4-Lite and AXI4 ready,
+valid, response and last outputs, ``o_irq``) to be known in every cycle, and
+data and IDs to be known while their valid is asserted. No transfer may be
+offered in reset.
+
+The following table gives the result of the gate-level run (``make gate``).
+The run fails, because ``o_axi_rresp`` comes from the unreset data of the
+table read FIFO in ``tol_csr_table`` and is unknown whenever the head of that
+FIFO has not yet been written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Result
+   * - Netlist
+     - 320,977 cells, 14 ``fakeregfile_64x64`` macros
+   * - Simulated cycles, compile and run time
+     - 330 cycles, 56 s and 99 s
+   * - Comparison with the model
+     - 81 register reads, 11 register writes, 9 table writes and 2 table
+       reads, no mismatch
+   * - Control outputs unknown after reset
+     - ``o_axi_rresp`` in 320 of 321 cycles, every other control output
+       known

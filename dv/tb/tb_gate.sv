@@ -192,37 +192,22 @@ module tb_gate;
   // Control outputs known after reset
   // ===========================================================================
   // Checked at every rising edge from the first cycle out of reset, so a flop
-  // that reset does not reach shows up as an X on a handshake. A payload
-  // output (data, response, ID, last) must be known while its valid is
-  // asserted. While its valid is low it may hold a word of an unreset FIFO,
-  // so those cycles are counted and printed but are not errors.
-  wire [12:0] control = {
-    s_tready, m_tvalid, axil_awready, axil_wready, axil_bvalid, axil_arready, axil_rvalid,
-    axi_awready, axi_wready, axi_bvalid, axi_arready, axi_rvalid, irq
+  // that reset does not reach shows up as an X on a handshake. Data and IDs
+  // must be known while their valid is asserted.
+  wire [22:0] control = {
+    s_tready, m_tvalid, m_tlast, axil_awready, axil_wready, axil_bvalid, axil_bresp,
+    axil_arready, axil_rvalid, axil_rresp, axi_awready, axi_wready, axi_bvalid, axi_bresp,
+    axi_arready, axi_rvalid, axi_rresp, axi_rlast, irq
   };
 
-  wire [TDATA_OUT_W:0]          m_payload = {m_tlast, m_tdata};
-  wire [1:0]                    axil_b_payload = axil_bresp;
-  wire [AXIL_DATA_W+1:0]        axil_r_payload = {axil_rresp, axil_rdata};
-  wire [AXI_ID_W+1:0]           axi_b_payload = {axi_bid, axi_bresp};
-  wire [AXI_ID_W+AXI_DATA_W+2:0] axi_r_payload = {axi_rid, axi_rdata, axi_rresp, axi_rlast};
-
-  wire [4:0] payload_valid = {m_tvalid, axil_bvalid, axil_rvalid, axi_bvalid, axi_rvalid};
-  wire [4:0] payload_known = {
-    ^m_payload !== 1'bx,
-    ^axil_b_payload !== 1'bx,
-    ^axil_r_payload !== 1'bx,
-    ^axi_b_payload !== 1'bx,
-    ^axi_r_payload !== 1'bx
+  wire [3:0] data_valid = {m_tvalid, axil_rvalid, axi_bvalid, axi_rvalid};
+  wire [3:0] data_known = {
+    ^m_tdata !== 1'bx, ^axil_rdata !== 1'bx, ^axi_bid !== 1'bx, ^{axi_rid, axi_rdata} !== 1'bx
   };
 
   longint unsigned control_checks;
-  longint unsigned idle_unknown[5];
 
-  initial begin
-    control_checks = 0;
-    foreach (idle_unknown[i]) idle_unknown[i] = 0;
-  end
+  initial control_checks = 0;
 
   always @(posedge clk) begin
     if (rst_n && rst_n_q) begin
@@ -234,16 +219,10 @@ module tb_gate;
         x_errors = x_errors + 1;
         errors   = errors + 1;
       end
-      for (int i = 0; i < 5; i++) begin
-        if (payload_valid[i] === 1'b1 && !payload_known[i]) begin
-          if (x_errors < 10) begin
-            $display("ERROR: payload %0d unknown with its valid at cycle %0d", i, cycle);
-          end
-          x_errors = x_errors + 1;
-          errors   = errors + 1;
-        end else if (payload_valid[i] === 1'b0 && !payload_known[i]) begin
-          idle_unknown[i] = idle_unknown[i] + 1;
-        end
+      if ((data_valid & ~data_known) != 4'd0) begin
+        $display("ERROR: data unknown with its valid at cycle %0d: valid %b known %b", cycle,
+                 data_valid, data_known);
+        errors = errors + 1;
       end
     end
   end
@@ -948,9 +927,6 @@ module tb_gate;
     $fclose(out_fd);
     $display("tb_gate: %0d records, %0d errors, %0d unknown control cycles of %0d, %0d cycles",
              records, errors, x_errors, control_checks, cycle);
-    $display({"tb_gate: cycles with a payload unknown and its valid low: m_axis %0d, axil_b %0d, ",
-              "axil_r %0d, axi_b %0d, axi_r %0d"}, idle_unknown[4], idle_unknown[3],
-             idle_unknown[2], idle_unknown[1], idle_unknown[0]);
     if (errors != 0) $fatal(1, "tb_gate: %0d errors", errors);
     $finish;
   end
