@@ -470,7 +470,11 @@ then fails the run on any of the following:
 5. an unrouted signal net or a violation left by the detailed router,
 6. negative setup or hold slack at WC or BC.
 
-RESULTS_PLACEHOLDER
+The units of ``PNR_UNITS`` are ``tol_crc32``, ``tol_iterctl`` and
+``tol_ingest``, smallest first. No unit has been laid out yet, so there is
+no layout figure. The flow settings, the check and the gate-level run were
+run as described here, and the layout itself waited for a free slot of the
+machine's build limiter.
 
 9.2 Gate level
 --------------
