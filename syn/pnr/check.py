@@ -245,29 +245,35 @@ def check_corners(check, reports, corners, period):
         check.fail("design_is_routed reports unrouted nets")
 
 
-def check_finish(check, logs, reports):
+def check_finish(check, reports):
     text = read(check, reports / "6_finish.rpt")
-    if text is not None:
-        for section in ("finish report_worst_slack", "finish report_tns",
-                        "finish report_checks -path_delay max",
-                        "finish report_checks -path_delay min"):
-            if section not in text:
-                check.fail(f"6_finish.rpt has no section '{section}'")
-        for kind in ("max", "min"):
-            match = re.search(rf"^worst slack {kind} (-?[0-9.]+)", text, re.M)
-            if not match:
-                check.fail(f"6_finish.rpt has no 'worst slack {kind}' line")
-            elif float(match.group(1)) < 0:
-                check.fail(f"6_finish.rpt worst slack {kind} is {match.group(1)}")
+    if text is None:
+        return
+    for section in ("finish report_worst_slack", "finish report_tns",
+                    "finish report_checks -path_delay max",
+                    "finish report_checks -path_delay min"):
+        if section not in text:
+            check.fail(f"6_finish.rpt has no section '{section}'")
 
+    # The flow reports the worst setup slack only. Hold is read per corner
+    # from 6_corners.rpt.
+    match = re.search(r"^worst slack max (-?[0-9.]+)", text, re.M)
+    if not match:
+        check.fail("6_finish.rpt has no 'worst slack max' line")
+    elif float(match.group(1)) < 0:
+        check.fail(f"6_finish.rpt worst slack max is {match.group(1)}")
+
+
+def check_area(check, logs):
     text = read(check, logs / "6_report.log")
-    if text is not None:
-        match = re.search(r"Design area ([0-9.]+) u\^2 ([0-9.]+)% utilization", text)
-        if not match:
-            check.fail("6_report.log has no design area line")
-        else:
-            check.figure("design area (um2)", float(match.group(1)))
-            check.figure("utilization (%)", float(match.group(2)))
+    if text is None:
+        return
+    match = re.search(r"^Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization", text, re.M)
+    if not match:
+        check.fail("6_report.log has no design area line")
+    else:
+        check.figure("design area (um2)", float(match.group(1)))
+        check.figure("utilization (%)", float(match.group(2)))
 
 
 def run_figures(check, logs):
@@ -312,7 +318,8 @@ def main():
     check_synthesis(check, logs, reports, design, params, max_bits)
     check_routing(check, logs, reports)
     check_corners(check, reports, corners, period)
-    check_finish(check, logs, reports)
+    check_finish(check, reports)
+    check_area(check, logs)
     run_figures(check, logs)
 
     print(f"pnr check of {design} in {work}")
