@@ -451,9 +451,8 @@ far past the 40,000 cells that route on the project machine even at its
 smallest size. At the size of the lint build (``N_MAX`` 8, ``M_MAX`` 8,
 ``W_MAX`` 3, ``G_MAX`` 4, ``K_MAX`` 4, ``NCP`` 1, ``MSG_WORDS`` 64) the flow
 synthesizes it to 320,977 cells, 59,728 of them flops, in 18 minutes and
-4.5 GB. The window ring, the GKP lanes and the check processors hold most of
-the flops, and the GKP lanes and the check-processor pipelines do not shrink
-with the parameters.
+4.5 GB. Of the flops, 11,180 are in ``tol_window``, 9,345 in
+``tol_gkp_llr`` and 7,273 in the ``tol_cnp`` of each engine.
 
 Two hooks of the flow feed the check. ``syn/pnr/arrays.tcl`` prints the shape
 of every elaborated array into the synthesis log, and ``syn/pnr/corners.tcl``
@@ -471,10 +470,45 @@ then fails the run on any of the following:
 6. negative setup or hold slack at WC or BC.
 
 The units of ``PNR_UNITS`` are ``tol_crc32``, ``tol_iterctl`` and
-``tol_ingest``, smallest first. No unit has been laid out yet, so there is
-no layout figure. The flow settings, the check and the gate-level run were
-run as described here, and the layout itself waited for a free slot of the
-machine's build limiter.
+``tol_ingest``, smallest first. Only ``tol_crc32`` has been laid out to the
+end. The following table gives its figures from ``make pnr``, as printed by
+the check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - ``tol_crc32``
+   * - Cells after synthesis
+     - 1,649
+   * - Instances after layout (with tap and fill cells)
+     - 4,577
+   * - Design area, utilization
+     - 248 um2, 42 %
+   * - Setup WNS and TNS at WC
+     - +1,411.1 ps, 0
+   * - Hold WNS and TNS at WC
+     - +50.1 ps, 0
+   * - Setup WNS and TNS at BC
+     - +1,636.5 ps, 0
+   * - Hold WNS and TNS at BC
+     - +41.4 ps, 0
+   * - Router DRC violations
+     - 0
+   * - Unrouted signal nets
+     - 0 of 1,821
+   * - Run time of the flow steps
+     - 9.1 min
+   * - Peak memory of a step
+     - 1.35 GB
+   * - Check
+     - pass
+
+``tol_iterctl`` (6,600 cells after synthesis) was stopped in detailed
+routing, and ``tol_ingest`` was not started. The layout waited an hour for a
+free slot of the machine's build limiter, and the remaining time did not
+cover them. The other units, and ``tol_top`` as a whole, have no layout.
 
 9.2 Gate level
 --------------
@@ -496,8 +530,9 @@ valid, response and last outputs, ``o_irq``) to be known in every cycle, and
 data and IDs to be known while their valid is asserted. No transfer may be
 offered in reset.
 
-The following table gives the result of the gate-level run (``make gate``).
-The run fails, because ``o_axi_rresp`` comes from the unreset data of the
+The following table gives the result of the gate-level run. Its two steps,
+the flow's synthesis of ``tol_top`` at the lint size and ``gate_run.py``,
+were run one at a time with the commands of ``make gate``. The run fails, because ``o_axi_rresp`` comes from the unreset data of the
 table read FIFO in ``tol_csr_table`` and is unknown whenever the head of that
 FIFO has not yet been written.
 
