@@ -530,9 +530,10 @@ valid, response and last outputs, ``o_irq``) to be known in every cycle, and
 data and IDs to be known while their valid is asserted. No transfer may be
 offered in reset.
 
-The following table gives the result of the gate-level run. Its two steps,
-the flow's synthesis of ``tol_top`` at the lint size and ``gate_run.py``,
-were run one at a time with the commands of ``make gate``. The run fails, because ``o_axi_rresp`` comes from the unreset data of the
+The following table gives the result of the gate-level run. The two steps of
+``make gate`` were run by hand, the flow's synthesis of ``tol_top`` with the
+lint-size parameters given on the command line and then ``gate_run.py`` on
+its netlist. The run fails, because ``o_axi_rresp`` comes from the unreset data of the
 table read FIFO in ``tol_csr_table`` and is unknown whenever the head of that
 FIFO has not yet been written.
 
