@@ -507,8 +507,8 @@ the check.
 
 ``tol_iterctl`` (6,600 cells after synthesis) was stopped in the second
 iteration of detailed routing, after the first had left 951 violations. At
-global routing its setup slack was +206.7 ps and its hold slack +12.1 ps at
-the flow's default corner, and the steps until then took 11.1 minutes.
+global routing its setup slack was +206.7 ps and its hold slack +12.1 ps in
+the flow's metrics, and the steps until then took 11.1 minutes.
 ``tol_ingest`` was not started. The layout waited an hour for a
 free slot of the machine's build limiter, and the remaining time did not
 cover them. The other units, and ``tol_top`` as a whole, have no layout.
