@@ -192,12 +192,19 @@ module tb_gate;
   // Control outputs known after reset
   // ===========================================================================
   // Checked at every rising edge from the first cycle out of reset, so a flop
-  // that reset does not reach shows up as an X on a handshake.
+  // that reset does not reach shows up as an X on a handshake. Data and IDs
+  // must be known while their valid is asserted.
   wire [22:0] control = {
     s_tready, m_tvalid, m_tlast, axil_awready, axil_wready, axil_bvalid, axil_bresp,
     axil_arready, axil_rvalid, axil_rresp, axi_awready, axi_wready, axi_bvalid, axi_bresp,
     axi_arready, axi_rvalid, axi_rresp, axi_rlast, irq
   };
+
+  wire [3:0] data_valid = {m_tvalid, axil_rvalid, axi_bvalid, axi_rvalid};
+  wire [3:0] data_known = {
+    ^m_tdata !== 1'bx, ^axil_rdata !== 1'bx, ^axi_bid !== 1'bx, ^{axi_rid, axi_rdata} !== 1'bx
+  };
+
   longint unsigned control_checks;
 
   initial control_checks = 0;
@@ -211,6 +218,11 @@ module tb_gate;
         end
         x_errors = x_errors + 1;
         errors   = errors + 1;
+      end
+      if ((data_valid & ~data_known) != 4'd0) begin
+        $display("ERROR: data unknown with its valid at cycle %0d: valid %b known %b", cycle,
+                 data_valid, data_known);
+        errors = errors + 1;
       end
     end
   end
