@@ -192,18 +192,41 @@ def synthesis_off(source):
     return lines
 
 
+def function_lines(source, function):
+    """Return the lines of every body of the named function, header to endfunction."""
+    lines = set()
+    header = re.compile(rf"^\s*function\b.*\b{re.escape(function)}\s*\(")
+    inside = False
+    for number, text in enumerate(source, 1):
+        if not inside and header.search(text):
+            inside = True
+        if inside:
+            lines.add(number)
+            if re.match(r"^\s*endfunction\b", text):
+                inside = False
+    return lines
+
+
 def excluded_by(row, name, line, source, off_lines):
     if row["file"] not in ("*", name):
         return False
     what = row["what"]
     if what == "ifndef SYNTHESIS":
         return line in off_lines
+    if what.startswith("function "):
+        key = (name, what)
+        if key not in _FUNCTIONS:
+            _FUNCTIONS[key] = function_lines(source, what.split(None, 1)[1])
+        return line in _FUNCTIONS[key]
     if what.isdigit():
         return line == int(what)
     if len(what) > 2 and what.startswith("/") and what.endswith("/"):
         return 0 < line <= len(source) and re.search(what[1:-1], source[line - 1]) is not None
     raise ReportError(f"exclusions.tsv:{row['number']}: {what!r} is not a line, "
-                      f"/pattern/ or 'ifndef SYNTHESIS'")
+                      f"/pattern/, 'function NAME' or 'ifndef SYNTHESIS'")
+
+
+_FUNCTIONS = {}
 
 
 # =============================================================================
@@ -237,6 +260,11 @@ def code_figures(points, rows, errors):
         if hits:
             for row in hits:
                 row["points"] += 1
+                # a function excluded as elaboration-only must never run
+                if row["what"].startswith("function ") and entry["count"] > 0:
+                    errors.append(f"exclusions.tsv:{row['number']}: {name}:{line} is "
+                                  f"excluded as {row['what']!r} but was reached "
+                                  f"{entry['count']} times")
             figure["excluded"] += 1
             continue
         hit = entry["count"] > 0

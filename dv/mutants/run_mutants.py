@@ -7,9 +7,11 @@
 Usage: run_mutants.py [--jobs N] [UNIT ...]  (default: the units of ci_units.txt)
 
 Every copy is made and elaborated first, then the mutants' tests run N at a
-time (default JOBS from the environment, or 4), longest first. Rows whose test
-builds tb_engine or tb_top run on two of the N workers, because vsim.py lets
-those builds run one at a time (TOL_HEAVY_BUILDS). Testbenches are
+time (default JOBS from the environment, or 4), longest first. A row whose
+test builds tb_engine or tb_top is started only while fewer than
+TOL_HEAVY_BUILDS such rows run (default 1, 0 for half of N), because each
+build needs about a gigabyte, and a free worker meanwhile takes the next
+light row. Testbenches are
 built through dv/tests/vsim.py, so a testbench whose sources the mutant does
 not touch is built once and shared by every mutant and by a plain make test.
 A mutant is killed when its test fails. A mutant whose file does not
@@ -23,6 +25,7 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -88,7 +91,12 @@ def run(row):
     seconds = time.time() - started
     if "verilator build of" in result.stdout:
         return "no build", seconds
-    return ("killed" if result.returncode != 0 else "survived"), seconds
+    # only failed tests kill; an interrupted or empty pytest run does not
+    if result.returncode == 1:
+        return "killed", seconds
+    if result.returncode == 0:
+        return "survived", seconds
+    return f"pytest exited with {result.returncode}", seconds
 
 
 HEAVY_TESTS = ("test_engine", "test_top")
@@ -137,20 +145,48 @@ def main():
     outcomes = {row["id"]: (prepared[row["id"]], 0.0) for row in rows
                 if prepared[row["id"]] is not None}
 
-    # Heavy builds wait for one another in vsim, so the rows that need them
-    # get their own two workers and never hold up the rest.
-    lanes = [sorted([row for row in ready if heavy(row)], key=weight, reverse=True),
-             sorted([row for row in ready if not heavy(row)], key=weight, reverse=True)]
-    heavy_workers = min(2, max(1, args.jobs // 2)) if lanes[0] else 0
-    workers = [heavy_workers, max(1, args.jobs - heavy_workers)]
-    pools = [ThreadPoolExecutor(max_workers=count) for count in workers if count]
-    futures = {}
-    for pool, lane in zip(pools, [lane for lane, count in zip(lanes, workers) if count]):
-        futures.update({row["id"]: pool.submit(run, row) for row in lane})
-    for key, future in futures.items():
-        outcomes[key] = future.result()
-    for pool in pools:
-        pool.shutdown()
+    # Heavy rows first, at most heavy_limit at once; a worker that may not
+    # start one takes the longest light row instead.
+    heavy_rows = sorted([row for row in ready if heavy(row)], key=weight, reverse=True)
+    light_rows = sorted([row for row in ready if not heavy(row)], key=weight, reverse=True)
+    heavy_limit = int(os.environ.get("TOL_HEAVY_BUILDS", "1") or 0)
+    if heavy_limit <= 0:
+        heavy_limit = max(1, args.jobs // 2)
+    condition = threading.Condition()
+    running = [0]
+
+    def next_row():
+        with condition:
+            while True:
+                if heavy_rows and running[0] < heavy_limit:
+                    running[0] += 1
+                    return heavy_rows.pop(0), True
+                if light_rows:
+                    return light_rows.pop(0), False
+                if not heavy_rows:
+                    return None, False
+                condition.wait()
+
+    def worker():
+        while True:
+            row, is_heavy = next_row()
+            if row is None:
+                return
+            try:
+                outcomes[row["id"]] = run(row)
+            except Exception as error:  # a crash of the runner is no kill
+                outcomes[row["id"]] = (f"runner error: {error}", 0.0)
+            finally:
+                if is_heavy:
+                    with condition:
+                        running[0] -= 1
+                        condition.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
     failures = 0
     excused = 0

@@ -56,9 +56,17 @@ required to have points.
 
 Exclusions are listed in `exclusions.tsv`, one row per rule with the file
 (`*` for every file), the line, and the reason. The line is a line number, a
-`/regular expression/` matched against the source line of the point, or
+`/regular expression/` matched against the source line of the point,
 `ifndef SYNTHESIS`, which takes every point inside an `` `ifndef SYNTHESIS``
-block. The report gives the number of points each row removed.
+block, or `function NAME`, which takes every point from the header of that
+function to its `endfunction`. The report gives the number of points each row
+removed.
+
+A `function` row is used only for a constant function, one that sizes an
+instance at elaboration and is never called while a testbench runs. Verilator
+still places points in it, and they can never be reached. The report fails
+when a point of such a row was reached, because the row would then hide live
+code.
 
 ## 4 Cover points
 
