@@ -359,9 +359,40 @@ points. ``dv/coverage/README.md`` lists the partial figures.
 ========================
 
 ``.ci/run`` installs the Python packages and then runs the test command
-``make lint elab formal test mutants``, one target at a time, and fails on the
-first target that fails. On a machine of eight cores or more it sets
-``TOL_BUILD_JOBS`` to 4 and ``TOL_HEAVY_BUILDS`` to 2.
+``make lint elab formal test coverage mutants TOL_COVERAGE=1``. ``make
+formal`` is started in the background first, because its two proof processes
+leave most cores free, and the other targets follow one at a time. Every
+target runs even when an earlier one has failed, so one run shows every
+result, and CI fails when any target fails. The time and exit status of each
+target are kept in ``build/ci_times.txt``.
+
+With ``TOL_COVERAGE=1`` the suite of ``make test`` is built with coverage,
+and ``make coverage`` only merges and reports that run's data (section 7).
+Coverage therefore costs no second suite run, but every testbench of the
+suite is a coverage build. A coverage step that cannot run fails CI.
+
+The job counts are taken from the cores and the available memory of the
+machine, as the following table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Variable
+     - ``lint`` to ``coverage``
+     - ``mutants``
+   * - ``JOBS``
+     - 4 (2 below eight cores)
+     - cores less 2
+   * - ``TOL_BUILD_JOBS``
+     - 4 (2 below eight cores)
+     - 2
+   * - ``TOL_HEAVY_BUILDS``
+     - cores / 4, at most a build per 4 GB
+     - cores / 2, at most a build per 3 GB
+   * - ``FORMAL_JOBS``
+     - 2
+     - 2
 
 ``dv/tests/vsim.py`` keeps every Verilator build in ``build/testbenches``
 under a digest of its options, the Verilator version and the text of its
@@ -370,8 +401,11 @@ testbench reuses that build, and concurrent requests wait for the first one.
 Builds of ``tb_top`` and ``tb_engine`` need about a gigabyte each, so at most
 ``TOL_HEAVY_BUILDS`` of them (default 1) run at once. ``make mutants``
 elaborates every mutant's copy of ``rtl/`` first and then runs the mutants'
-tests ``JOBS`` at a time, longest first. A mutant shares every testbench
-whose sources it leaves unchanged.
+tests ``JOBS`` at a time. A row whose test builds ``tb_engine`` or ``tb_top``
+is started only while fewer than ``TOL_HEAVY_BUILDS`` such rows run, and a
+free worker meanwhile takes the longest light row, so the light rows fill the
+cores the heavy builds leave. A mutant shares every testbench whose sources
+it leaves unchanged, and it is killed only when pytest reports a failed test.
 
 The parallel jobs are set by make variables, as the following table shows.
 

@@ -68,6 +68,19 @@ def check_runs(folder, errors):
     return files, failed
 
 
+def check_unrecorded(folder, suite, errors):
+    """A testbench run outside vsim.run leaves coverage.dat in its own folder."""
+    if suite is None:
+        return
+    base = folder.parent
+    for path in sorted(base.rglob("coverage.dat")):
+        if folder in path.parents or "mutants" in path.relative_to(base).parts[:1]:
+            continue
+        if path.stat().st_mtime >= suite["started"]:
+            errors.append(f"{path.relative_to(base)}: coverage data of a testbench run "
+                          f"that vsim.run did not record")
+
+
 def check_suite(folder, errors):
     """The data must come from one whole, passing suite run on the current RTL."""
     record = folder / "suite.json"
@@ -326,6 +339,7 @@ def main():
     out = []
     suite = check_suite(folder, errors)
     files, failed = check_runs(folder, errors)
+    check_unrecorded(folder, suite, errors)
     merged = merge(folder, files, errors)
     points = parse(merged, errors) if merged else []
     rows = load_exclusions(errors)

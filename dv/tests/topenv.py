@@ -1298,8 +1298,6 @@ def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
     The run starts from +verilator+rand+reset+2, so every RAM word and
     every register before reset takes a value drawn from ram_seed.
     """
-    import subprocess
-
     folder = RUNS.parent.parent / Path(binary).parent.name / "runs" / name
     folder.mkdir(parents=True, exist_ok=True)
     host_path = folder / "host.txt"
@@ -1310,18 +1308,15 @@ def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
     last = max((b.cycle for b in beats), default=0)
     if max_cycles is None:
         max_cycles = max(script.cycles, script.go_at + last) + 3 * BOUND + 10000
-    command = [str(binary), f"+verilator+seed+{int(ram_seed)}", "+verilator+rand+reset+2",
-               f"+host={host_path}", f"+stim={stim_path}", f"+out={out_path}",
-               f"+bp={bp}", f"+seed={seed}", f"+max_cycles={max_cycles}"]
+    plusargs = [f"host={host_path}", f"stim={stim_path}", f"out={out_path}",
+                f"bp={bp}", f"seed={seed}", f"max_cycles={max_cycles}"]
     started = time.time()
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                            text=True, timeout=timeout, cwd=folder)
+    returncode, text = vsim.run(binary, plusargs, timeout=timeout, cwd=folder, seed=ram_seed)
     seconds = time.time() - started
-    text = result.stdout
     (folder / "sim.log").write_text(text)
     problems = []
-    if result.returncode != 0:
-        problems.append(f"simulator exit code {result.returncode}")
+    if returncode != 0:
+        problems.append(f"simulator exit code {returncode}")
     for line in text.splitlines():
         if ("ERROR" in line or "%Error" in line or "Assertion failed" in line
                 or "WATCHDOG" in line or "%Fatal" in line):

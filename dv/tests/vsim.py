@@ -274,9 +274,13 @@ def _coverage_record(binary, cmd):
     return data, record, entry
 
 
-def run(binary, plusargs=None, timeout=900, cwd=None):
-    """Run a built testbench; return (returncode, output text)."""
-    cmd = [str(binary), "+verilator+seed+1", "+verilator+rand+reset+2"]
+def run(binary, plusargs=None, timeout=900, cwd=None, seed=1):
+    """Run a built testbench; return (returncode, output text).
+
+    seed is the Verilator seed of the random initial state. Every run of a
+    testbench must come through here, so a coverage run records its data.
+    """
+    cmd = [str(binary), f"+verilator+seed+{int(seed)}", "+verilator+rand+reset+2"]
     cmd += [f"+{arg}" for arg in (plusargs or [])]
     record = None
     if COVERAGE:

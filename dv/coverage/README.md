@@ -15,6 +15,11 @@ data of the previous run and writes `suite.json` with the pytest arguments and
 a digest of every file of `rtl/`. When the run ends it adds the exit status and
 the number of tests. Without the variable the builds and runs are unchanged.
 
+Every testbench run must go through `vsim.run`, which also sets the
+Verilator seed. A run made around it would leave its data in `coverage.dat`
+in its own folder, so the report fails when it finds such a file written
+since the suite started.
+
 `make coverage TOL_COVERAGE=1` only reports the data of the last such run.
 This is how CI gets its coverage from its one suite run.
 
