@@ -348,6 +348,10 @@ The following table lists them.
    * - every point inside an ```ifndef SYNTHESIS`` block
      - assertion-only code: the properties and their helper logic at the end
        of each module are checked by the assertions, not run as design code
+   * - the constant functions of ``tol_ram_1p`` and ``tol_ram_1r1w`` (macro
+       choice), ``tol_cnp_row`` (tree levels) and ``tol_crc32`` (XOR masks)
+     - evaluated at elaboration to size an instance and never called while a
+       testbench runs, and the report fails if one of their points is reached
 
 No complete coverage run of the whole suite has been recorded yet, so no
 figure is given here and coverage is not part of CI. A run of the seven test

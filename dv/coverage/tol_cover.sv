@@ -8,6 +8,10 @@
 
 /* verilator lint_off DECLFILENAME */
 
+// A name in a bind that its target no longer declares must stop the build,
+// not become an undriven implicit net.
+`default_nettype none
+
 // =============================================================================
 // LLR pipeline
 // =============================================================================
@@ -122,10 +126,7 @@ module tol_cover_ingest (
     input logic i_timeout_close,
     input logic i_dup,
     input logic i_bad_type,
-    input logic i_bad_index,
-    input logic i_ring_full,
-    input logic i_overflow,
-    input logic i_entry
+    input logic i_bad_index
 );
   // round state, updated by every accepted beat
   logic clipped_r;
@@ -209,15 +210,11 @@ module tol_cover_ingest (
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_bad_type);
   c_malformed_index :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_bad_index);
-  c_ring_full :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_ring_full);
-  c_round_overflowed :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_overflow);
-  c_overflow_entered :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_entry);
 endmodule
 
 // A corrupted tag is judged against the open round's tag and the next one.
+// In the decision stage tag_r already holds the tag of a round created by the
+// beat before, so the direction of a resynchronization is read from it.
 bind tol_ingest tol_cover_ingest u_tol_cover (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
@@ -234,25 +231,48 @@ bind tol_ingest tol_cover_ingest u_tol_cover (
     .i_erased       (create && (erased_req != '0)),
     .i_same_closed  (same && !open_r),
     .i_late         (late),
-    .i_skip         (near && (delta > TAG_W'(1))),
-    .i_step         (near && (delta == TAG_W'(1))),
+    .i_skip         (near && (delta.low > 4'd1)),
+    .i_step         (near && (delta.low == 4'd1)),
     .i_hold         (hold),
     .i_one_bit      ($onehot(in_tag_r ^ tag_r) || $onehot(in_tag_r ^ (tag_r + 1'b1))),
-    .i_within_gap   (started_r && (delta != '0) && (delta <= TAG_W'(i_gap))),
-    .i_beyond_gap   (started_r && (delta > TAG_W'(i_gap)) && (back > TAG_W'(i_gap))),
+    .i_within_gap   (started_r && delta.ahead && (delta.low <= gap_r)),
+    .i_beyond_gap   (started_r && !delta.zero && !(delta.ahead && (delta.low <= gap_r))
+        && !(delta.behind && (5'd16 - 5'(delta.low) <= 5'(gap_r)))),
     .i_held_dropped (held_dropped || (timeout && held_after)),
-    .i_resync_back  (far && create && (back < delta)),
-    .i_resync_ahead (far && create && (delta < back)),
+    .i_resync_back  (far && create && ((in_tag_r - tag_r) >= TAG_W'(1 << (TAG_W - 1)))),
+    .i_resync_ahead (far && create && ((in_tag_r - tag_r) < TAG_W'(1 << (TAG_W - 1)))),
     .i_wanted       (wanted),
     .i_tokens_empty (tokens_avail == '0),
     .i_tlast_close  (tlast_close && !complete),
     .i_timeout_close(timeout_close),
     .i_dup          (dup),
     .i_bad_type     (malformed && in_type_r[1]),
-    .i_bad_index    (malformed && !in_type_r[1]),
-    .i_ring_full    (free_r == '0),
-    .i_overflow     (overflow_rounds != '0),
-    .i_entry        (entry)
+    .i_bad_index    (malformed && !in_type_r[1])
+);
+
+module tol_cover_ingest_ring (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,
+    input logic i_ring_full,
+    input logic i_overflow,
+    input logic i_entry
+);
+  c_ring_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_ring_full);
+  c_round_overflowed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_overflow);
+  c_overflow_entered :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_entry);
+endmodule
+
+bind tol_ingest_ring tol_cover_ingest_ring u_tol_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_run      (ring_on),
+    .i_ring_full(free_r == '0),
+    .i_overflow (overflow_rounds != '0),
+    .i_entry    (entry)
 );
 
 // =============================================================================
@@ -574,3 +594,5 @@ bind tol_top tol_cover_top u_tol_cover (
     .i_swap_busy (u_csr.ctrl_swap_write && busy),
     .i_flush_beat(u_csr.ctrl_flush_r && u_csr.ctrl_enable_r && i_s_tvalid)
 );
+
+`default_nettype wire
