@@ -14,8 +14,11 @@ build/<prefix>/coverage/suite.json, which dv/coverage/report.py reads.
 
 import hashlib
 import json
+import os
 import shutil
+import threading
 import time
+from pathlib import Path
 
 import pytest
 
@@ -62,6 +65,8 @@ def _suite_record():
 
 
 def pytest_configure(config):
+    if _controller(config):
+        _start_heavy_builds(config)
     if not vsim.COVERAGE or not _controller(config):
         return
     folder = vsim.coverage_dir()
@@ -84,6 +89,8 @@ def pytest_runtest_logreport(report):
 
 
 def pytest_sessionfinish(session, exitstatus):
+    for thread in _BUILDERS:
+        thread.join()
     if not vsim.COVERAGE or not _controller(session.config) or not _suite_record().is_file():
         return
     record = json.loads(_suite_record().read_text())
@@ -92,3 +99,56 @@ def pytest_sessionfinish(session, exitstatus):
     record["failed"] = session.testsfailed
     record["tests"] = _COUNT[0]
     _suite_record().write_text(json.dumps(record, indent=1))
+
+
+# =============================================================================
+# Heavy testbenches built ahead
+# =============================================================================
+# Under xdist the controller starts the tb_top and tb_engine builds when the
+# session starts, so they run beside the light test files instead of holding
+# a worker each while it waits for a build slot. The options are those of
+# topenv.build_top and test_engine.binary, so the tests find the builds by
+# digest. A failed build here is left to the test that needs it.
+_BUILDERS = []
+
+
+def _selected(config, name):
+    """True when the whole of dv/tests or the whole of file name is selected."""
+    if config.option.keyword or config.option.markexpr:
+        return False
+    here = Path(__file__).resolve().parent
+    for arg in config.args:
+        path = Path(arg).resolve()
+        if path == here or path == here / name:
+            return True
+    return False
+
+
+def _heavy_builds(config):
+    jobs = os.environ.get("TOL_BUILD_JOBS", "2")
+    builds = []
+    if _selected(config, "test_top.py"):
+        top = vsim.filelist("tol_top") + [str(vsim.TB / "tb_top.sv")]
+        builds.append(lambda: vsim.build("tb_top", top, "prebuild/top", extra=["-j", jobs]))
+    if _selected(config, "test_engine.py"):
+        engine = vsim.filelist("tol_engine") + [str(vsim.TB / "tb_engine.sv")]
+        for ptype in (0, 1):
+            builds.append(lambda ptype=ptype: vsim.build(
+                "tb_engine", engine, f"prebuild/engine/type{ptype}", params={"TYPE": ptype}))
+    return builds
+
+
+def _start_heavy_builds(config):
+    if not getattr(config.option, "numprocesses", None):
+        return
+
+    def build(call):
+        try:
+            call()
+        except Exception as error:  # the test that needs the build reports it
+            print(f"build ahead failed, left to the tests: {str(error)[:200]}")
+
+    for call in _heavy_builds(config):
+        thread = threading.Thread(target=build, args=(call,), daemon=True)
+        thread.start()
+        _BUILDERS.append(thread)
