@@ -353,11 +353,10 @@ The following table lists them.
      - evaluated at elaboration to size an instance and never called while a
        testbench runs, and the report fails if one of their points is reached
 
-No complete coverage run of the whole suite has been recorded yet, so no
-figure is given here and coverage is not part of CI. A run of the seven test
-files that build neither ``tb_engine`` nor ``tb_top`` gave 96.9 % of lines and
-93.7 % of branches of the files they cover, and hit 31 of the 54 cover
-points. ``dv/coverage/README.md`` lists the partial figures.
+Coverage is part of CI (section 8). No coverage run of the whole suite has
+completed yet, so no figure is given here. ``dv/coverage/README.md`` gives
+the build and run times of the coverage builds measured so far and the
+figures of the data a run had left when it was read.
 
 8 Continuous integration
 ========================
@@ -437,8 +436,14 @@ The parallel jobs are set by make variables, as the following table shows.
      - worker processes of ``make quality``
 
 The following table gives the time of each target of ``.ci/run`` on a clean
-clone on the eight-core machine. ``make mutants`` had not finished there, and
-its time is from a run of three at a time alongside other work.
+clone on the eight-core machine, measured before ``make test`` was built with
+coverage and before ``make formal`` ran beside the other targets. ``make
+mutants`` had not finished there, and its time is from a run of three at a
+time alongside other work. The time of CI with coverage builds has not been
+measured. The coverage builds took four to ten times as long as the plain
+builds recorded earlier, though under a heavier load and with fewer compile
+jobs (``dv/coverage/README.md``), so CI is not expected to finish within 30
+minutes until that cost is cut.
 
 .. list-table::
    :header-rows: 1

@@ -103,28 +103,48 @@ design. These readings are listed in the following table.
 `build/coverage/report.txt`, and every missed point with its source line in
 `missed.txt` beside it.
 
-No run of the whole suite with coverage has completed yet. The coverage
-builds of `tb_engine` and `tb_top` are the longest builds of the suite, and
-they did not finish within the time available on the shared machine, so no
-figure for the whole suite is quoted. A run of the seven test files that
-build no `tb_engine` or `tb_top` was reported with
+No run of the whole suite with coverage has completed yet, so no figure for
+the whole suite is quoted. One run was started with
 
-    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covlight python3 -m pytest -q -p no:cacheprovider \
-        -n 2 --dist loadfile dv/tests/test_frontend_unit.py dv/tests/test_msgmem.py \
-        dv/tests/test_cnp.py dv/tests/test_csr_unit.py dv/tests/test_gkp_llr.py \
-        dv/tests/test_model.py dv/tests/test_tables.py
-    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covlight python3 dv/coverage/report.py
+    make test TOL_COVERAGE=1 JOBS=3 TOL_BUILD_JOBS=2 TOL_HEAVY_BUILDS=1 TOL_SIM_JOBS=2
 
-and its 220 tests passed. The report fails, as it must for part of the suite.
-Over the 29 files of `rtl/` those tests compile, it counts 2,411 of 2,488
-lines (96.9 %) and 952 of 1,016 branches (93.7 %), with 227 points excluded
-as assertion-only code. 31 of the 54 cover points were hit. The files of the
-engine control (`tol_graph_*`, `tol_iterctl*`, `tol_decimate`) and
-`tol_top.sv` are compiled only by `test_engine` and `test_top`, so they have
-no figure. The lowest branch figures are `tol_csr.sv` (78.5 %) and
-`tol_csr_table.sv` (84.1 %), whose missed points are mostly `case` items of
-the register and table address decoders. `test_top`, which also accesses the
-registers and tables, was not part of this run.
+on the shared eight-core machine at a load of 12 to 17, and it had not
+finished when these notes were written. Its build and run times are given in
+the following table, beside the same builds without coverage where they are
+known.
+
+| Item                            | With coverage | Without coverage  |
+|---------------------------------|---------------|-------------------|
+| `tb_engine` build, 2 jobs       | 1,124 s       | not measured      |
+| `tb_top` build, 2 jobs          | 1,310 s       | 305 s with 4 jobs |
+| `tb_ingest`, `tb_window` builds | 75 to 144 s   | 9 to 27 s         |
+| `test_top` run `nominal_0.25`   | 566 s         | 143 s             |
+
+The load of the machine is part of every figure, so the table does not give
+the cost of coverage alone. With `TOL_HEAVY_BUILDS=1` the three heavy builds
+(`tb_engine` of both types and `tb_top`) ran one after another, and every
+pytest worker that held a heavy test file waited for them. `conftest.py` now
+starts these builds in the pytest controller when a session starts.
+
+A copy of its data taken while it ran, 79 data files from the light test
+files, 11 engine cases and 8 top-level simulations, gave 3,383 of 3,512 lines (96.3 %)
+and 1,342 of 1,451 branches (92.5 %) over the files it reached, with 32 of
+the 54 cover points hit. `test_gkp_llr`, `test_csr_unit`, `test_noise_read`,
+`test_ram` and most of the top-level simulations had not yet left data, and
+the cover points missed at that time are mostly theirs. The lowest branch
+figures were `tol_csr.sv` (66.9 %), `tol_gkp_llr.sv` (74.3 %) and
+`tol_csr_table.sv` (79.3 %), whose unit tests had not yet run.
+
+That run was started before two fixes, and its report will show both. The
+binds of `tol_ingest` still named `back`, `free_r`, `overflow_rounds` and
+`entry`, which the pipelined `tol_ingest` no longer has, so Verilator made
+them undriven implicit nets. The points `c_ring_full`, `c_round_overflowed`,
+`c_overflow_entered`, `c_tag_bit_beyond_gap`, `c_resync_restart`,
+`c_resync_jump`, `c_rounds_out_of_order` and `c_tag_every_beat` of that run
+do not count. The ring points are now bound into `tol_ingest_ring`, and
+`` `default_nettype none`` makes a missing name stop the build. The seeded
+runs of `test_top_modes` also ran outside `vsim.run`, so their data is in
+`coverage.dat` files the report rejects.
 
 ## 6 Running
 
