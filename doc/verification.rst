@@ -69,6 +69,11 @@ that runs them.
        loads, words, readout and queue limits, a flush while windows are
        queued, during a load, a readout and a drain
      - ``make test``
+   * - ``test_ingest_cover``
+     - ingest streams for rare cover points: both wrap codes on every lane,
+       a round with every sample clipped, a tag with one bit flipped beyond
+       the gap limit, each against the ingest model
+     - ``make test``
    * - ``test_csr_unit``
      - register map, access types, counters, interrupt, AXI4 table port
        responses, CRC, swap refusals
@@ -126,17 +131,18 @@ named beside it.
    * - Cover point
      - Test
    * - sample on the wrap boundary (codes +4096 and -4096)
-     - ``test_gkp_llr``
+     - ``test_gkp_llr``, ``test_ingest_cover``
    * - LLR saturated at both signs
      - ``test_gkp_llr``
    * - noise entry clamped low and high
      - ``test_gkp_llr``, ``test_top``
    * - round with every sample clipped, absent round
-     - ``test_model``, ``test_top``
+     - ``test_model``, ``test_ingest_cover``, ``test_top``
    * - repeated round tag, late round, out-of-order rounds
      - ``test_model``, ``test_top``
    * - single corrupted tag bit, within and beyond the gap limit
-     - ``test_model``, ``test_top``
+     - ``test_model``, ``test_frontend_unit``, ``test_ingest_cover``,
+       ``test_top``
    * - counter restart and forward jump followed after CONFIRM rounds
      - ``test_model``, ``test_top``
    * - tag advancing on every beat, token bucket empty
