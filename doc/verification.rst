@@ -141,8 +141,7 @@ named beside it.
    * - repeated round tag, late round, out-of-order rounds
      - ``test_model``, ``test_top``
    * - single corrupted tag bit, within and beyond the gap limit
-     - ``test_model``, ``test_frontend_unit``, ``test_ingest_cover``,
-       ``test_top``
+     - ``test_model``, ``test_ingest_cover``, ``test_top``
    * - counter restart and forward jump followed after CONFIRM rounds
      - ``test_model``, ``test_top``
    * - tag advancing on every beat, token bucket empty

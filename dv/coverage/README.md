@@ -142,7 +142,19 @@ them undriven implicit nets. The points `c_ring_full`, `c_round_overflowed`,
 `c_overflow_entered`, `c_tag_bit_beyond_gap`, `c_resync_restart`,
 `c_resync_jump`, `c_rounds_out_of_order` and `c_tag_every_beat` of that run
 do not count. The ring points are now bound into `tol_ingest_ring`, and
-`` `default_nettype none`` makes a missing name stop the build. The seeded
+`` `default_nettype none`` makes a missing name stop the build. A coverage
+run of the 30 `tol_ingest` tests of `test_frontend_unit` and
+`test_ingest_cover` with the fixed binds
+
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covingest python3 -m pytest -q -p no:cacheprovider \
+        dv/tests/test_frontend_unit.py dv/tests/test_ingest_cover.py -k ingest
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covingest python3 dv/coverage/report.py
+
+passed, and the report counted `c_wrap_code_minus` 9 times,
+`c_round_all_clipped` once, `c_tag_bit_beyond_gap` 44 times, `c_ring_full`
+5,397 times, `c_round_overflowed` 157 times and `c_overflow_entered` 163
+times. `c_rounds_out_of_order` and `c_tag_every_beat` were not hit by these
+tests, and only the top-level tests remain that could reach them. The seeded
 runs of `test_top_modes` also ran outside `vsim.run`, so their data is in
 `coverage.dat` files the report rejects.
 
