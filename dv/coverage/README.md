@@ -126,14 +126,20 @@ the cost of coverage alone. With `TOL_HEAVY_BUILDS=1` the three heavy builds
 pytest worker that held a heavy test file waited for them. `conftest.py` now
 starts these builds in the pytest controller when a session starts.
 
-A copy of its data taken while it ran, 79 data files from the light test
-files, 11 engine cases and 8 top-level simulations, gave 3,383 of 3,512 lines (96.3 %)
-and 1,342 of 1,451 branches (92.5 %) over the files it reached, with 32 of
-the 54 cover points hit. `test_gkp_llr`, `test_csr_unit`, `test_noise_read`,
-`test_ram` and most of the top-level simulations had not yet left data, and
-the cover points missed at that time are mostly theirs. The lowest branch
-figures were `tol_csr.sv` (66.9 %), `tol_gkp_llr.sv` (74.3 %) and
-`tol_csr_table.sv` (79.3 %), whose unit tests had not yet run.
+A copy of its data taken while it ran, 122 data files from every light test
+file, most engine cases and 12 top-level simulations, gave 3,433 of 3,512
+lines (97.8 %) and 1,374 of 1,451 branches (94.7 %) over the files it
+reached, with 41 of the 54 cover points hit. The lowest branch figures were
+`tol_csr.sv` (79.3 %) and `tol_csr_table.sv` (84.1 %). The following table
+lists the cover points not hit in that copy and what is known of each.
+
+| Cover point                  | State                                                                          |
+|------------------------------|--------------------------------------------------------------------------------|
+| `c_swap_mid_window`, `c_flush_with_beats`, `c_reset_mid_traffic`, `c_drain_w12_c1_backlog`, `c_record_backpressure`, `c_zero_iterations` | their `test_top` simulations had not yet ended |
+| `c_flooding_writes_dropped`  | its flooding engine cases had not yet all ended                                |
+| `c_llr_sat_high`, `c_llr_sat_low` | not hit by `test_gkp_llr`, although the saturation branches of `tol_gkp_llr.sv` were reached, so they may be reached only in cycles without a valid beat; a directed test with the largest noise entry is needed |
+| `c_wrap_code_minus`, `c_tag_bit_beyond_gap`, `c_round_overflowed` | hit by the `tol_ingest` tests with the fixed binds (below) |
+| `c_tag_every_beat`           | not hit by any `tol_ingest` test with the fixed binds                         |
 
 That run was started before two fixes, and its report will show both. The
 binds of `tol_ingest` still named `back`, `free_r`, `overflow_rounds` and
