@@ -139,7 +139,7 @@ lists the cover points not hit in that copy and what is known of each.
 | `c_flooding_writes_dropped`  | its flooding engine cases had not yet all ended                                |
 | `c_llr_sat_high`, `c_llr_sat_low` | not hit by `test_gkp_llr`, although the saturation branches of `tol_gkp_llr.sv` were reached, so they may be reached only in cycles without a valid beat; a directed test with the largest noise entry is needed |
 | `c_wrap_code_minus`, `c_tag_bit_beyond_gap`, `c_round_overflowed` | hit by the `tol_ingest` tests with the fixed binds (below) |
-| `c_tag_every_beat`           | not hit by any `tol_ingest` test with the fixed binds                         |
+| `c_tag_every_beat`, `c_rounds_out_of_order` | not hit by any `tol_ingest` test with the fixed binds, and the hits of `c_rounds_out_of_order` in this run come from the stale bind |
 
 That run was started before two fixes, and its report will show both. The
 binds of `tol_ingest` still named `back`, `free_r`, `overflow_rounds` and
