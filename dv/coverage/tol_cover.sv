@@ -114,6 +114,8 @@ module tol_cover_ingest (
     input logic i_skip,
     input logic i_step,
     input logic i_hold,
+    input logic i_held_valid,
+    input logic i_held_next,
     input logic i_one_bit,
     input logic i_within_gap,
     input logic i_beyond_gap,
@@ -133,6 +135,7 @@ module tol_cover_ingest (
   logic clipped;
   logic skip_r;
   logic step_r;
+  logic advance_r;
   logic held_one_bit_r;
   logic held_within_r;
   logic held_beyond_r;
@@ -152,6 +155,7 @@ module tol_cover_ingest (
       clipped_r      <= 1'b0;
       skip_r         <= 1'b0;
       step_r         <= 1'b0;
+      advance_r      <= 1'b0;
       held_one_bit_r <= 1'b0;
       held_within_r  <= 1'b0;
       held_beyond_r  <= 1'b0;
@@ -161,7 +165,8 @@ module tol_cover_ingest (
         skip_r <= i_skip;
       end
       if (i_good) begin
-        step_r <= i_create && i_step;
+        step_r    <= i_create && i_step;
+        advance_r <= i_hold && i_held_valid && i_held_next;
       end
       if (i_hold) begin
         held_one_bit_r <= i_one_bit;
@@ -198,6 +203,11 @@ module tol_cover_ingest (
   c_tag_every_beat :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
       i_good && i_create && i_step && step_r);
+  // A new tag needs a second beat to confirm it, so a tag advancing on every
+  // beat is seen as held beats replacing each other, never as created rounds.
+  c_tag_advance_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      i_good && i_hold && i_held_valid && i_held_next && advance_r);
   c_token_bucket_empty :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_wanted && i_tokens_empty);
   c_close_by_tlast :
@@ -234,6 +244,8 @@ bind tol_ingest tol_cover_ingest u_tol_cover (
     .i_skip         (near && (delta.low > 4'd1)),
     .i_step         (near && (delta.low == 4'd1)),
     .i_hold         (hold),
+    .i_held_valid   (held_valid_r),
+    .i_held_next    (in_tag_r == held_tag_r + 1'b1),
     .i_one_bit      ($onehot(in_tag_r ^ tag_r) || $onehot(in_tag_r ^ (tag_r + 1'b1))),
     .i_within_gap   (started_r && delta.ahead && (delta.low <= gap_r)),
     .i_beyond_gap   (started_r && !delta.zero && !(delta.ahead && (delta.low <= gap_r))

@@ -559,3 +559,49 @@ def test_copies_and_read_back(binary):
     check_result(scenario, result)
     read_waits = int(result.log.split("read_waits")[1].split()[0])
     assert read_waits > 500, f"only {read_waits} cycles of reads held back by beats"
+
+
+def llr_difference_bounds():
+    """Largest and smallest even - odd (Q.8) over every X and in-range Cq."""
+    x13 = np.arange(-4096, 4096, dtype=np.int64)[None, :]
+    high, low = 0, 0
+    for start in range(NOISE_C_MIN, NOISE_C_MAX + 1, 256):
+        cq = np.arange(start, min(start + 256, NOISE_C_MAX + 1), dtype=np.int64)[:, None]
+        energy = {n: -((cq * (x13 + 4096 * n) ** 2) >> 24) for n in range(-2, 3)}
+        even = lse_model(lse_model(energy[-2], energy[0]), energy[2])
+        difference = even - lse_model(energy[-1], energy[1])
+        high, low = max(high, int(difference.max())), min(low, int(difference.min()))
+    return high, low
+
+
+def test_llr_largest_magnitude(binary):
+    """The largest noise entry gives the largest LLRs of both signs, short of LLR_MAX.
+
+    Cq is clamped to NOISE_C_MAX, so |even - odd| stays far below the
+    saturation threshold and the saturation of the LLR is never reached.
+    """
+    high, low = llr_difference_bounds()
+    assert (high + 32) >> 6 < LLR_MAX and (low + 32) >> 6 > -LLR_MAX, (high, low)
+
+    scenario = Scenario("largest")
+    scenario.load(0, 0, [NOISE_C_MAX] * SAMPLES)
+    for index in range(LANES // ENTRIES):
+        scenario.write(1, 0, index, [0xFFFF] * ENTRIES)
+    scenario.sync()
+    codes = np.arange(1 << 16, dtype=np.int64).reshape(-1, LANES)
+    count = codes.shape[0]
+    beats = np.arange(count, dtype=np.int64)
+    scenario.items(np.full(count, ITEM_BEAT), np.zeros(count), np.zeros(count), beats % BEATS,
+                   np.zeros(count), beats % 32, beats, codes)
+    extreme = np.array([[0, 0x1000, 0xF000, 0x2000, 0, 0x1000, 0xF000, 0x2000]] * 4)
+    scenario.items(np.full(4, ITEM_BEAT), np.ones(4), np.zeros(4), np.zeros(4), np.zeros(4),
+                   np.zeros(4), np.arange(4), extreme)
+    result = run_scenario(binary, scenario)
+    check_result(scenario, result)
+
+    llr = result.items[:, 8:]
+    top = int(gkp_llr_model(0, NOISE_C_MAX))
+    bottom = int(gkp_llr_model(-4096, NOISE_C_MAX))
+    assert top == (high + 32) >> 6 and bottom == (low + 32) >> 6, (top, bottom, high, low)
+    assert llr.max() == top and llr.min() == bottom
+    assert (llr[-4:] == np.array([top, bottom, bottom, top] * 2)).all()

@@ -50,3 +50,41 @@ def test_ingest_tag_bit_beyond_gap(tmp_path):
     stream.idle(20)
     assert run_ingest(tmp_path, stream) == 2
     assert stream.model.faults["CORRUPT_TAG"] >= 1
+
+
+def test_ingest_late_across_skipped_tag(tmp_path):
+    """Round t+2 opens across the skipped tag t+1, then beats of t+1 arrive late."""
+    stream = IngestStream(13, 6, 5, seed=44, gap=4, confirm=2, interval=10, burst=15)
+    stream.send(stream.round_beats(0x200))
+    opened = stream.round_beats(0x202)
+    stream.send(opened[:2])
+    stream.step(stream.make_beat(0x201, 0, 8))
+    stream.send(opened[2:])
+    stream.step(stream.make_beat(0x201, 1, 0))
+    stream.send(stream.round_beats(0x203))
+    stream.idle(20)
+    assert run_ingest(tmp_path, stream) == 4
+    faults = stream.model.faults
+    assert faults["MISSING"] == 1 and faults["LATE"] == 2
+    assert [rnd.tag for rnd in stream.model.trace] == [0x200, 0x201, 0x202, 0x203]
+
+
+def test_ingest_tag_every_beat(tmp_path):
+    """A tag that advances on every beat opens no round, at the start of a stream and later."""
+    stream = IngestStream(13, 6, 5, seed=45, gap=4, confirm=2, idle=12, interval=10, burst=15)
+    beat = stream.make_beat
+    positions = [(typ, 8 * number) for typ in range(2)
+                 for number in range(stream.model.beats_per_type(typ))]
+    for step, (typ, index) in enumerate(positions):
+        stream.step(beat(0x500 + step, typ, index))
+    assert stream.model.trace == []
+    stream.send(stream.round_beats(0x600))
+    stream.send(stream.round_beats(0x601))
+    before = len(stream.model.trace)
+    for step, (typ, index) in enumerate(positions):
+        stream.step(beat(0x602 + step, typ, index))
+    assert len(stream.model.trace) == before
+    stream.idle(20)
+    assert run_ingest(tmp_path, stream) == 2
+    assert stream.model.faults["CORRUPT_TAG"] == 2 * len(positions)
+    assert stream.model.faults["MISSING"] == 0

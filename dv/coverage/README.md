@@ -91,6 +91,7 @@ design. These readings are listed in the following table.
 | `c_tag_bit_within_gap`      | a held beat whose tag differs in one bit from the open or next tag, dropped, within the gap limit     |
 | `c_resync_restart`          | a resynchronization to a tag behind the open tag by more than the gap                                |
 | `c_tag_every_beat`          | two successive good beats that each create the next round                                           |
+| `c_tag_advance_held`        | two successive good beats that are each held and each drop a held beat of the tag before their own  |
 | `c_flooding_writes_dropped` | a flooding convergence decided while the next iteration is granted or in flight                      |
 | `c_decimate_tie`            | two candidates of equal magnitude and different variable meeting in the running minimum of `tol_decimate` |
 | `c_drain_w12_c1_backlog`    | a drain point reaching `tol_window` at W 12, C 1 with STATUS.BACKLOG nonzero                         |
@@ -137,9 +138,10 @@ lists the cover points not hit in that copy and what is known of each.
 |------------------------------|--------------------------------------------------------------------------------|
 | `c_swap_mid_window`, `c_flush_with_beats`, `c_reset_mid_traffic`, `c_drain_w12_c1_backlog`, `c_record_backpressure`, `c_zero_iterations` | their `test_top` simulations had not yet ended |
 | `c_flooding_writes_dropped`  | its flooding engine cases had not yet all ended                                |
-| `c_llr_sat_high`, `c_llr_sat_low` | not hit by `test_gkp_llr`, although the saturation branches of `tol_gkp_llr.sv` were reached, so they may be reached only in cycles without a valid beat; a directed test with the largest noise entry is needed |
+| `c_llr_sat_high`, `c_llr_sat_low` | cannot be reached (below) |
 | `c_wrap_code_minus`, `c_tag_bit_beyond_gap`, `c_round_overflowed` | hit by the `tol_ingest` tests with the fixed binds (below) |
-| `c_tag_every_beat`, `c_rounds_out_of_order` | not hit by any `tol_ingest` test with the fixed binds, and the hits of `c_rounds_out_of_order` in this run come from the stale bind |
+| `c_rounds_out_of_order`      | hit by `test_ingest_late_across_skipped_tag` (below), and the hits in this run come from the stale bind |
+| `c_tag_every_beat`           | cannot be reached (below)                                                      |
 
 That run was started before two fixes, and its report will show both. The
 binds of `tol_ingest` still named `back`, `free_r`, `overflow_rounds` and
@@ -159,10 +161,34 @@ run of the 30 `tol_ingest` tests of `test_frontend_unit` and
 passed, and the report counted `c_wrap_code_minus` 9 times,
 `c_round_all_clipped` once, `c_tag_bit_beyond_gap` 44 times, `c_ring_full`
 5,397 times, `c_round_overflowed` 157 times and `c_overflow_entered` 163
-times. `c_rounds_out_of_order` and `c_tag_every_beat` were not hit by these
-tests, and only the top-level tests remain that could reach them. The seeded
-runs of `test_top_modes` also ran outside `vsim.run`, so their data is in
-`coverage.dat` files the report rejects.
+times. The seeded runs of `test_top_modes` also ran outside `vsim.run`, so
+their data is in `coverage.dat` files the report rejects.
+
+A later run of the three directed tests below with the same variables and
+`TOL_BUILD_PREFIX=covcover` passed, and its report counted
+`c_rounds_out_of_order` twice and `c_tag_advance_held` 8 times.
+
+    python3 -m pytest -q -p no:cacheprovider -n 2 dv/tests/test_ingest_cover.py \
+        dv/tests/test_gkp_llr.py -k "late_across or every_beat or largest_magnitude"
+
+`c_llr_sat_high` and `c_llr_sat_low` cannot be reached in `tol_gkp_llr`.
+Because Cq is clamped to 17,872, the even minus odd difference lies between
+-17,697 and +17,697 (LLR -277 to +277) over every X and every Cq, far from the
+threshold of 32,736 (LLR 511). Even the largest value of the 15 bits of Cq
+that the datapath reads, 32,767, gives only 32,592. `test_llr_largest_magnitude`
+checks the bound on the model and drives the extreme beats, and every output
+matched the model. The saturation branches of `tol_gkp_llr.sv` were still
+counted (10 and 3 times in that run), so they are taken only in cycles
+without a valid live lane, from the random initial state of `head_r` and
+`diff13_r`.
+
+`c_tag_every_beat` cannot be reached either. A round is created only by a
+beat that confirms a held beat of its own tag (rule 6 of section 4.3 of the
+interface specification), and that beat is accepted, not held. The next
+good beat therefore finds no held beat and cannot create a round. A tag that
+advances on every beat is seen instead as held beats that replace each other,
+each dropped as CORRUPT_TAG, which `c_tag_advance_held` records and
+`test_ingest_tag_every_beat` reaches.
 
 ## 6 Running
 
