@@ -179,8 +179,8 @@ that the datapath reads, 32,767, gives only 32,592. `test_llr_largest_magnitude`
 checks the bound on the model and drives the extreme beats, and every output
 matched the model. The saturation branches of `tol_gkp_llr.sv` were still
 counted (10 and 3 times in that run), so they are taken only in cycles
-without a valid live lane, from the random initial state of `head_r` and
-`diff13_r`.
+without a valid live lane, where `head_r` and the datapath registers, which
+are not reset, hold stale or random values.
 
 `c_tag_every_beat` cannot be reached either. A round is created only by a
 beat that confirms a held beat of its own tag (rule 6 of section 4.3 of the
