@@ -355,6 +355,43 @@ bind tol_msgmem_msg tol_cover_msgmem_msg u_tol_cover (
     .i_odd_end(i_ws_valid && i_ws_first && i_ws_end && !i_ws_addr[0])
 );
 
+module tol_cover_vnp #(
+    parameter int unsigned NLANE = 2
+) (
+    input logic                                  i_clk,
+    input logic                                  i_rst_n,
+    input logic                                  i_flush,
+    input logic          [NLANE-1:0]             i_valid,
+    input tol_pkg::llr_t [NLANE-1:0]             i_posterior
+);
+  logic [NLANE-1:0] high;
+  logic [NLANE-1:0] low;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < NLANE; lane++) begin
+      high[lane] = i_valid[lane] && (i_posterior[lane] == tol_pkg::llr_t'(tol_pkg::LLR_MAX));
+      low[lane]  = i_valid[lane] && (i_posterior[lane] == tol_pkg::llr_t'(-tol_pkg::LLR_MAX));
+    end
+  end
+
+  c_posterior_sat_high :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) high != '0);
+  c_posterior_sat_low :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) low != '0);
+endmodule
+
+// The LLR stage cannot reach +/-LLR_MAX with a clamped noise entry, so the
+// saturated LLR is observed where a posterior is written.
+bind tol_vnp tol_cover_vnp #(
+    .NLANE(NLANE)
+) u_tol_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_flush    (i_flush),
+    .i_valid    (wr_valid_r),
+    .i_posterior(wr_lnew)
+);
+
 module tol_cover_graph_hazard (
     input logic i_clk,
     input logic i_rst_n,

@@ -87,6 +87,7 @@ design. These readings are listed in the following table.
 | Cover property              | Reading in the RTL                                                                                   |
 |-----------------------------|------------------------------------------------------------------------------------------------------|
 | `c_wrap_boundary`           | a live lane of a beat entering `tol_gkp_llr` with x = -4096, the value both codes wrap to            |
+| `c_posterior_sat_high`, `c_posterior_sat_low` | a valid posterior write of `tol_vnp` at +511 or -511, the values a sum out of range is clamped to |
 | `c_rounds_out_of_order`     | a late beat after the open round was created across a skipped tag                                    |
 | `c_tag_bit_within_gap`      | a held beat whose tag differs in one bit from the open or next tag, dropped, within the gap limit     |
 | `c_resync_restart`          | a resynchronization to a tag behind the open tag by more than the gap                                |
@@ -180,7 +181,11 @@ checks the bound on the model and drives the extreme beats, and every output
 matched the model. The saturation branches of `tol_gkp_llr.sv` were still
 counted (10 and 3 times in that run), so they are taken only in cycles
 without a valid live lane, where `head_r` and the datapath registers, which
-are not reset, hold stale or random values.
+are not reset, hold stale or random values. The saturated LLR is therefore
+also observed where a posterior is written, as `c_posterior_sat_high` and
+`c_posterior_sat_low` of `tol_vnp`. A run of the four `test_msgmem` cases with
+posterior updates (`-k "vnp or one_round"`, `TOL_BUILD_PREFIX=covvnp`) passed
+and counted them 299 and 226 times.
 
 `c_tag_every_beat` cannot be reached either. A round is created only by a
 beat that confirms a held beat of its own tag (rule 6 of section 4.3 of the
