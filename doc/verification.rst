@@ -69,6 +69,11 @@ that runs them.
        loads, words, readout and queue limits, a flush while windows are
        queued, during a load, a readout and a drain
      - ``make test``
+   * - ``test_ingest_cover``
+     - ingest streams for rare cover points: both wrap codes on every lane,
+       a round with every sample clipped, a tag with one bit flipped beyond
+       the gap limit, each against the ingest model
+     - ``make test``
    * - ``test_csr_unit``
      - register map, access types, counters, interrupt, AXI4 table port
        responses, CRC, swap refusals
@@ -127,17 +132,17 @@ named beside it.
    * - Cover point
      - Test
    * - sample on the wrap boundary (codes +4096 and -4096)
-     - ``test_gkp_llr``
+     - ``test_gkp_llr``, ``test_ingest_cover``
    * - LLR saturated at both signs
      - ``test_gkp_llr``
    * - noise entry clamped low and high
      - ``test_gkp_llr``, ``test_top``
    * - round with every sample clipped, absent round
-     - ``test_model``, ``test_top``
+     - ``test_model``, ``test_ingest_cover``, ``test_top``
    * - repeated round tag, late round, out-of-order rounds
      - ``test_model``, ``test_top``
    * - single corrupted tag bit, within and beyond the gap limit
-     - ``test_model``, ``test_top``
+     - ``test_model``, ``test_ingest_cover``, ``test_top``
    * - counter restart and forward jump followed after CONFIRM rounds
      - ``test_model``, ``test_top``
    * - tag advancing on every beat, token bucket empty
@@ -349,20 +354,54 @@ The following table lists them.
    * - every point inside an ```ifndef SYNTHESIS`` block
      - assertion-only code: the properties and their helper logic at the end
        of each module are checked by the assertions, not run as design code
+   * - the constant functions of ``tol_ram_1p`` and ``tol_ram_1r1w`` (macro
+       choice), ``tol_cnp_row`` (tree levels) and ``tol_crc32`` (XOR masks)
+     - evaluated at elaboration to size an instance and never called while a
+       testbench runs, and the report fails if one of their points is reached
 
-No complete coverage run of the whole suite has been recorded yet, so no
-figure is given here and coverage is not part of CI. A run of the seven test
-files that build neither ``tb_engine`` nor ``tb_top`` gave 96.9 % of lines and
-93.7 % of branches of the files they cover, and hit 31 of the 54 cover
-points. ``dv/coverage/README.md`` lists the partial figures.
+Coverage is part of CI (section 8). No coverage run of the whole suite has
+completed yet, so no figure is given here. ``dv/coverage/README.md`` gives
+the build and run times of the coverage builds measured so far and the
+figures of the data a run had left when it was read.
 
 8 Continuous integration
 ========================
 
 ``.ci/run`` installs the Python packages and then runs the test command
-``make lint elab formal test mutants``, one target at a time, and fails on the
-first target that fails. On a machine of eight cores or more it sets
-``TOL_BUILD_JOBS`` to 4 and ``TOL_HEAVY_BUILDS`` to 2.
+``make lint elab formal test coverage mutants TOL_COVERAGE=1``. ``make
+formal`` is started in the background first, because its two proof processes
+leave most cores free, and the other targets follow one at a time. Every
+target runs even when an earlier one has failed, so one run shows every
+result, and CI fails when any target fails. The time and exit status of each
+target are kept in ``build/ci_times.txt``.
+
+With ``TOL_COVERAGE=1`` the suite of ``make test`` is built with coverage,
+and ``make coverage`` only merges and reports that run's data (section 7).
+Coverage therefore costs no second suite run, but every testbench of the
+suite is a coverage build. A coverage step that cannot run fails CI.
+
+The job counts are taken from the cores and the available memory of the
+machine, as the following table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Variable
+     - ``lint`` to ``coverage``
+     - ``mutants``
+   * - ``JOBS``
+     - 4 (2 below eight cores)
+     - cores less 2
+   * - ``TOL_BUILD_JOBS``
+     - 4 (2 below eight cores)
+     - 2
+   * - ``TOL_HEAVY_BUILDS``
+     - cores / 4, at most a build per 4 GB
+     - cores / 2, at most a build per 3 GB
+   * - ``FORMAL_JOBS``
+     - 2
+     - 2
 
 ``dv/tests/vsim.py`` keeps every Verilator build in ``build/testbenches``
 under a digest of its options, the Verilator version and the text of its
@@ -371,8 +410,11 @@ testbench reuses that build, and concurrent requests wait for the first one.
 Builds of ``tb_top`` and ``tb_engine`` need about a gigabyte each, so at most
 ``TOL_HEAVY_BUILDS`` of them (default 1) run at once. ``make mutants``
 elaborates every mutant's copy of ``rtl/`` first and then runs the mutants'
-tests ``JOBS`` at a time, longest first. A mutant shares every testbench
-whose sources it leaves unchanged.
+tests ``JOBS`` at a time. A row whose test builds ``tb_engine`` or ``tb_top``
+is started only while fewer than ``TOL_HEAVY_BUILDS`` such rows run, and a
+free worker meanwhile takes the longest light row, so the light rows fill the
+cores the heavy builds leave. A mutant shares every testbench whose sources
+it leaves unchanged, and it is killed only when pytest reports a failed test.
 
 The parallel jobs are set by make variables, as the following table shows.
 
@@ -400,8 +442,14 @@ The parallel jobs are set by make variables, as the following table shows.
      - worker processes of ``make quality``
 
 The following table gives the time of each target of ``.ci/run`` on a clean
-clone on the eight-core machine. ``make mutants`` had not finished there, and
-its time is from a run of three at a time alongside other work.
+clone on the eight-core machine, measured before ``make test`` was built with
+coverage and before ``make formal`` ran beside the other targets. ``make
+mutants`` had not finished there, and its time is from a run of three at a
+time alongside other work. The time of CI with coverage builds has not been
+measured. The coverage builds took four to ten times as long as the plain
+builds recorded earlier, though under a heavier load and with fewer compile
+jobs (``dv/coverage/README.md``), so CI is not expected to finish within 30
+minutes until that cost is cut.
 
 .. list-table::
    :header-rows: 1

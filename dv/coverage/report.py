@@ -68,6 +68,19 @@ def check_runs(folder, errors):
     return files, failed
 
 
+def check_unrecorded(folder, suite, errors):
+    """A testbench run outside vsim.run leaves coverage.dat in its own folder."""
+    if suite is None:
+        return
+    base = folder.parent
+    for path in sorted(base.rglob("coverage.dat")):
+        if folder in path.parents or "mutants" in path.relative_to(base).parts[:1]:
+            continue
+        if path.stat().st_mtime >= suite["started"]:
+            errors.append(f"{path.relative_to(base)}: coverage data of a testbench run "
+                          f"that vsim.run did not record")
+
+
 def check_suite(folder, errors):
     """The data must come from one whole, passing suite run on the current RTL."""
     record = folder / "suite.json"
@@ -192,18 +205,41 @@ def synthesis_off(source):
     return lines
 
 
+def function_lines(source, function):
+    """Return the lines of every body of the named function, header to endfunction."""
+    lines = set()
+    header = re.compile(rf"^\s*function\b.*\b{re.escape(function)}\s*\(")
+    inside = False
+    for number, text in enumerate(source, 1):
+        if not inside and header.search(text):
+            inside = True
+        if inside:
+            lines.add(number)
+            if re.match(r"^\s*endfunction\b", text):
+                inside = False
+    return lines
+
+
 def excluded_by(row, name, line, source, off_lines):
     if row["file"] not in ("*", name):
         return False
     what = row["what"]
     if what == "ifndef SYNTHESIS":
         return line in off_lines
+    if what.startswith("function "):
+        key = (name, what)
+        if key not in _FUNCTIONS:
+            _FUNCTIONS[key] = function_lines(source, what.split(None, 1)[1])
+        return line in _FUNCTIONS[key]
     if what.isdigit():
         return line == int(what)
     if len(what) > 2 and what.startswith("/") and what.endswith("/"):
         return 0 < line <= len(source) and re.search(what[1:-1], source[line - 1]) is not None
     raise ReportError(f"exclusions.tsv:{row['number']}: {what!r} is not a line, "
-                      f"/pattern/ or 'ifndef SYNTHESIS'")
+                      f"/pattern/, 'function NAME' or 'ifndef SYNTHESIS'")
+
+
+_FUNCTIONS = {}
 
 
 # =============================================================================
@@ -237,6 +273,11 @@ def code_figures(points, rows, errors):
         if hits:
             for row in hits:
                 row["points"] += 1
+                # a function excluded as elaboration-only must never run
+                if row["what"].startswith("function ") and entry["count"] > 0:
+                    errors.append(f"exclusions.tsv:{row['number']}: {name}:{line} is "
+                                  f"excluded as {row['what']!r} but was reached "
+                                  f"{entry['count']} times")
             figure["excluded"] += 1
             continue
         hit = entry["count"] > 0
@@ -298,6 +339,7 @@ def main():
     out = []
     suite = check_suite(folder, errors)
     files, failed = check_runs(folder, errors)
+    check_unrecorded(folder, suite, errors)
     merged = merge(folder, files, errors)
     points = parse(merged, errors) if merged else []
     rows = load_exclusions(errors)

@@ -15,6 +15,11 @@ data of the previous run and writes `suite.json` with the pytest arguments and
 a digest of every file of `rtl/`. When the run ends it adds the exit status and
 the number of tests. Without the variable the builds and runs are unchanged.
 
+Every testbench run must go through `vsim.run`, which also sets the
+Verilator seed. A run made around it would leave its data in `coverage.dat`
+in its own folder, so the report fails when it finds such a file written
+since the suite started.
+
 `make coverage TOL_COVERAGE=1` only reports the data of the last such run.
 This is how CI gets its coverage from its one suite run.
 
@@ -56,9 +61,17 @@ required to have points.
 
 Exclusions are listed in `exclusions.tsv`, one row per rule with the file
 (`*` for every file), the line, and the reason. The line is a line number, a
-`/regular expression/` matched against the source line of the point, or
+`/regular expression/` matched against the source line of the point,
 `ifndef SYNTHESIS`, which takes every point inside an `` `ifndef SYNTHESIS``
-block. The report gives the number of points each row removed.
+block, or `function NAME`, which takes every point from the header of that
+function to its `endfunction`. The report gives the number of points each row
+removed.
+
+A `function` row is used only for a constant function, one that sizes an
+instance at elaboration and is never called while a testbench runs. Verilator
+still places points in it, and they can never be reached. The report fails
+when a point of such a row was reached, because the row would then hide live
+code.
 
 ## 4 Cover points
 
@@ -74,10 +87,12 @@ design. These readings are listed in the following table.
 | Cover property              | Reading in the RTL                                                                                   |
 |-----------------------------|------------------------------------------------------------------------------------------------------|
 | `c_wrap_boundary`           | a live lane of a beat entering `tol_gkp_llr` with x = -4096, the value both codes wrap to            |
+| `c_posterior_sat_high`, `c_posterior_sat_low` | a valid posterior write of `tol_vnp` at +511 or -511, the values a sum out of range is clamped to |
 | `c_rounds_out_of_order`     | a late beat after the open round was created across a skipped tag                                    |
 | `c_tag_bit_within_gap`      | a held beat whose tag differs in one bit from the open or next tag, dropped, within the gap limit     |
 | `c_resync_restart`          | a resynchronization to a tag behind the open tag by more than the gap                                |
 | `c_tag_every_beat`          | two successive good beats that each create the next round                                           |
+| `c_tag_advance_held`        | two successive good beats that are each held and each drop a held beat of the tag before their own  |
 | `c_flooding_writes_dropped` | a flooding convergence decided while the next iteration is granted or in flight                      |
 | `c_decimate_tie`            | two candidates of equal magnitude and different variable meeting in the running minimum of `tol_decimate` |
 | `c_drain_w12_c1_backlog`    | a drain point reaching `tol_window` at W 12, C 1 with STATUS.BACKLOG nonzero                         |
@@ -90,28 +105,95 @@ design. These readings are listed in the following table.
 `build/coverage/report.txt`, and every missed point with its source line in
 `missed.txt` beside it.
 
-No run of the whole suite with coverage has completed yet. The coverage
-builds of `tb_engine` and `tb_top` are the longest builds of the suite, and
-they did not finish within the time available on the shared machine, so no
-figure for the whole suite is quoted. A run of the seven test files that
-build no `tb_engine` or `tb_top` was reported with
+No run of the whole suite with coverage has completed yet, so no figure for
+the whole suite is quoted. One run was started with
 
-    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covlight python3 -m pytest -q -p no:cacheprovider \
-        -n 2 --dist loadfile dv/tests/test_frontend_unit.py dv/tests/test_msgmem.py \
-        dv/tests/test_cnp.py dv/tests/test_csr_unit.py dv/tests/test_gkp_llr.py \
-        dv/tests/test_model.py dv/tests/test_tables.py
-    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covlight python3 dv/coverage/report.py
+    make test TOL_COVERAGE=1 JOBS=3 TOL_BUILD_JOBS=2 TOL_HEAVY_BUILDS=1 TOL_SIM_JOBS=2
 
-and its 220 tests passed. The report fails, as it must for part of the suite.
-Over the 29 files of `rtl/` those tests compile, it counts 2,411 of 2,488
-lines (96.9 %) and 952 of 1,016 branches (93.7 %), with 227 points excluded
-as assertion-only code. 31 of the 54 cover points were hit. The files of the
-engine control (`tol_graph_*`, `tol_iterctl*`, `tol_decimate`) and
-`tol_top.sv` are compiled only by `test_engine` and `test_top`, so they have
-no figure. The lowest branch figures are `tol_csr.sv` (78.5 %) and
-`tol_csr_table.sv` (84.1 %), whose missed points are mostly `case` items of
-the register and table address decoders. `test_top`, which also accesses the
-registers and tables, was not part of this run.
+on the shared eight-core machine at a load of 12 to 17, and it had not
+finished when these notes were written. Its build and run times are given in
+the following table, beside the same builds without coverage where they are
+known.
+
+| Item                            | With coverage | Without coverage  |
+|---------------------------------|---------------|-------------------|
+| `tb_engine` build, 2 jobs       | 1,124 s       | not measured      |
+| `tb_top` build, 2 jobs          | 1,310 s       | 305 s with 4 jobs |
+| `tb_ingest`, `tb_window` builds | 75 to 144 s   | 9 to 27 s         |
+| `test_top` run `nominal_0.25`   | 566 s         | 143 s             |
+
+The load of the machine is part of every figure, so the table does not give
+the cost of coverage alone. With `TOL_HEAVY_BUILDS=1` the three heavy builds
+(`tb_engine` of both types and `tb_top`) ran one after another, and every
+pytest worker that held a heavy test file waited for them. `conftest.py` now
+starts these builds in the pytest controller when a session starts.
+
+A copy of its data taken while it ran, 122 data files from every light test
+file, most engine cases and 12 top-level simulations, gave 3,433 of 3,512
+lines (97.8 %) and 1,374 of 1,451 branches (94.7 %) over the files it
+reached, with 41 of the 54 cover points hit. The lowest branch figures were
+`tol_csr.sv` (79.3 %) and `tol_csr_table.sv` (84.1 %). The following table
+lists the cover points not hit in that copy and what is known of each.
+
+| Cover point                  | State                                                                          |
+|------------------------------|--------------------------------------------------------------------------------|
+| `c_swap_mid_window`, `c_flush_with_beats`, `c_reset_mid_traffic`, `c_drain_w12_c1_backlog`, `c_record_backpressure`, `c_zero_iterations` | their `test_top` simulations had not yet ended |
+| `c_flooding_writes_dropped`  | its flooding engine cases had not yet all ended                                |
+| `c_llr_sat_high`, `c_llr_sat_low` | cannot be reached (below) |
+| `c_wrap_code_minus`, `c_tag_bit_beyond_gap`, `c_round_overflowed` | hit by the `tol_ingest` tests with the fixed binds (below) |
+| `c_rounds_out_of_order`      | hit by `test_ingest_late_across_skipped_tag` (below), and the hits in this run come from the stale bind |
+| `c_tag_every_beat`           | cannot be reached (below)                                                      |
+
+That run was started before two fixes, and its report will show both. The
+binds of `tol_ingest` still named `back`, `free_r`, `overflow_rounds` and
+`entry`, which the pipelined `tol_ingest` no longer has, so Verilator made
+them undriven implicit nets. The points `c_ring_full`, `c_round_overflowed`,
+`c_overflow_entered`, `c_tag_bit_beyond_gap`, `c_resync_restart`,
+`c_resync_jump`, `c_rounds_out_of_order` and `c_tag_every_beat` of that run
+do not count. The ring points are now bound into `tol_ingest_ring`, and
+`` `default_nettype none`` makes a missing name stop the build. A coverage
+run of the 30 `tol_ingest` tests of `test_frontend_unit` and
+`test_ingest_cover` with the fixed binds
+
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covingest python3 -m pytest -q -p no:cacheprovider \
+        dv/tests/test_frontend_unit.py dv/tests/test_ingest_cover.py -k ingest
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covingest python3 dv/coverage/report.py
+
+passed, and the report counted `c_wrap_code_minus` 9 times,
+`c_round_all_clipped` once, `c_tag_bit_beyond_gap` 44 times, `c_ring_full`
+5,397 times, `c_round_overflowed` 157 times and `c_overflow_entered` 163
+times. The seeded runs of `test_top_modes` also ran outside `vsim.run`, so
+their data is in `coverage.dat` files the report rejects.
+
+A later run of the three directed tests below with the same variables and
+`TOL_BUILD_PREFIX=covcover` passed, and its report counted
+`c_rounds_out_of_order` twice and `c_tag_advance_held` 8 times.
+
+    python3 -m pytest -q -p no:cacheprovider -n 2 dv/tests/test_ingest_cover.py \
+        dv/tests/test_gkp_llr.py -k "late_across or every_beat or largest_magnitude"
+
+`c_llr_sat_high` and `c_llr_sat_low` cannot be reached in `tol_gkp_llr`.
+Because Cq is clamped to 17,872, the even minus odd difference lies between
+-17,697 and +17,697 (LLR -277 to +277) over every X and every Cq, far from the
+threshold of 32,736 (LLR 511). Even the largest value of the 15 bits of Cq
+that the datapath reads, 32,767, gives only 32,592. `test_llr_largest_magnitude`
+checks the bound on the model and drives the extreme beats, and every output
+matched the model. The saturation branches of `tol_gkp_llr.sv` were still
+counted (10 and 3 times in that run), so they are taken only in cycles
+without a valid live lane, where `head_r` and the datapath registers, which
+are not reset, hold stale or random values. The saturated LLR is therefore
+also observed where a posterior is written, as `c_posterior_sat_high` and
+`c_posterior_sat_low` of `tol_vnp`. A run of the four `test_msgmem` cases with
+posterior updates (`-k "vnp or one_round"`, `TOL_BUILD_PREFIX=covvnp`) passed
+and counted them 299 and 226 times.
+
+`c_tag_every_beat` cannot be reached either. A round is created only by a
+beat that confirms a held beat of its own tag (rule 6 of section 4.3 of the
+interface specification), and that beat is accepted, not held. The next
+good beat therefore finds no held beat and cannot create a round. A tag that
+advances on every beat is seen instead as held beats that replace each other,
+each dropped as CORRUPT_TAG, which `c_tag_advance_held` records and
+`test_ingest_tag_every_beat` reaches.
 
 ## 6 Running
 
