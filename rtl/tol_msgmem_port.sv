@@ -68,7 +68,7 @@ module tol_msgmem_port #(
   localparam int unsigned BANK_BITS = $clog2(NBANK);
   localparam int unsigned DATA_WORDS = N_MAX * W_MAX / NBANK;
   localparam int unsigned MEAS_PITCH = (W_MAX + 1) / 2;
-  localparam int unsigned OP_DEPTH = 3;
+  localparam int unsigned OP_DEPTH = 2;
   localparam int unsigned LIN_W = tol_pkg::LIN_W + 1;
   localparam int unsigned ADR_W = tol_pkg::BANKADR_W;
 
@@ -90,13 +90,20 @@ module tol_msgmem_port #(
     port_lane_t [NLANE-1:0]   lane;
   } op_t;
 
+  if (OP_DEPTH * $bits(op_t) > 4096) begin : g_fifo_check
+    $error("tol_msgmem_port: operation FIFO above 4,096 bits of flops");
+  end
+
   // ===========================================================================
   // Stage A: accept a beat, start the check map read
   // ===========================================================================
   // Readout requests go first. A beat is accepted only when the operation
   // FIFO has room for it and for the beat in stage B, so stage B never stalls
-  // and the check map answer is always used in the cycle it arrives.
+  // and the check map answer is always used in the cycle it arrives. An entry
+  // popped in this cycle counts as free. Two entries then keep one beat per
+  // cycle, and the FIFO stays below the 4,096-bit limit for flop arrays.
   logic                     [$clog2(OP_DEPTH+1)-1:0] fifo_level;
+  logic                                              fifo_pop;
   logic                                              room;
   logic                                              take_read;
   logic                                              take_load;
@@ -115,7 +122,8 @@ module tol_msgmem_port #(
   logic                     [  tol_pkg::ROUND_W-1:0] round;
   logic                     [  tol_pkg::QUBIT_W-1:0] base;
 
-  assign room           = (32'(fifo_level) + 32'(b_valid_r)) < OP_DEPTH;
+  assign fifo_pop       = o_op_valid && i_op_ready;
+  assign room           = (32'(fifo_level) + 32'(b_valid_r)) < (OP_DEPTH + 32'(fifo_pop));
   assign o_rd_req_ready = room;
   assign o_ld_ready     = room && !i_rd_req_valid;
   assign take_read      = room && i_rd_req_valid;

@@ -816,7 +816,28 @@ class Scoreboard:
             missing = sorted(expect_changed - events.changed)[:5]
             self.error(f"wr_changed differs: extra {extra}, missing {missing}")
 
+    # ------------------------------------------------------------ load rate
+    def load_rate(self):
+        """The data beats ahead of the first measurement beat go in one a cycle.
+
+        Data beats of 64 consecutive variables never share a bank, so the load
+        port must take them back to back while the arbiter is idle.
+        """
+        kinds = [int(line.split()[1]) for line in self.case.lines
+                 if line.split()[0] == str(OP_LOAD)]
+        loads = self.events.loads
+        if len(loads) != len(kinds):
+            self.error(f"{len(loads)} load beats taken for {len(kinds)} sent")
+            return
+        lead = kinds.index(1) if 1 in kinds else len(kinds)
+        for index in range(1, lead):
+            if loads[index] != loads[index - 1] + 1:
+                self.error(f"data load beat {index} taken at cycle {loads[index]}, "
+                           f"{loads[index] - loads[index - 1]} cycles after the one before")
+        self.counts["back-to-back loads"] = max(lead - 1, 0)
+
     def run(self):
+        self.load_rate()
         per_slot = self.slot_reads()
         if per_slot is None:
             return self
@@ -945,6 +966,7 @@ def check_case(binary, name, settings):
     assert not board.errors, "\n".join(board.errors)
     assert board.counts["reads"] > 0 and board.counts["writes"] > 0
     assert board.counts["messages"] > 0 and board.counts["bits"] > 0
+    assert board.counts["back-to-back loads"] > 0
     if case.vnp:
         assert board.counts.get("vnp", 0) > 0
 
