@@ -318,21 +318,30 @@ module tol_vnp #(
   // ===========================================================================
   // R + ((8 - beta) (Rn - R) >>> 3) is computed as (beta R + (8 - beta) Rn)
   // >>> 3, which is the same integer because 8 R is a multiple of 8. This
-  // keeps one add between the products and the shift.
-  logic          [      3:0] keep;
-  logic          [      3:0] take;
+  // keeps one add between the products and the shift. The weights are
+  // registered here to take the port off the path through the products and
+  // both saturations. BETA changes only at a swap, long before the next write.
+  logic          [      3:0] keep_r;
+  logic          [      3:0] take_r;
   tol_pkg::msg_t [NLANE-1:0] wr_rd;
   tol_pkg::llr_t [NLANE-1:0] wr_lnew;
   logic          [NLANE-1:0] wr_changed;
 
-  assign keep = {1'b0, i_cfg.beta};
-  assign take = 4'd8 - keep;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_r <= '0;
+      take_r <= 4'd8;
+    end else begin
+      keep_r <= {1'b0, i_cfg.beta};
+      take_r <= 4'd8 - {1'b0, i_cfg.beta};
+    end
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < NLANE; l++) begin
       logic signed [11:0] mixed;
-      mixed = 12'(signed'(wr_entry_r[l].r_old)) * signed'({1'b0, keep})
-            + 12'(signed'(wr_rnew_r[l])) * signed'({1'b0, take});
+      mixed = 12'(signed'(wr_entry_r[l].r_old)) * signed'({1'b0, keep_r})
+            + 12'(signed'(wr_rnew_r[l])) * signed'({1'b0, take_r});
       wr_rd[l] = sat8(mixed >>> 3);
       wr_lnew[l] = sat10(12'(signed'(wr_entry_r[l].base)) + 12'(signed'(wr_rd[l])));
       wr_changed[l] = wr_lnew[l][tol_pkg::LLR_W-1] != wr_entry_r[l].hd;
@@ -414,6 +423,13 @@ module tol_vnp #(
   property p_flush_drops_writes;
     @(posedge i_clk) disable iff (!i_rst_n) i_flush |=> (o_wr_valid == '0) ##1 (o_wr_valid == '0);
   endproperty
+  property p_weights_settled;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (wr_valid_r != '0) |-> (keep_r == {1'b0, i_cfg.beta}) && (32'(keep_r) + 32'(take_r) == 8);
+  endproperty
+  a_weights_settled :
+  assert property (p_weights_settled);
+
   a_flush_drops_reads :
   assert property (p_flush_drops_reads);
   a_flush_drops_writes :
