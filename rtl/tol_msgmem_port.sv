@@ -101,7 +101,9 @@ module tol_msgmem_port #(
   // FIFO has room for it and for the beat in stage B, so stage B never stalls
   // and the check map answer is always used in the cycle it arrives. An entry
   // popped in this cycle counts as free. Two entries then keep one beat per
-  // cycle, and the FIFO stays below the 4,096-bit limit for flop arrays.
+  // cycle, and the FIFO stays below the 4,096-bit limit for flop arrays. The
+  // beat fields are selected by the request valid alone, so that the room
+  // test drives only the enables.
   logic                     [$clog2(OP_DEPTH+1)-1:0] fifo_level;
   logic                                              fifo_pop;
   logic                                              room;
@@ -129,9 +131,9 @@ module tol_msgmem_port #(
   assign take_read      = room && i_rd_req_valid;
   assign take_load      = room && i_ld_valid && !i_rd_req_valid;
   assign take           = take_read || take_load;
-  assign meas           = take_read ? i_rd_req_meas : i_ld_meas;
-  assign round          = take_read ? i_rd_req_round : i_ld_round;
-  assign base           = take_read ? i_rd_req_base : i_ld_base;
+  assign meas           = i_rd_req_valid ? i_rd_req_meas : i_ld_meas;
+  assign round          = i_rd_req_valid ? i_rd_req_round : i_ld_round;
+  assign base           = i_rd_req_valid ? i_rd_req_base : i_ld_base;
   assign o_cmap_rd_en   = take && meas;
   assign o_cmap_rd_word = tol_pkg::CHECK_W'(base >> LANE_BITS);
 
@@ -145,7 +147,7 @@ module tol_msgmem_port #(
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      b_kind_r   <= take_read ? tol_msgmem_pkg::KIND_READ : tol_msgmem_pkg::KIND_LOAD;
+      b_kind_r   <= i_rd_req_valid ? tol_msgmem_pkg::KIND_READ : tol_msgmem_pkg::KIND_LOAD;
       b_meas_r   <= meas;
       b_round_r  <= round;
       b_base_r   <= base;
