@@ -408,15 +408,37 @@ module tol_graph_tables #(
   // Shadow group table check
   // ===========================================================================
   // One stage from the flops, so a group write seen by the swap check two
-  // cycles later is already counted.
-  logic       shadow_ok;
-  logic [9:0] shadow_slots;
-  logic       shadow_ok_r;
-  logic [9:0] shadow_slots_r;
+  // cycles later is already counted. The slot counts of both copies are
+  // summed in balanced trees and the shadow copy is picked at the end,
+  // because a chain of G_MAX adders does not fit in one cycle.
+  logic                                 shadow_ok;
+  logic [9:0]                           shadow_slots;
+  logic                                 shadow_ok_r;
+  logic [9:0]                           shadow_slots_r;
+  logic [1:0][G_MAX-1:0][SLOTCNT_W-1:0] staged_slots;
+  logic [1:0][      9:0]                copy_slots;
+
+  function automatic logic [9:0] tree_sum(input logic [G_MAX-1:0][SLOTCNT_W-1:0] terms);
+    logic [9:0] partial[G_MAX];
+    for (int unsigned g = 0; g < G_MAX; g++) begin
+      partial[g] = 10'(terms[g]);
+    end
+    for (int unsigned step = 1; step < G_MAX; step = step * 2) begin
+      for (int unsigned g = 0; g + step < G_MAX; g = g + 2 * step) begin
+        partial[g] = partial[g] + partial[g+step];
+      end
+    end
+    return partial[0];
+  endfunction
 
   always_comb begin
-    shadow_ok    = 1'b1;
-    shadow_slots = '0;
+    shadow_ok = 1'b1;
+    for (int unsigned c = 0; c < 2; c++) begin
+      for (int unsigned g = 0; g < G_MAX; g++) begin
+        staged_slots[c][g] = (g < 32'(i_shadow_g)) ? grp_slots_r[c][g] : '0;
+      end
+      copy_slots[c] = tree_sum(staged_slots[c]);
+    end
     for (int unsigned g = 0; g < G_MAX; g++) begin
       logic [  GROUP_W-1:0] rows;
       logic [SLOTCNT_W-1:0] slots;
@@ -426,9 +448,9 @@ module tol_graph_tables #(
         if ((rows == '0) || (32'(rows) > NCP) || (slots < 3'd2) || (slots > 3'd5)) begin
           shadow_ok = 1'b0;
         end
-        shadow_slots = shadow_slots + 10'(slots);
       end
     end
+    shadow_slots = copy_slots[!i_active_copy];
   end
 
   always_ff @(posedge i_clk) begin
@@ -530,6 +552,24 @@ module tol_graph_tables #(
   assert property (p_request_stable);
   a_one_read_user :
   assert property (p_one_read_user);
+
+  // the tree sum against a plain count of the staged groups
+  logic [9:0] counted_slots;
+
+  always_comb begin
+    counted_slots = '0;
+    for (int unsigned g = 0; g < G_MAX; g++) begin
+      if (g < 32'(i_shadow_g)) begin
+        counted_slots = counted_slots + 10'(grp_slots_r[!i_active_copy][g]);
+      end
+    end
+  end
+
+  property p_shadow_sum;
+    @(posedge i_clk) disable iff (!i_rst_n) shadow_slots == counted_slots;
+  endproperty
+  a_shadow_sum :
+  assert property (p_shadow_sum);
 `endif
 
 endmodule
