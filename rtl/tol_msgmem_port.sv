@@ -68,7 +68,7 @@ module tol_msgmem_port #(
   localparam int unsigned BANK_BITS = $clog2(NBANK);
   localparam int unsigned DATA_WORDS = N_MAX * W_MAX / NBANK;
   localparam int unsigned MEAS_PITCH = (W_MAX + 1) / 2;
-  localparam int unsigned OP_DEPTH = 3;
+  localparam int unsigned OP_DEPTH = 2;
   localparam int unsigned LIN_W = tol_pkg::LIN_W + 1;
   localparam int unsigned ADR_W = tol_pkg::BANKADR_W;
 
@@ -90,13 +90,22 @@ module tol_msgmem_port #(
     port_lane_t [NLANE-1:0]   lane;
   } op_t;
 
+  if (OP_DEPTH * $bits(op_t) > 4096) begin : g_fifo_check
+    $error("tol_msgmem_port: operation FIFO above 4,096 bits of flops");
+  end
+
   // ===========================================================================
   // Stage A: accept a beat, start the check map read
   // ===========================================================================
   // Readout requests go first. A beat is accepted only when the operation
   // FIFO has room for it and for the beat in stage B, so stage B never stalls
-  // and the check map answer is always used in the cycle it arrives.
+  // and the check map answer is always used in the cycle it arrives. An entry
+  // popped in this cycle counts as free. Two entries then keep one beat per
+  // cycle, and the FIFO stays below the 4,096-bit limit for flop arrays. The
+  // beat fields are selected by the request valid alone, so that the room
+  // test drives only the enables.
   logic                     [$clog2(OP_DEPTH+1)-1:0] fifo_level;
+  logic                                              fifo_pop;
   logic                                              room;
   logic                                              take_read;
   logic                                              take_load;
@@ -115,15 +124,16 @@ module tol_msgmem_port #(
   logic                     [  tol_pkg::ROUND_W-1:0] round;
   logic                     [  tol_pkg::QUBIT_W-1:0] base;
 
-  assign room           = (32'(fifo_level) + 32'(b_valid_r)) < OP_DEPTH;
+  assign fifo_pop       = o_op_valid && i_op_ready;
+  assign room           = (32'(fifo_level) + 32'(b_valid_r)) < (OP_DEPTH + 32'(fifo_pop));
   assign o_rd_req_ready = room;
   assign o_ld_ready     = room && !i_rd_req_valid;
   assign take_read      = room && i_rd_req_valid;
   assign take_load      = room && i_ld_valid && !i_rd_req_valid;
   assign take           = take_read || take_load;
-  assign meas           = take_read ? i_rd_req_meas : i_ld_meas;
-  assign round          = take_read ? i_rd_req_round : i_ld_round;
-  assign base           = take_read ? i_rd_req_base : i_ld_base;
+  assign meas           = i_rd_req_valid ? i_rd_req_meas : i_ld_meas;
+  assign round          = i_rd_req_valid ? i_rd_req_round : i_ld_round;
+  assign base           = i_rd_req_valid ? i_rd_req_base : i_ld_base;
   assign o_cmap_rd_en   = take && meas;
   assign o_cmap_rd_word = tol_pkg::CHECK_W'(base >> LANE_BITS);
 
@@ -137,7 +147,7 @@ module tol_msgmem_port #(
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      b_kind_r   <= take_read ? tol_msgmem_pkg::KIND_READ : tol_msgmem_pkg::KIND_LOAD;
+      b_kind_r   <= i_rd_req_valid ? tol_msgmem_pkg::KIND_READ : tol_msgmem_pkg::KIND_LOAD;
       b_meas_r   <= meas;
       b_round_r  <= round;
       b_base_r   <= base;
