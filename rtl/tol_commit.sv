@@ -46,8 +46,7 @@ module tol_commit #(
   localparam int unsigned NXW = (N_MAX + 63) / 64;
   localparam int unsigned MXW = (M_MAX + 63) / 64;
   localparam int unsigned MASK_WORDS = K_MAX * NXW;
-  localparam int unsigned MASK_DEPTH = 2 * MASK_WORDS;
-  localparam int unsigned MASK_ADDR_W = $clog2(MASK_DEPTH);
+  localparam int unsigned MASK_ADDR_W = $clog2(2 * MASK_WORDS);
   localparam int unsigned WIDX_W = 6;
   localparam logic [WIDX_W-1:0] ONE_WORD = WIDX_W'(1);
   localparam int unsigned KIDX_W = 7;
@@ -246,79 +245,50 @@ module tol_commit #(
   end
 
   // ===========================================================================
-  // Mask RAM, one per type, both copies, one RAM per byte lane
+  // Mask RAMs
   // ===========================================================================
-  logic                                 tab_write;
-  logic                                 tab_read;
-  logic [MASK_ADDR_W-1:0]               tab_addr;
-  logic                                 tab_rvalid_r;
-  logic                                 tab_rtyp_r;
   logic                                 logic_issue;
   logic [MASK_ADDR_W-1:0]               logic_index_r;
-  logic [MASK_ADDR_W-1:0]               logic_addr;
-  logic [            1:0]               mask_rd_en;
-  logic [MASK_ADDR_W-1:0]               mask_rd_addr;
+  logic                                 fold_valid;
   logic [            1:0][BEAT_W64-1:0] mask_word;
 
-  function automatic logic [MASK_ADDR_W-1:0] mask_address(input logic copy,
-                                                          input logic [MASK_ADDR_W-1:0] index);
-    return index + (copy ? MASK_ADDR_W'(MASK_WORDS) : '0);
-  endfunction
-
-  assign o_tab_ready  = i_rst_n && (i_tab.write || (state_r != ST_LOGIC));
-  assign tab_write    = i_tab_valid && o_tab_ready && i_tab.write;
-  assign tab_read     = i_tab_valid && o_tab_ready && !i_tab.write;
-  assign tab_addr     = mask_address(i_tab.copy, i_tab.index[MASK_ADDR_W-1:0]);
-  assign logic_addr   = mask_address(copy_r, logic_index_r);
-  assign mask_rd_addr = logic_issue ? logic_addr : tab_addr;
-
-  always_comb begin
-    for (int unsigned typ = 0; typ < 2; typ++) begin
-      mask_rd_en[typ] = logic_issue || (tab_read && (32'(i_tab.typ) == typ));
-    end
-  end
-
-  for (genvar typ = 0; typ < 2; typ++) begin : g_mask_type
-    for (genvar lane = 0; lane < 8; lane++) begin : g_mask_lane
-      tol_ram_1r1w #(
-          .DEPTH(MASK_DEPTH),
-          .WIDTH(8)
-      ) u_mask_ram (
-          .i_clk    (i_clk),
-          .i_rd_en  (mask_rd_en[typ]),
-          .i_rd_addr(mask_rd_addr),
-          .o_rd_data(mask_word[typ][8*lane+:8]),
-          .i_wr_en  (tab_write && (32'(i_tab.typ) == typ) && i_tab.wstrb[lane]),
-          .i_wr_addr(tab_addr),
-          .i_wr_data(i_tab.wdata[8*lane+:8])
-      );
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tab_rvalid_r <= 1'b0;
-      tab_rtyp_r   <= 1'b0;
-    end else begin
-      tab_rvalid_r <= tab_read;
-      if (tab_read) begin
-        tab_rtyp_r <= i_tab.typ;
-      end
-    end
-  end
-
-  assign o_tab_rvalid = tab_rvalid_r;
-  assign o_tab_rdata  = mask_word[tab_rtyp_r];
+  tol_commit_mask #(
+      .N_MAX      (N_MAX),
+      .K_MAX      (K_MAX),
+      .MASK_WORDS (MASK_WORDS),
+      .MASK_ADDR_W(MASK_ADDR_W)
+  ) u_mask (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_tab_valid (i_tab_valid),
+      .i_tab       (i_tab),
+      .o_tab_ready (o_tab_ready),
+      .o_tab_rvalid(o_tab_rvalid),
+      .o_tab_rdata (o_tab_rdata),
+      .i_fold_busy (state_r == ST_LOGIC),
+      .i_fold_read (logic_issue),
+      .i_fold_copy (copy_r),
+      .i_fold_index(logic_index_r),
+      .o_fold_valid(fold_valid),
+      .o_fold_word (mask_word)
+  );
 
   // ===========================================================================
   // Logical flips and logical frame
   // ===========================================================================
   // Mask k is read one 64-bit word per cycle for both types at once. The frame
   // has already taken this window's correction, so the same pass gives the
-  // logical frame with the masks in force, even after a table swap.
+  // logical frame with the masks in force, even after a table swap. A mask
+  // word arrives two cycles after its read is issued, and the correction words
+  // follow it through issue_*_r and stage_*_r.
   logic                            issuing_r;
   logic [KIDX_W-1:0]               logic_k_r;
   logic [WIDX_W-1:0]               logic_w_r;
+  logic                            issue_valid_r;
+  logic [KIDX_W-1:0]               issue_k_r;
+  logic [WIDX_W-1:0]               issue_w_r;
+  logic                            issue_first_r;
+  logic                            issue_last_r;
   logic                            stage_valid_r;
   logic [KIDX_W-1:0]               stage_k_r;
   logic                            stage_first_r;
@@ -337,7 +307,7 @@ module tol_commit #(
   assign logic_issue = (state_r == ST_LOGIC) && issuing_r && i_run;
   assign last_word   = (logic_w_r + 1'b1 == nx_r);
   assign last_mask   = (logic_k_r + 1'b1 == k_top_r);
-  assign logic_done  = !issuing_r && !stage_valid_r;
+  assign logic_done  = !issuing_r && !issue_valid_r && !stage_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -363,26 +333,36 @@ module tol_commit #(
     end
   end
 
+  // issue and stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      issue_valid_r <= 1'b0;
       stage_valid_r <= 1'b0;
     end else begin
-      stage_valid_r <= logic_issue;
+      issue_valid_r <= logic_issue;
+      stage_valid_r <= issue_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (logic_issue) begin
-      stage_k_r     <= logic_k_r;
-      stage_first_r <= (logic_w_r == '0);
-      stage_last_r  <= last_word;
+      issue_k_r     <= logic_k_r;
+      issue_w_r     <= logic_w_r;
+      issue_first_r <= (logic_w_r == '0);
+      issue_last_r  <= last_word;
+    end
+    if (issue_valid_r) begin
+      stage_k_r     <= issue_k_r;
+      stage_first_r <= issue_first_r;
+      stage_last_r  <= issue_last_r;
       for (int unsigned typ = 0; typ < 2; typ++) begin
-        stage_net_r[typ]   <= net_r[typ][logic_w_r];
-        stage_frame_r[typ] <= frame_r[typ][logic_w_r];
+        stage_net_r[typ]   <= net_r[typ][issue_w_r];
+        stage_frame_r[typ] <= frame_r[typ][issue_w_r];
       end
     end
   end
 
+  // fold
   always_comb begin
     for (int unsigned typ = 0; typ < 2; typ++) begin
       flip_bit[typ] = (^(mask_word[typ] & stage_net_r[typ])) ^ (acc_flip_r[typ] && !stage_first_r);
@@ -694,8 +674,13 @@ module tol_commit #(
   assert property (p_out_hold);
   a_tab_index :
   assert property (p_tab_index);
+  property p_fold_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n) fold_valid == stage_valid_r;
+  endproperty
   a_k_limit :
   assert property (p_k_limit);
+  a_fold_aligned :
+  assert property (p_fold_aligned);
 `endif
 
 endmodule

@@ -50,5 +50,6 @@ rtl/tol_iterctl_budget.sv
 rtl/tol_iterctl.sv
 rtl/tol_decimate.sv
 rtl/tol_bp_engine.sv
+rtl/tol_commit_mask.sv
 rtl/tol_commit.sv
 rtl/tol_top.sv

@@ -28,6 +28,7 @@ SOURCES = [
     vsim.RTL / "tol_csr_counters.sv",
     vsim.RTL / "tol_csr_table.sv",
     vsim.RTL / "tol_csr.sv",
+    vsim.RTL / "tol_commit_mask.sv",
     vsim.RTL / "tol_commit.sv",
     vsim.TB / "tb_csr.sv",
 ]
@@ -968,8 +969,12 @@ def write_masks(script, tables, model, masks):
 
 
 def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), offset=50,
-                  middle=None):
-    """One window through tol_commit; middle() adds commands halfway through its words."""
+                  middle=None, after=None):
+    """One window through tol_commit.
+
+    middle() adds commands halfway through its words, after() adds commands
+    after its last word, while tol_commit computes the logical flips.
+    """
     words, beats = model.window(committed)
     tag = 0x100 + number
     script.add(f"hdr {number:x} {tag:x} {committed:x} {committed + 3:x} 0 1 {offset:x} "
@@ -985,6 +990,8 @@ def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), 
         if middle and number_ == len(words) // 2:
             middle()
         script.add(f"word {typ:x} {meas:x} {round_:x} {index:x} {value:x}")
+    if after:
+        after()
     script.add("rec")
     expected = header_beats(number, tag, committed, committed + 3, 0, 1,
                             (10 + number, 20 + number), (1, 2), conv, budget) + beats
@@ -1084,6 +1091,92 @@ def test_commit_record(binary):
     table_read(script, tables, 2, table_address(0, 1, TAB_MASK, NXW), 3, what="shadow masks")
 
     failures, _ = run(binary, "commit", script)
+    assert not failures, "\n".join(failures)
+
+
+def write_masks_split(script, tables, model, masks, rng):
+    """Each mask as a whole junk burst, then two bursts of complementary strobes."""
+    for typ in (0, 1):
+        for k in range(model.k[typ]):
+            addr = table_address(0, typ, TAB_MASK, k * NXW)
+            words = words_of(masks[typ][k], model.nx)
+            strobes = [rng.choice((0x0F, 0x81, 0x3C, 0x01, 0xFE)) for _ in words]
+            table_write(script, tables, 1, addr, random_beats(rng, model.nx, True))
+            table_write(script, tables, 2, addr, [(word, strb) for word, strb in zip(words, strobes)])
+            table_write(script, tables, 3, addr, [(rng.getrandbits(64), 0) for _ in words])
+            table_write(script, tables, 4, addr,
+                        [(word, ~strb & 0xFF) for word, strb in zip(words, strobes)])
+
+
+def test_commit_mask_strobes(binary):
+    rng = random.Random(11)
+    script = Script()
+    tables = Tables()
+    script.reset()
+    script.set("grant_mode", 1)
+    script.set("noise_delay", 1)
+
+    # byte strobes on one word, merged in order
+    addr = table_address(0, 1, TAB_MASK, 500)
+    table_write(script, tables, 1, addr, random_beats(rng, 4, True))
+    for strb in (0x01, 0x80, 0x3C, 0x00, 0xC3, 0x7E):
+        table_write(script, tables, 2, addr, [(rng.getrandbits(64), strb) for _ in range(4)])
+    table_read(script, tables, 3, addr, 4, what="merged mask words")
+
+    # partial mask writes and a mask read of the other type in flight together
+    read_addr = table_address(0, 1, TAB_MASK, 500)
+    write_addr = table_address(0, 0, TAB_MASK, 900)
+    table_write(script, tables, 4, write_addr, random_beats(rng, 8, True))
+    script.add("awr")
+    answers = tables.read(read_addr, 4)
+    beats = random_beats(rng, 8)
+    resp = tables.write(write_addr, beats)
+    script.add(f"aw e {write_addr:x} {len(beats) - 1:x} 3 1")
+    for data, strb in beats:
+        script.add(f"d {data:x} {strb:x}")
+    script.add(f"ar f {read_addr:x} {len(answers) - 1:x} 3 1")
+    script.expect_together([f"BB 14 {resp}"] + [
+        f"RB 15 {data:016x} {rresp} {int(beat == len(answers) - 1)}"
+        for beat, (data, rresp) in enumerate(answers)], "partial writes beside a mask read")
+    table_read(script, tables, 5, write_addr, 8, what="after partial writes beside a read")
+
+    # masks loaded in pieces decode like masks loaded whole
+    model = CommitModel(n=144, m=(72, 60), k=(12, 7), rng=rng)
+    write_masks_split(script, tables, model, model.new_masks(), rng)
+    stage_geometry(script, n=144, m_x=72, m_z=60, g_x=4, g_z=4, k_x=12, k_z=7, w=12, c=6)
+    script.write(CRC_EXPECT, tables.crc_value())
+    script.write(CTRL, SWAP)
+    tables.swap_attempt(True)
+    script.idle(10)
+    script.read(STATUS, status_word(tables_valid=1), what="split masks active")
+    script.write(CTRL, ENABLE)
+    commit_window(script, model, 0, committed=6)
+
+    # The next mask set is written in pieces while tol_commit folds the active
+    # masks, and the active masks are read back at the same time.
+    active_masks = model.masks
+    next_masks = model.new_masks()
+    model.masks = active_masks
+
+    def load_during_fold():
+        table_read(script, tables, 6, table_address(1, 0, TAB_MASK, NXW), model.nx,
+                   what="active masks read during the fold")
+        write_masks_split(script, tables, model, next_masks, rng)
+
+    commit_window(script, model, 1, committed=3, after=load_during_fold)
+    table_read(script, tables, 7, table_address(0, 0, TAB_MASK, 0), model.nx,
+               what="shadow masks after the fold")
+    table_read(script, tables, 8, table_address(0, 1, TAB_MASK, 6 * NXW), model.nx,
+               what="shadow masks after the fold")
+    script.write(CRC_EXPECT, tables.crc_value())
+    script.write(CTRL, ENABLE | SWAP)
+    tables.swap_attempt(True)
+    script.idle(10)
+    script.read(STATUS, status_word(tables_valid=1), what="masks loaded during the fold active")
+    model.masks = next_masks
+    commit_window(script, model, 2, committed=4)
+
+    failures, _ = run(binary, "mask_strobes", script)
     assert not failures, "\n".join(failures)
 
 

@@ -20,7 +20,7 @@ record: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --single-unit --top tol_commit_formal check.svh tol_pkg.sv tol_commit_stubs.sv tol_commit.sv tol_commit_formal.sv
+read_slang -D SYNTHESIS --single-unit --top tol_commit_formal check.svh tol_pkg.sv tol_commit_stubs.sv tol_commit_mask.sv tol_commit.sv tol_commit_formal.sv
 setundef -undriven -anyseq
 prep -top tol_commit_formal
 
@@ -32,5 +32,6 @@ cover:   `define COVER_RECORD
 [files]
 ../../rtl/tol_pkg.sv
 tol_commit_stubs.sv
+../../rtl/tol_commit_mask.sv
 ../../rtl/tol_commit.sv
 tol_commit_formal.sv
