@@ -293,6 +293,16 @@ logical flips one mask word per cycle for each type, updates the Pauli frame
 and sends the record. It holds one record while the output is stalled and
 accepts the next header only when the record before it has gone.
 
+The masks of each type are held in one 64-bit ``tol_ram_1r1w`` of 2 K_MAX
+ceil(N_MAX/64) words (``tol_commit_mask``), physical copy 1 above copy 0.
+Every macro pin is driven from a flop, so the fold receives a mask word two
+cycles after it issues the read, and a table read is answered three cycles
+after it is taken. A table write with every strobe set goes to the write port
+at once. A write with some strobes clear reads the stored word, merges its
+bytes one cycle later and writes the result, and no other table request is
+taken in those two cycles. Table reads and partial writes wait while the fold
+owns the read port.
+
 5 Registers and tables
 ======================
 

@@ -71,7 +71,8 @@ that runs them.
      - ``make test``
    * - ``test_csr_unit``
      - register map, access types, counters, interrupt, AXI4 table port
-       responses, CRC, swap refusals
+       responses, CRC, swap refusals, records of ``tol_commit``, mask words
+       written with byte strobes beside reads and during the fold
      - ``make test``
    * - ``test_top``
      - end-to-end records against the model with backpressure, faults,
@@ -180,6 +181,9 @@ named beside it.
    * - reset in mid-traffic, access in the first cycle after reset
      - ``test_top``
    * - counter write and event in one cycle, W1C and event in one cycle
+     - ``test_csr_unit``
+   * - partial mask writes merged in order, beside a mask read and during
+       the fold
      - ``test_csr_unit``
 
 4 Mutants

@@ -1102,7 +1102,7 @@ def write_masks_split(script, tables, model, masks, rng):
             words = words_of(masks[typ][k], model.nx)
             strobes = [rng.choice((0x0F, 0x81, 0x3C, 0x01, 0xFE)) for _ in words]
             table_write(script, tables, 1, addr, random_beats(rng, model.nx, True))
-            table_write(script, tables, 2, addr, [(word, strb) for word, strb in zip(words, strobes)])
+            table_write(script, tables, 2, addr, list(zip(words, strobes)))
             table_write(script, tables, 3, addr, [(rng.getrandbits(64), 0) for _ in words])
             table_write(script, tables, 4, addr,
                         [(word, ~strb & 0xFF) for word, strb in zip(words, strobes)])
