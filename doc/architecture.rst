@@ -38,8 +38,10 @@ acts as a flush for every unit behind the port.
 
 ``tol_ingest`` turns accepted beats and round events into a stream of items
 (``tol_pkg::ing_item_t``), at most one per cycle, in order. ``tol_gkp_llr``
-replaces the wrapped samples of beat items by LLRs with a fixed latency
-(``LLR_LATENCY``) and passes every other item unchanged. ``tol_window``
+replaces the wrapped samples of beat items by LLRs with a latency of
+``LLR_LATENCY`` cycles, two more at most after a host read of the noise copy
+in use has taken a beat's slot (interface section 9.3), and passes every other
+item unchanged. ``tol_window``
 accepts one item every cycle. The item kinds are:
 
 =============  ==============================================================

@@ -945,12 +945,26 @@ logical masks and noise table return every bit as stored. A read of the
 active copy of a graph table may wait until no window is in decode.
 
 A read of the noise copy that beats are using waits while beats of its type
-read that copy back to back. A round takes each beat position once and the
-digitizer sends X before Z, so while every round carries beats of both types
-a read beat waits at most ceil((N + M)/8) cycles for the noise table, with N
-and M of its type (216 cycles at the full size). Rounds of one type only can
-hold the read back for as many rounds as the round-token bucket
-(CFG_RATE) lets through back to back.
+read that copy back to back, but at most ceil((N_MAX + M_MAX)/8) cycles (216
+at the full size). After that many cycles the next beat that reads the copy is
+held for one cycle in ``tol_gkp_llr`` and the read takes its slot. A held beat
+makes every item behind it one cycle late. Each cycle without an item from
+``tol_ingest`` takes one cycle of that delay back, and the delay never exceeds
+two cycles. No item is dropped and the stage still takes one item every cycle.
+
+The bound holds whatever the type, order and rate of the beats, except that
+no beat is held while two are outstanding. A read that reaches the bound in
+that state is taken at most 4 cycles after the last item of the current run
+of back-to-back items. At one round per 768 cycles a run of items is at most
+one round long (432 beats at the full size and a few round items). Such a
+run holds at most two beats, so the bound always holds, and the delay is back
+to 0 before the next round.
+
+The cost of a held beat is one cycle on the arrival of its round at
+``tol_window``. The close stamp (section 4.4) is taken in ``tol_ingest``, so
+a window can start up to two cycles later against its deadline. The budget
+of section 6.6 counts from the deadline, so those cycles can cost an
+iteration but never the latency bound.
 
 Bursts of one direction are served one at a time in order, and reads and
 writes are independent, so a read and a write of one word in flight together

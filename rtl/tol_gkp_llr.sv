@@ -7,6 +7,7 @@ module tol_gkp_llr #(
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
+    input  logic                                         i_run,
     input  logic                                         i_item_valid,
     input  tol_pkg::ing_item_t                           i_item,
     output logic                                         o_item_valid,
@@ -33,6 +34,10 @@ module tol_gkp_llr #(
   localparam int unsigned WORD_W = ENTRIES * ENTRY_W;
   localparam int unsigned LSE_LATENCY = 3;  // tol_lse, checked by a_lse_valid
   localparam int unsigned LLR_LATENCY = 8 + 2 * LSE_LATENCY;
+  localparam int unsigned DELAY_MAX = 2;  // items held back for host reads
+  localparam int unsigned DELAY_W = $clog2(DELAY_MAX + 1);
+  localparam int unsigned READ_WAIT = BEATS;  // wait that reserves a read slot
+  localparam int unsigned WAIT_W = $clog2(READ_WAIT + 1);
 
   localparam int unsigned X_W = tol_pkg::XW_W;
   localparam int unsigned X_FRAC = X_W - 1;
@@ -71,6 +76,49 @@ module tol_gkp_llr #(
   end
 
   // ===========================================================================
+  // Item delay
+  // ===========================================================================
+  // Tap k holds the input of k cycles ago, and delay_r is the tap that feeds
+  // the pipeline. A reserved read slot holds the item back one tap, and a tap
+  // without an item lets the delay fall by one.
+  logic               [DELAY_MAX:1] tap_valid_r;
+  tol_pkg::ing_item_t [DELAY_MAX:1] tap_item_r;
+  logic               [DELAY_MAX:0] tap_valid;
+  tol_pkg::ing_item_t [DELAY_MAX:0] tap_item;
+  logic               [DELAY_W-1:0] delay_r;
+  logic               [DELAY_W-1:0] delay_nxt;
+  logic               [DELAY_W-1:0] select;
+  logic                             candidate_valid;
+  tol_pkg::ing_item_t               candidate;
+  logic                             reserve;
+  logic                             feed_valid;
+
+  assign tap_valid       = {tap_valid_r, i_item_valid};
+  assign tap_item        = {tap_item_r, i_item};
+
+  assign select          = (delay_r != '0 && !tap_valid[delay_r]) ? delay_r - 1'b1 : delay_r;
+  assign candidate_valid = tap_valid[select];
+  assign candidate       = tap_item[select];
+  assign feed_valid      = candidate_valid && !reserve;
+  assign delay_nxt       = select + DELAY_W'(reserve);
+
+  // The delay clears when the stream stops, so no item of an old stream
+  // arrives later than LLR_LATENCY + 1 cycles after i_run falls.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      tap_valid_r <= '0;
+      delay_r     <= '0;
+    end else begin
+      tap_valid_r <= tap_valid[DELAY_MAX-1:0];
+      delay_r     <= delay_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tap_item_r <= tap_item[DELAY_MAX-1:0];
+  end
+
+  // ===========================================================================
   // Item pipeline
   // ===========================================================================
   logic                [LLR_LATENCY:1] valid_r;
@@ -80,12 +128,12 @@ module tol_gkp_llr #(
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[LLR_LATENCY-1:1], i_item_valid};
+      valid_r <= {valid_r[LLR_LATENCY-1:1], feed_valid};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    head_r[1] <= i_item.head;
+    head_r[1] <= candidate.head;
     for (int unsigned stage = 2; stage <= LLR_LATENCY; stage++) begin
       head_r[stage] <= head_r[stage-1];
     end
@@ -159,6 +207,30 @@ module tol_gkp_llr #(
       write_state_r <= WRITE_IDLE;
     end else begin
       write_state_r <= write_state_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Read slot reservation
+  // ===========================================================================
+  // A request that needs the read port of a group that beats read back to
+  // back takes the cycle after its READ_WAIT-th blocked cycle. The beat due in
+  // that cycle is held for one cycle, unless the delay is already DELAY_MAX.
+  logic              blocked;
+  logic [WAIT_W-1:0] wait_r;
+
+  assign blocked = i_tab_valid && (write_state_r == WRITE_IDLE) && !(i_tab.write && request_full)
+      && !port_free;
+  assign reserve = i_run && blocked && (32'(wait_r) + 1 >= READ_WAIT) && candidate_valid
+      && (candidate.head.kind == tol_pkg::ITEM_BEAT)
+      && ({candidate.head.typ, candidate.head.noise_copy} == request_group)
+      && (32'(select) < DELAY_MAX);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !blocked) begin
+      wait_r <= '0;
+    end else if (32'(wait_r) < READ_WAIT) begin
+      wait_r <= wait_r + 1'b1;
     end
   end
 
@@ -301,7 +373,7 @@ module tol_gkp_llr #(
     logic [ENTRY_W-1:0] noise;
 
     always_ff @(posedge i_clk) begin
-      x1_r <= i_item.x[lane];
+      x1_r <= candidate.x[lane];
       x2_r <= x1_r;
     end
 
@@ -467,16 +539,16 @@ module tol_gkp_llr #(
   // ===========================================================================
 `ifndef SYNTHESIS
   property p_item_latency;
-    @(posedge i_clk) disable iff (!i_rst_n) i_item_valid |-> ##LLR_LATENCY o_item_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) feed_valid |-> ##LLR_LATENCY o_item_valid;
   endproperty
   property p_item_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) !i_item_valid |-> ##LLR_LATENCY !o_item_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) !feed_valid |-> ##LLR_LATENCY !o_item_valid;
   endproperty
   // The head history is one 74-bit value per stage, cheap in simulation.
   // verilator lint_off TICKCOUNT
   property p_head_through;
-    @(posedge i_clk) disable iff (!i_rst_n) i_item_valid |-> ##LLR_LATENCY(o_item.head == $past(
-        i_item.head, LLR_LATENCY
+    @(posedge i_clk) disable iff (!i_rst_n) feed_valid |-> ##LLR_LATENCY(o_item.head == $past(
+        candidate.head, LLR_LATENCY
     ));
   endproperty
   // verilator lint_on TICKCOUNT
@@ -520,6 +592,33 @@ module tol_gkp_llr #(
     @(posedge i_clk) disable iff (!i_rst_n)
       !(host_write && beat_read && (beat_group == request_group) && (beat_addr == request_addr));
   endproperty
+  property p_delay_range;
+    @(posedge i_clk) disable iff (!i_rst_n) 32'(delay_r) <= DELAY_MAX;
+  endproperty
+  property p_tap_fed;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      (32'(delay_r) == DELAY_MAX) && tap_valid[DELAY_MAX] |-> feed_valid;
+  endproperty
+  property p_delay_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_run |=> (delay_r == '0);
+  endproperty
+  property p_reserve_frees;
+    @(posedge i_clk) disable iff (!i_rst_n) reserve |=> port_free;
+  endproperty
+  property p_read_wait;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      i_run && blocked && (32'(wait_r) + 1 >= READ_WAIT) && (32'(select) < DELAY_MAX) |=> !blocked;
+  endproperty
+  a_delay_range :
+  assert property (p_delay_range);
+  a_tap_fed :
+  assert property (p_tap_fed);
+  a_delay_idle :
+  assert property (p_delay_idle);
+  a_reserve_frees :
+  assert property (p_reserve_frees);
+  a_read_wait :
+  assert property (p_read_wait);
   a_item_latency :
   assert property (p_item_latency);
   a_item_idle :

@@ -373,6 +373,7 @@ module tol_top #(
   ) u_gkp_llr (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
+      .i_run       (run),
       .i_item_valid(ingest_item_valid),
       .i_item      (ingest_item),
       .o_item_valid(llr_item_valid),

@@ -52,6 +52,7 @@ module tb_gkp_llr;
   tol_gkp_llr u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
+      .i_run       (1'b1),
       .i_item_valid(item_valid),
       .i_item      (item),
       .o_item_valid(out_valid),
@@ -75,6 +76,7 @@ module tb_gkp_llr;
   int          out_file;
   int          read_file;
   int          write_file;
+  int          wait_file;
   int unsigned max_cycles;
 
   int unsigned cycle;
@@ -85,6 +87,8 @@ module tb_gkp_llr;
   int unsigned reads_out;
   int unsigned writes_done;
   int unsigned read_waits;
+  int unsigned read_blocked;
+  int unsigned last_item;
   int          item_sync;
   int          tab_sync;
   logic        item_done;
@@ -108,7 +112,9 @@ module tb_gkp_llr;
     out_file   = $fopen({out_prefix, "_items.txt"}, "w");
     read_file  = $fopen({out_prefix, "_reads.txt"}, "w");
     write_file = $fopen({out_prefix, "_writes.txt"}, "w");
-    if (item_file == 0 || tab_file == 0 || out_file == 0 || read_file == 0 || write_file == 0) begin
+    wait_file  = $fopen({out_prefix, "_waits.txt"}, "w");
+    if (item_file == 0 || tab_file == 0 || out_file == 0 || read_file == 0 || write_file == 0
+        || wait_file == 0) begin
       $fatal(1, "tb_gkp_llr: cannot open the stimulus or output files");
     end
     $display("LLR_LATENCY %0d", u_dut.LLR_LATENCY);
@@ -129,6 +135,8 @@ module tb_gkp_llr;
       items_out     <= 0;
       reads_out     <= 0;
       read_waits    <= 0;
+      read_blocked  <= 0;
+      last_item     <= 0;
     end else begin
       inflight      <= inflight + 32'(item_valid) - 32'(out_valid);
       reads_pending <= reads_pending + 32'(tab_valid && tab_ready && !tab.write) - 32'(tab_rvalid);
@@ -136,6 +144,8 @@ module tb_gkp_llr;
       items_out     <= items_out + 32'(out_valid);
       reads_out     <= reads_out + 32'(tab_rvalid);
       read_waits    <= read_waits + 32'(tab_valid && !tab_ready && !tab.write);
+      read_blocked  <= (tab_valid && !tab_ready && !tab.write) ? read_blocked + 1 : 0;
+      last_item     <= item_valid ? cycle : last_item;
     end
   end
 
@@ -153,6 +163,9 @@ module tb_gkp_llr;
         $fwrite(out_file, " %0d", value);
       end
       $fwrite(out_file, "\n");
+    end
+    if (rst_n && tab_valid && tab_ready && !tab.write) begin
+      $fwrite(wait_file, "%0d %0d\n", read_blocked, cycle);
     end
     if (rst_n && tab_rvalid) begin
       $fwrite(read_file, "%016h\n", tab_rdata);
@@ -309,8 +322,10 @@ module tb_gkp_llr;
     $fclose(out_file);
     $fclose(read_file);
     $fclose(write_file);
-    $display("TB DONE cycles %0d items_in %0d items_out %0d reads %0d writes %0d read_waits %0d",
-             cycle, items_in, items_out, reads_out, writes_done, read_waits);
+    $fclose(wait_file);
+    $display(
+        "TB DONE cycles %0d items_in %0d items_out %0d reads %0d writes %0d read_waits %0d last_item %0d",
+        cycle, items_in, items_out, reads_out, writes_done, read_waits, last_item);
     $finish;
   end
 

@@ -21,11 +21,7 @@ import pytest
 
 import vsim
 
-KNOWN_ISSUES = {
-    "test_noise_read.py::test_one_type_stream_wait":
-        "a read of the noise copy in use waits as long as beats of its type follow "
-        "back to back, so rounds of one type only hold it past the bound of section 9.3",
-}
+KNOWN_ISSUES = {}
 
 
 # Files with the longest build and run first, so xdist starts them first

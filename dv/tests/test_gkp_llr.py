@@ -241,11 +241,12 @@ def expected_items(rows, entries):
 # Running the testbench
 # =============================================================================
 class Result:
-    def __init__(self, items, reads, writes, latency, log):
+    def __init__(self, items, reads, writes, latency, waits, log):
         self.items = items
         self.reads = reads
         self.writes = writes
         self.latency = latency
+        self.waits = waits
         self.log = log
 
 
@@ -269,18 +270,20 @@ def run_scenario(binary, scenario, max_cycles=2_000_000):
         fields = line.split()
         assert fields[0] != "stray", f"clamp count outside a write: {line}"
         writes.append((int(fields[0]), int(fields[1])))
-    return Result(items, reads, writes, latency[0], log)
+    waits = np.array(Path(f"{prefix}_waits.txt").read_text().split(), dtype=np.int64).reshape(-1, 2)
+    return Result(items, reads, writes, latency[0], waits, log)
 
 
-def check_result(scenario, result):
-    """Compare every output with the scenario's expectations."""
+def check_result(scenario, result, delay_max=0):
+    """Compare every output with the scenario's expectations. Items may be
+    up to delay_max cycles late where a host read was given a beat's slot."""
     expect = np.concatenate(scenario.expect_items) if scenario.expect_items else \
         np.zeros((0, 15), dtype=np.int64)
     assert result.items.shape[0] == expect.shape[0], "output item count"
     heads = result.items[:, :7]
     assert (heads == expect[:, :7]).all(), "head fields differ"
-    latency = result.items[:, 7]
-    assert (latency == result.latency).all(), f"latency varies: {np.unique(latency)}"
+    late = result.items[:, 7] - result.latency
+    assert ((late >= 0) & (late <= delay_max)).all(), f"item delays: {np.unique(late)}"
     mismatch = np.argwhere(result.items[:, 8:] != expect[:, 7:])
     assert len(mismatch) == 0, (
         f"{len(mismatch)} LLR mismatches, first at item {mismatch[0][0]} lane {mismatch[0][1]}: "
@@ -547,7 +550,8 @@ def test_copies_and_read_back(binary):
             else:
                 scenario.read(typ, copy, index)
         scenario.sync()
-    # a read of the copy in use waits through a long run of back-to-back beats
+    # a read of the copy in use waits through back-to-back beats until it is
+    # given a held beat's slot, ceil(SAMPLES / 8) cycles (section 9.3)
     count = 500
     scenario.items(np.full(count, ITEM_BEAT), np.zeros(count), np.zeros(count),
                    np.arange(count) % BEATS, np.zeros(count), np.zeros(count), np.arange(count),
@@ -556,6 +560,8 @@ def test_copies_and_read_back(binary):
     scenario.read(0, 0, 5)
     scenario.read(1, 0, 5)
     result = run_scenario(binary, scenario)
-    check_result(scenario, result)
-    read_waits = int(result.log.split("read_waits")[1].split()[0])
-    assert read_waits > 500, f"only {read_waits} cycles of reads held back by beats"
+    check_result(scenario, result, delay_max=2)
+    waited = int(result.waits[-2, 0])
+    assert BEATS - 2 <= waited <= BEATS, f"read of the copy in use waited {waited} cycles"
+    assert result.waits[-1, 0] == 0, "read of the other type waited"
+    assert (result.items[:, 7] - result.latency).max() == 1, "no beat was held"

@@ -4,13 +4,12 @@
 """Drive tb_gkp_llr with beats at one per cycle while the host reads the
 noise copy those beats use.
 
-Section 9.3 bounds the wait of such a read by the longest run of beats of
-one type, ceil((N + M)/8) cycles (216 at the full size), for rounds that
-carry beats of both types in the digitizer's order. Every round below sends
-all 216 X beats and then all 216 Z beats back to back, as the front end
-passes them on. Read data must equal the host's view of the table
-(NoiseTable) and the LLRs the integer model. A stream of one type only is
-not bounded this way (a listed known issue).
+Section 9.3 bounds the wait of such a read at ceil((N_MAX + M_MAX)/8)
+cycles (216 at the full size) whatever the beats do, as long as fewer than
+two beats have been held back since the item stream was last idle. A held
+beat makes every item behind it one cycle late, at most two cycles. Read
+data must equal the host's view of the table (NoiseTable), the LLRs the
+integer model, and every item must be late by no more than two cycles.
 """
 
 import numpy as np
@@ -21,6 +20,7 @@ import vsim
 
 BUILD_NAME = "noise_read"
 WAIT_BOUND = -(-gl.SAMPLES // gl.LANES)
+DELAY_MAX = 2
 
 
 @pytest.fixture(scope="module")
@@ -51,8 +51,12 @@ def loaded(name, seed):
     return scenario, rng
 
 
-def read_waits(result):
-    return int(result.log.split("read_waits")[1].split()[0])
+def log_field(result, name):
+    return int(result.log.split(f" {name} ")[1].split()[0])
+
+
+def item_delays(result):
+    return result.items[:, 7] - result.latency
 
 
 @pytest.mark.parametrize("typ,offset", [(0, 1), (0, 2), (0, 100), (0, 215), (1, 217),
@@ -64,8 +68,9 @@ def test_single_read_wait(binary, typ, offset):
     scenario.tab_idle(offset)
     scenario.read(typ, 0, int(rng.integers(0, gl.WORDS)))
     result = gl.run_scenario(binary, scenario)
-    gl.check_result(scenario, result)
-    waited = read_waits(result)
+    gl.check_result(scenario, result, DELAY_MAX)
+    waited = int(result.waits[-1, 0])
+    assert waited == log_field(result, "read_waits")
     assert waited <= WAIT_BOUND, f"read waited {waited} cycles, bound {WAIT_BOUND}"
     if offset in (1, 217):
         # issued with the first beat of a type's run, the read waits out the run
@@ -73,12 +78,52 @@ def test_single_read_wait(binary, typ, offset):
 
 
 def test_one_type_stream_wait(binary):
-    """Rounds of X beats only, back to back: the read waits past the bound."""
+    """Rounds of X beats only, back to back: the read takes a held beat's slot."""
     scenario, rng = loaded("noise_read_one_type", 60)
     ingest_rounds(scenario, rng, 3, types=(0,))
     scenario.tab_idle(1)
     scenario.read(0, 0, 7)
     result = gl.run_scenario(binary, scenario)
-    gl.check_result(scenario, result)
-    waited = read_waits(result)
+    gl.check_result(scenario, result, DELAY_MAX)
+    waited = int(result.waits[-1, 0])
     assert waited <= WAIT_BOUND, f"read waited {waited} cycles, bound {WAIT_BOUND}"
+    assert waited >= WAIT_BOUND - 2, f"read waited only {waited} cycles"
+    # one beat was held, so the items after it are one cycle late
+    assert item_delays(result).max() == 1
+
+
+def test_one_type_read_burst(binary):
+    """Back-to-back reads through three rounds of X beats only."""
+    scenario, rng = loaded("noise_read_burst", 61)
+    ingest_rounds(scenario, rng, 3, types=(0,))
+    scenario.tab_idle(1)
+    for index in rng.integers(0, gl.WORDS, size=3):
+        scenario.read(0, 0, int(index))
+    result = gl.run_scenario(binary, scenario)
+    gl.check_result(scenario, result, DELAY_MAX)
+    waits = result.waits[-3:, 0]
+    assert (waits <= WAIT_BOUND).all(), f"read waits {waits.tolist()}, bound {WAIT_BOUND}"
+    assert item_delays(result).max() == DELAY_MAX
+
+
+def test_delay_full(binary):
+    """With two beats held and no idle cycle since, the next read waits for
+    the end of the run of items and is taken within DELAY_MAX + 2 cycles of
+    its last item. The read after it is bounded again."""
+    scenario, rng = loaded("noise_read_delay_full", 62)
+    ingest_rounds(scenario, rng, 4, types=(0,))
+    scenario.item_idle(40)
+    ingest_rounds(scenario, rng, 2, types=(0,))
+    scenario.tab_idle(1)
+    for index in rng.integers(0, gl.WORDS, size=4):
+        scenario.read(0, 0, int(index))
+    result = gl.run_scenario(binary, scenario)
+    gl.check_result(scenario, result, DELAY_MAX)
+    waits = result.waits[-4:]
+    assert (waits[:2, 0] <= WAIT_BOUND).all(), f"read waits {waits[:, 0].tolist()}"
+    assert waits[2, 0] > WAIT_BOUND, f"third read waited {waits[2, 0]} cycles"
+    # the first run ends 40 idle cycles and 2 rounds before the last item
+    run_end = log_field(result, "last_item") - 40 - 2 * gl.BEATS
+    assert run_end < waits[2, 1] <= run_end + DELAY_MAX + 2, (
+        f"third read taken in cycle {waits[2, 1]}, first run ends in cycle {run_end}")
+    assert waits[3, 0] <= WAIT_BOUND, f"fourth read waited {waits[3, 0]} cycles"
