@@ -50,6 +50,12 @@ that runs them.
      - all 65,536 codes at 32 sigma points against SciPy within 0.25,
        bit-exact LLR, wrap boundary, clamping, copies, strobes
      - ``make test``
+   * - ``test_noise_read``
+     - host reads of the noise copy in use with beats at one per cycle of
+       both types and of one type only: wait at most 216 cycles, items late
+       by at most two cycles, the wait with two beats held, read data and
+       LLRs
+     - ``make test``
    * - ``test_cnp``
      - check processors against the model in both check rules
      - ``make test``
@@ -299,23 +305,35 @@ pieces.
      - with a quiet engine, an iteration begins or done comes within 24
        cycles
      - bounded, depth 40
+   * - ``tol_iterctl_budget``
+     - the iteration and restart flags follow the formulas of section 6.6
+       of the interface specification once the inputs are steady, and an
+       allowed iteration, or a restart with its drain and next iteration,
+       ends by the deadline less TAIL
+     - unbounded, k-induction depth 6
    * - ``tol_ingest``
      - rounds in consecutive ring slots, later beats of a round in its slot
        and on its noise copy, no round into a full ring
      - bounded, depth 14 and 16
 
-The ``tol_ingest`` proofs found a fault that is now fixed. A
-resynchronization whose target was the tag of the open round, which rules 3 and 8 of section 4.3 of the interface
-specification allowed, opened a new round with the same tag and no CLOSE item,
-and ``tol_window`` took its beats as beats of the open round. Rule 3 now
-excludes the current tag, and the deliberate fault ``ingest_same_tag`` puts
-the old rule back for the proof to catch. The proofs read the pipelined
-``tol_ingest`` (``tol_ingest_ring``, item queue in ``tol_ram_1r1w``) with a
-formal model of the register-file macro in place of the rtl model, which is
-empty under ``SYNTHESIS``. The window proof assumes the guarantee of
-``tol_ingest`` rather than using the ingest proof. The budget arithmetic of
-``tol_iterctl_budget`` and the noise swap completion have no proof, and are
-covered by the tests and the assertions of those modules.
+The ``tol_ingest`` proofs found a fault that is now fixed. A resynchronization
+whose target was the tag of the open round, which rules 3 and 8 of section 4.3
+of the interface specification allowed, opened a new round with the same tag
+and no CLOSE item, and ``tol_window`` took its beats as beats of the open
+round. Rule 3 now excludes the current tag, and the deliberate fault
+``ingest_same_tag`` puts the old rule back for the proof to catch. The proofs
+read the pipelined ``tol_ingest`` (``tol_ingest_ring``, item queue in
+``tol_ram_1r1w``) with a formal model of the register-file macro in place of
+the rtl model, which is empty under ``SYNTHESIS``. The window proof assumes
+the guarantee of ``tol_ingest`` rather than using the ingest proof.
+
+The budget proof keeps the design widths and assumes only that the deadline
+and queue limit less TAIL lie within 2^28 cycles of the current cycle.
+Together with the ``tol_iterctl`` proof it gives that the controller begins an
+iteration only when that iteration ends by the deadline less TAIL, and begins
+another iteration or ends the window within 24 cycles once the engine is
+quiet. The noise swap completion has no
+proof, and is covered by the tests and the assertions of ``tol_ingest``.
 
 
 7 Coverage

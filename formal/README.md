@@ -98,12 +98,45 @@ iteration begins only when it ends by the deadline less TAIL, which
 `a_iter_fits` checks in simulation, done then comes at most 8 + 24 cycles
 after the deadline less TAIL, and TAIL must cover that and the readout.
 
-The budget arithmetic itself (`tol_iterctl_budget`: an iteration allowed at
-cycle t has t + I <= D - TAIL) has no proof in `make formal`. k-induction
-with yices, boolector and bitwuzla and `abc pdr` were each run on it with
-the cycle distances held below 2^16 and did not decide within five minutes,
-because of the 32-bit modular compares and the BACKLOG x STEP product. It is
-checked in simulation by `a_iter_fits`, `a_restart_fits` and `a_iter_flag`.
+The budget arithmetic itself is proved on `tol_iterctl_budget` alone
+(`formal/budget/`). The harness drives the cycle number from a counter that
+starts anywhere and counts every cycle, leaves the other inputs free, and
+assumes only that D - TAIL and Q - TAIL lie within 2^28 cycles of now, where
+Q is the queue limit. Every counter keeps its design width (32-bit cycle
+numbers, 16-bit lengths, the 5 x 16-bit BACKLOG x STEP product). The
+properties are:
+
+1. `o_valid` is high exactly when the inputs have not changed for the last
+   four cycles and the current one, and the inputs the pipeline sampled are
+   then the current ones,
+2. while `o_valid` is high, `o_iter_ok` equals now + I <= limit and
+   `o_restart_ok` equals now + 2 I + P + SETTLE <= limit, with the limit of
+   section 6.6 of the specification computed from the inputs the pipeline
+   sampled,
+3. while `o_valid` is high, an allowed iteration ends by D - TAIL, and an
+   allowed restart ends its drain and the first iteration of the new run by
+   D - TAIL.
+
+The flags are compared with the formula on the inputs the pipeline sampled,
+and property 1 makes these the current inputs in every cycle that the flags
+count. In the reference the BACKLOG x STEP product is taken in the cycle of
+its inputs and then delayed, so the solver meets one product in the design
+and the reference, and the current cycle is written as the cycle of two
+cycles ago plus 2, as the pipeline adds it. The properties are proved by
+k-induction at depth 6, which covers the four pipeline stages and the
+steadiness count, with yices for properties 1 and 2 and bitwuzla for
+property 3.
+
+Other set-ups did not decide. bitwuzla left `iter_flag` undecided after four
+minutes with the reference on the current inputs, after eight with the
+reference on the sampled inputs but a product of delayed inputs, and after
+three with the final harness. yices left `iter_flag` and `iter_fits`
+undecided after two minutes with the reference on the current inputs,
+`iter_flag` after a minute and a half with a product of delayed inputs, and
+`iter_fits` and `restart_fits` after a minute and a half with the final
+harness. `abc pdr` left `iter_fits` undecided after three minutes. An
+earlier harness with the cycle distances held below 2^16 was left undecided
+by yices, boolector, bitwuzla and `abc pdr` after five minutes each.
 
 ## 6 Results
 
@@ -140,6 +173,12 @@ and the cover tasks show what that depth reaches.
 | swap | `tol_csr` | small | the active copy and the configuration change only with `o_swap_done`, which comes only while the grant is held | `a_swap_point` | unbounded | PASS |
 | cover | `tol_csr` | small | an accepted swap flips the active copy | | cover, depth 20 | PASS |
 | settle | `tol_iterctl` | NCP 2 | with the engine quiet, an iteration begins or done comes within 24 cycles | `a_settle`, `a_iter_fits` | bounded, depth 40 | PASS |
+| valid | `tol_iterctl_budget` | design widths | `o_valid` exactly after five cycles of steady inputs, with the sampled inputs equal to the current ones | | unbounded, k-induction depth 6 | PASS |
+| iter_flag | `tol_iterctl_budget` | design widths | `o_iter_ok` equals now + I <= limit | `a_iter_flag` | unbounded, k-induction depth 6 | PASS |
+| restart_flag | `tol_iterctl_budget` | design widths | `o_restart_ok` equals now + 2 I + P + SETTLE <= limit | `a_restart_flag` | unbounded, k-induction depth 6 | PASS |
+| iter_fits | `tol_iterctl_budget` | design widths | an allowed iteration ends by D - TAIL | `a_iter_fits` | unbounded, k-induction depth 6 | PASS |
+| restart_fits | `tol_iterctl_budget` | design widths | an allowed restart ends its drain and next iteration by D - TAIL | `a_restart_fits` | unbounded, k-induction depth 6 | PASS |
+| cover | `tol_iterctl_budget` | design widths | an iteration allowed without a restart, an iteration refused and a restart allowed with a backlog (each at step 5) | | cover, depth 10 | PASS |
 | rounds | `tol_ingest` | small | rounds in consecutive slots, later beats in the round's slot, CLOSE only for an open round, no round into a full ring | | bounded, depth 14 | PASS |
 | noise | `tol_ingest` | small | every later beat of a round reads the noise copy the round opened with | | bounded, depth 16 | PASS |
 
@@ -228,7 +267,7 @@ section 8 puts the old rule back and `ingest.rounds` catches it, and
 `test_frontend_unit::test_ingest_candidate_into_open_round` runs the same
 stream in simulation against the model.
 
-The budget arithmetic of section 5 has no proof. The noise swap completion
+The noise swap completion
 (the swap is done only when the last round of the old copy has closed) has
 no proof either, and the window proof assumes the first cut rather than
 using a passing proof of it.
@@ -267,3 +306,5 @@ loaded bank idle.
 | commit_order | commit.order | beat 0 carries the window length in place of C | `a_beat0` |
 | commit_record | commit.record | the last beat flag is set on the X logical frame beat | `a_last` |
 | iterctl_settle | iterctl.settle | the drain after a run waits for a restart | `a_settle` |
+| budget_nearest | budget.iter_fits | the later of D - TAIL and Q - TAIL is taken as the nearest limit | `a_iter_fits` |
+| budget_restart_run | budget.restart_fits | a restart's room leaves out the first iteration of the new run | `a_restart_fits` |
