@@ -207,10 +207,10 @@ rows run in CI.
 5 Protocol models
 =================
 
-``make model`` runs both Murphi models with rumur and takes about five
-minutes on eight cores. Besides the models as specified, it runs each earlier
-draft rule once and requires the counterexample that rule produced, so the
-models are shown to fail where they should.
+``make model`` runs both Murphi models with rumur. Besides the models as
+specified, it runs each earlier draft rule once and requires the
+counterexample that rule produced, so the models are shown to fail where they
+should. Every run is cut at five minutes and fails when it is cut.
 
 The round-tag model uses 3-bit tags, two beats per round, three ring slots,
 W 2 and C 1, a bucket of two tokens refilled every second cycle, an idle
@@ -248,7 +248,7 @@ above.
      - liveness after the counterexample
    * - ``round_tag_rate_limited``
      - refill every third cycle
-     - the liveness checks, which take past five minutes
+     - nothing more
    * - ``round_tag_rate_limit_cover``
      - refill every third cycle, stops at the first refused resynchronization
      - everything after that state
@@ -264,7 +264,88 @@ three slots, latencies of one to four cycles and at most two subsets per slot.
 It leaves out data values, the flooding schedule, epochs, window starts and
 restarts. It found that the idle cycle of an odd iteration must come before
 the iteration's last slot, and that a pair must be writable in the cycle its
-last word arrives.
+last word arrives. Its runs with ``CONFLICT=false`` put the two rows of a
+group on different banks, so the pipeline runs at full rate, and the last
+three runs put back one earlier rule each and require its counterexample.
+
+The following table gives every run of ``make model`` with two threads
+(``MODEL_THREADS=2``, a run that expects a counterexample uses one). The
+whole target took about 11 minutes on a shared machine, most of it compiling
+the generated verifiers. The round-tag rows are from a second run of those
+runs alone, after the rate-limited run took back its liveness checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 10 38
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``round_tag``
+     - 154,505
+     - 29 s
+     - no error
+   * - ``round_tag_draft_first``
+     - 22,556
+     - 1 s
+     - good round lost
+   * - ``round_tag_draft_pair``
+     - 29,286
+     - 2 s
+     - round holds samples of another
+   * - ``round_tag_draft_resync``
+     - 111,361
+     - 12 s
+     - round holds samples of another
+   * - ``round_tag_draft_late``
+     - 127,843
+     - 14 s
+     - dropped without an erased round
+   * - ``round_tag_rate_limited``
+     - 480,104
+     - 58 s
+     - no error
+   * - ``round_tag_rate_limit_cover``
+     - 8,665
+     - 0 s
+     - rate-limited resynchronization reached
+   * - ``round_tag_refused``
+     - 166,181
+     - 17 s
+     - no error
+   * - ``round_tag_draft_refused``
+     - 165,064
+     - 19 s
+     - round holds samples of another
+   * - ``posterior_pipe``
+     - 3,803,404
+     - 85 s
+     - no error
+   * - ``posterior_pipe_full_rate``
+     - 3,559,340
+     - 83 s
+     - no error
+   * - ``posterior_pipe_pad_active``
+     - 3,528,724
+     - 86 s
+     - no error
+   * - ``posterior_pipe_same_cycle``
+     - 3,939,540
+     - 91 s
+     - no error
+   * - ``posterior_pipe_no_idle``
+     - 350,238
+     - 7 s
+     - message write buffer overflow
+   * - ``posterior_pipe_idle_after``
+     - 353,118
+     - 7 s
+     - message write buffer overflow
+   * - ``posterior_pipe_no_through``
+     - 53,344
+     - 1 s
+     - message write buffer overflow
 
 6 Formal proofs
 ===============

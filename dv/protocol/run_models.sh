@@ -111,8 +111,8 @@ check round_tag_draft_resync     tol_round_tag.m "round holds samples of another
 check round_tag_draft_late       tol_round_tag.m "dropped without an erased round"  CANDIDATE_FIRST=false
 
 # round-tag rules with a slower refill, where a resynchronization can be rate
-# limited; the liveness checks of the first run would take past five minutes
-check round_tag_rate_limited     tol_round_tag.m pass                               RATE=3 LIVE_CHECKS=false
+# limited
+check round_tag_rate_limited     tol_round_tag.m pass                               RATE=3
 check round_tag_rate_limit_cover tol_round_tag.m "rate-limited resynchronization reached" RATE=3 COVER_RATE_LIMIT=true
 
 # a clean restart whose first resynchronization attempt is refused, with the

@@ -39,7 +39,6 @@ const
   -- true lets a clean run empty the bucket once during the candidate rounds
   -- of a restart, so its first resynchronization attempt is refused
   SHORT_BUCKET     : false;
-  LIVE_CHECKS         : true;
 
   GHOST_OLD  : -7;
 
@@ -848,8 +847,6 @@ invariant "flush empties everything"
   flushing -> (used = 0 & waiting = 0 & !round_open & !held.valid
                & !candidate.valid & !draining & !started);
 
--- LIVE_CHECKS false leaves the liveness checks out, for runs that would
--- otherwise take past five minutes
-liveness "round closes" !LIVE_CHECKS | (!round_open & !held.valid);
-liveness "ring empties" !LIVE_CHECKS | (used = 0 & waiting = 0);
-liveness "drain completes" !LIVE_CHECKS | !draining;
+liveness "round closes" !round_open & !held.valid;
+liveness "ring empties" used = 0 & waiting = 0;
+liveness "drain completes" !draining;
