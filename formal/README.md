@@ -212,6 +212,12 @@ shared machine with two tasks in parallel.
 | iterctl.settle | PASS | bounded, abc bmc3 | 40 | 44 s |
 | ingest.rounds | PASS | bounded, abc bmc3 | 14 | 97 s |
 | ingest.noise | PASS | bounded, abc bmc3 | 16 | 147 s |
+| budget.valid | PASS | k-induction, yices | 6 | 2 s |
+| budget.iter_flag | PASS | k-induction, yices | 6 | 3 s |
+| budget.restart_flag | PASS | k-induction, yices | 6 | 5 s |
+| budget.iter_fits | PASS | k-induction, bitwuzla | 6 | 75 s |
+| budget.restart_fits | PASS | k-induction, bitwuzla | 6 | 105 s |
+| budget.cover | PASS | cover, smtbmc | 10 | 1 s |
 
 Before the two `tol_ingest` tasks were added, `make formal` ran all 44 proof
 tasks to PASS and all 22 faults of section 8 to FAIL in 5 min 27 s with two
@@ -223,7 +229,10 @@ times its usual time. That run (`FORMAL_JOBS=1 make formal`) ended with all
 With the resynchronization fix of section 7, `FORMAL_JOBS=3 make formal`
 ended with all 69 tasks as expected (46 proof and cover tasks and 23 faults)
 in about 4 minutes of wall time, with other runs on the machine. The times in the
-table above for the `tol_ingest` tasks are from that run.
+table above for the `tol_ingest` tasks are from that run. With the budget proof,
+`FORMAL_JOBS=2 make formal` ended with all 77 tasks as expected (52 proof and
+cover tasks and 25 faults) in 9 min 30 s of wall time on a shared machine,
+and the times of the `budget` tasks above are from that run.
 
 ## 7 Known failures and gaps
 
