@@ -445,7 +445,8 @@ module tol_csr_table #(
   assign o_axi_rvalid = i_rst_n && rfifo_valid;
   assign o_axi_rid    = rd_id_r;
   assign o_axi_rdata  = rfifo_head.data;
-  assign o_axi_rresp  = rfifo_head.resp;
+  // The FIFO data is not reset, so RRESP reads OKAY while RVALID is low.
+  assign o_axi_rresp  = o_axi_rvalid ? rfifo_head.resp : RESP_OKAY;
   assign o_axi_rlast  = (rd_out_left_r == 8'd0);
   assign r_fire       = o_axi_rvalid && i_axi_rready;
 
