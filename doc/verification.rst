@@ -50,6 +50,12 @@ that runs them.
      - all 65,536 codes at 32 sigma points against SciPy within 0.25,
        bit-exact LLR, wrap boundary, clamping, copies, strobes
      - ``make test``
+   * - ``test_noise_read``
+     - host reads of the noise copy in use with beats at one per cycle of
+       both types and of one type only: wait at most 216 cycles, items late
+       by at most two cycles, the wait with two beats held, read data and
+       LLRs
+     - ``make test``
    * - ``test_cnp``
      - check processors against the model in both check rules
      - ``make test``
@@ -211,10 +217,10 @@ rows run in CI.
 5 Protocol models
 =================
 
-``make model`` runs both Murphi models with rumur and takes about five
-minutes on eight cores. Besides the models as specified, it runs each earlier
-draft rule once and requires the counterexample that rule produced, so the
-models are shown to fail where they should.
+``make model`` runs both Murphi models with rumur. Besides the models as
+specified, it runs each earlier draft rule once and requires the
+counterexample that rule produced, so the models are shown to fail where they
+should. Every run is cut at five minutes and fails when it is cut.
 
 The round-tag model uses 3-bit tags, two beats per round, three ring slots,
 W 2 and C 1, a bucket of two tokens refilled every second cycle, an idle
@@ -252,7 +258,7 @@ above.
      - liveness after the counterexample
    * - ``round_tag_rate_limited``
      - refill every third cycle
-     - the liveness checks, which take past five minutes
+     - nothing more
    * - ``round_tag_rate_limit_cover``
      - refill every third cycle, stops at the first refused resynchronization
      - everything after that state
@@ -268,7 +274,88 @@ three slots, latencies of one to four cycles and at most two subsets per slot.
 It leaves out data values, the flooding schedule, epochs, window starts and
 restarts. It found that the idle cycle of an odd iteration must come before
 the iteration's last slot, and that a pair must be writable in the cycle its
-last word arrives.
+last word arrives. Its runs with ``CONFLICT=false`` put the two rows of a
+group on different banks, so the pipeline runs at full rate, and the last
+three runs put back one earlier rule each and require its counterexample.
+
+The following table gives every run of ``make model`` with two threads
+(``MODEL_THREADS=2``, a run that expects a counterexample uses one). The
+whole target took about 11 minutes on a shared machine, most of it compiling
+the generated verifiers. The round-tag rows are from a second run of those
+runs alone, after the rate-limited run took back its liveness checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 16 10 38
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - ``round_tag``
+     - 154,505
+     - 29 s
+     - no error
+   * - ``round_tag_draft_first``
+     - 22,556
+     - 1 s
+     - good round lost
+   * - ``round_tag_draft_pair``
+     - 29,286
+     - 2 s
+     - round holds samples of another
+   * - ``round_tag_draft_resync``
+     - 111,361
+     - 12 s
+     - round holds samples of another
+   * - ``round_tag_draft_late``
+     - 127,843
+     - 14 s
+     - dropped without an erased round
+   * - ``round_tag_rate_limited``
+     - 480,104
+     - 58 s
+     - no error
+   * - ``round_tag_rate_limit_cover``
+     - 8,665
+     - 0 s
+     - rate-limited resynchronization reached
+   * - ``round_tag_refused``
+     - 166,181
+     - 17 s
+     - no error
+   * - ``round_tag_draft_refused``
+     - 165,064
+     - 19 s
+     - round holds samples of another
+   * - ``posterior_pipe``
+     - 3,803,404
+     - 85 s
+     - no error
+   * - ``posterior_pipe_full_rate``
+     - 3,559,340
+     - 83 s
+     - no error
+   * - ``posterior_pipe_pad_active``
+     - 3,528,724
+     - 86 s
+     - no error
+   * - ``posterior_pipe_same_cycle``
+     - 3,939,540
+     - 91 s
+     - no error
+   * - ``posterior_pipe_no_idle``
+     - 350,238
+     - 7 s
+     - message write buffer overflow
+   * - ``posterior_pipe_idle_after``
+     - 353,118
+     - 7 s
+     - message write buffer overflow
+   * - ``posterior_pipe_no_through``
+     - 53,344
+     - 1 s
+     - message write buffer overflow
 
 6 Formal proofs
 ===============
@@ -309,23 +396,35 @@ pieces.
      - with a quiet engine, an iteration begins or done comes within 24
        cycles
      - bounded, depth 40
+   * - ``tol_iterctl_budget``
+     - the iteration and restart flags follow the formulas of section 6.6
+       of the interface specification once the inputs are steady, and an
+       allowed iteration, or a restart with its drain and next iteration,
+       ends by the deadline less TAIL
+     - unbounded, k-induction depth 6
    * - ``tol_ingest``
      - rounds in consecutive ring slots, later beats of a round in its slot
        and on its noise copy, no round into a full ring
      - bounded, depth 14 and 16
 
-The ``tol_ingest`` proofs found a fault that is now fixed. A
-resynchronization whose target was the tag of the open round, which rules 3 and 8 of section 4.3 of the interface
-specification allowed, opened a new round with the same tag and no CLOSE item,
-and ``tol_window`` took its beats as beats of the open round. Rule 3 now
-excludes the current tag, and the deliberate fault ``ingest_same_tag`` puts
-the old rule back for the proof to catch. The proofs read the pipelined
-``tol_ingest`` (``tol_ingest_ring``, item queue in ``tol_ram_1r1w``) with a
-formal model of the register-file macro in place of the rtl model, which is
-empty under ``SYNTHESIS``. The window proof assumes the guarantee of
-``tol_ingest`` rather than using the ingest proof. The budget arithmetic of
-``tol_iterctl_budget`` and the noise swap completion have no proof, and are
-covered by the tests and the assertions of those modules.
+The ``tol_ingest`` proofs found a fault that is now fixed. A resynchronization
+whose target was the tag of the open round, which rules 3 and 8 of section 4.3
+of the interface specification allowed, opened a new round with the same tag
+and no CLOSE item, and ``tol_window`` took its beats as beats of the open
+round. Rule 3 now excludes the current tag, and the deliberate fault
+``ingest_same_tag`` puts the old rule back for the proof to catch. The proofs
+read the pipelined ``tol_ingest`` (``tol_ingest_ring``, item queue in
+``tol_ram_1r1w``) with a formal model of the register-file macro in place of
+the rtl model, which is empty under ``SYNTHESIS``. The window proof assumes
+the guarantee of ``tol_ingest`` rather than using the ingest proof.
+
+The budget proof keeps the design widths and assumes only that the deadline
+and queue limit less TAIL lie within 2^28 cycles of the current cycle.
+Together with the ``tol_iterctl`` proof it gives that the controller begins an
+iteration only when that iteration ends by the deadline less TAIL, and begins
+another iteration or ends the window within 24 cycles once the engine is
+quiet. The noise swap completion has no
+proof, and is covered by the tests and the assertions of ``tol_ingest``.
 
 
 7 Coverage
