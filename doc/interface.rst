@@ -490,13 +490,17 @@ record before that was accepted:
 
 - Q <= C + 1 always gives the final window, because the request then follows
   the closing item directly.
-- Q <= L - 47 gives the final window when no overflowed round is waiting for
-  the ring, because the previous window cannot have finished its readout
+- Q <= L - 47 gives the final window when the drain-point round did not
+  overflow, because the previous window cannot have finished its readout
   before that record had left, and the request reaches the sequencer within
   17 + 32 cycles.
 - Q >= C + 34 gives an ordinary window when the request also reaches the
   sequencer after the engines are free, that is Q >= E - 16 (or the window is
-  the first of its stream), and no swap is pending.
+  the first of its stream), and no swap is pending, that is no CTRL write
+  with SWAP set was accepted from the close of the previous window's last
+  round (the start of the stream for the first window) to Q + 49.
+- When the drain-point round was closed by the IDLE timeout, only the second
+  figure decides, because C is defined by a closing beat.
 - Any other request may give either split.
 
 6 Decoding
