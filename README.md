@@ -42,6 +42,8 @@ software is `sw/tol_regs.h`.
   every fault class.
 - RAM arrays above 4,096 bits tiled onto the platform's register-file and
   SRAM macros behind the `tol_ram_1r1w` and `tol_ram_1p` wrappers.
+- Table reads over the AXI4 port served within ceil((N_MAX+M_MAX)/8) = 216
+  cycles while beats arrive at one per cycle.
 
 ## Layout
 
@@ -62,19 +64,20 @@ software is `sw/tol_regs.h`.
 ## Use
 
 The test command is `make lint elab formal test mutants`, which `.ci/run`
-calls one target at a time (times in `build/ci_times.txt`) after installing
-NumPy, SciPy, galois, numba, pytest and pytest-xdist with pip. Verilator,
-slang, Yosys and SymbiYosys come with the machine. `JOBS`, `TOL_BUILD_JOBS`
-and `TOL_HEAVY_BUILDS` set the parallel tests, the compile jobs of one
-Verilator build and the large builds at once. Each testbench is built once
-per source digest and shared by the tests.
+runs after installing NumPy, SciPy, galois, numba, pytest and pytest-xdist
+with pip. `make formal` runs beside the other targets, every target runs even
+after a failure, and the time and exit status of each are kept in
+`build/ci_times.txt`. Verilator, slang, Yosys and SymbiYosys come with the
+machine. `JOBS`, `TOL_BUILD_JOBS` and `TOL_HEAVY_BUILDS` set the parallel
+tests, the compile jobs of one Verilator build and the large builds at once.
+Each testbench is built once per source digest and shared by the tests.
 
-The following targets run outside CI: `make model` (Murphi models, Debian
-package `rumur`), `make coverage` (`TOL_COVERAGE=1` for `make test` collects
-the data), `make quality`, `make soak` (the 2,000-round throughput run),
-`make synth` (Yosys and OpenSTA with the ASAP7 platform of the OpenROAD flow
-in `$FLOW_HOME`), `make pnr` and `make gate` (the OpenROAD flow at a reduced
-size and the gate-level run in Icarus).
+The following targets run outside CI: `make coverage` (`TOL_COVERAGE=1` for
+`make test` collects the data), `make model` (Murphi models, Debian package
+`rumur`), `make quality`, `make soak` (the 2,000-round throughput run),
+`make synth` (Yosys, OpenROAD and OpenSTA with the ASAP7 platform of the
+OpenROAD flow in `$FLOW_HOME`), `make pnr` (the OpenROAD flow, unit by unit)
+and `make gate` (the gate-level run of `tol_top` in Icarus).
 
 ## Measured results
 
@@ -84,75 +87,93 @@ it and the make target that measured each.
 | Figure | Target | Measured | `make` target |
 |---|---|---|---|
 | LLR error against SciPy float64, 65,536 codes x 32 sigmas | 0.25 | 0.134 worst | `test` (`test_gkp_llr`) |
-| Window latency, default table, W 12, C 6, cap 24, layered | 4,608 cycles | 3,627 to 3,780 (3,819 with 70 % output backpressure, 4,037 after a corrupt tag) | `test` (`test_top`) |
-| Window latency, flooding, sum-product | 4,608 cycles | up to 4,217 | `test` (`test_top`, `test_top_modes`) |
-| Window latency, restarts 3 with nothing converging | 4,608 cycles | up to 4,591 | `test` (`test_top_modes::test_restarts`) |
-| Window latency, governor with a queued window (DR-09) | 4,608 cycles | up to 4,591 | `test` (`test_top_modes::test_governor_queued`) |
-| Worst-case run: restarts 15, nothing converging, corrupt tags, a burst and a drain, output ready | 4,608 cycles | 4,571 at the ports, LATENCY_MAX 4,593 | `test` (`test_top_modes::test_worst_case[0]`) |
-| Governor at one round per 384 cycles, sigma 0.36 | no overflow | BACKLOG up to 7, iterations 24 down to 14, no overflow, latency up to 3,741 | `test` (`test_top_modes::test_governor_rate`) |
+| Window latency, default table, W 12, C 6, cap 24, layered | 4,608 cycles | up to 3,781 (3,819 with 70 % output backpressure, 4,038 after a corrupt tag) | `test` (`test_top`) |
+| Window latency, flooding, sum-product | 4,608 cycles | up to 4,218 | `test` (`test_top`, `test_top_modes`) |
+| Window latency, restarts 3 with nothing converging | 4,608 cycles | up to 4,592 | `test` (`test_top_modes::test_restarts`) |
+| Window latency, governor with a queued window (DR-09) | 4,608 cycles | up to 4,592 | `test` (`test_top_modes::test_governor_queued`) |
+| Worst-case run: restarts 15, nothing converging, corrupt tags, a burst and a drain, output ready | 4,608 cycles | 4,572 at the ports, LATENCY_MAX 4,594 | `test` (`test_top_modes::test_worst_case[0]`) |
+| Governor at one round per 384 cycles, sigma 0.36 | no overflow | BACKLOG up to 7, iterations 24 down to 14, no overflow, latency up to 3,756 | `test` (`test_top_modes::test_governor_rate`) |
+| Drain split at the edges of section 5.3 (Q - C = 1, 34, 2, 33) | final at C + 1, ordinary at C + 34 | final at C + 1, ordinary at C + 34, no failure | `test` (`test_top::test_drain_split_edges`) |
+| Noise table read wait, beats at one per cycle, both types and one type only | 216 cycles (section 9.3) | 216 at most, items at most 2 cycles late | `test` (`test_noise_read`) |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
-| Proofs and deliberate proof faults | all as expected | 46 proof and cover tasks pass, 23 of 23 faults caught | `formal` |
-| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 28 killed, 2 waived, of 30 | `mutants` |
+| Proofs and deliberate proof faults | all as expected | 52 proof and cover tasks pass, 25 of 25 faults caught | `formal` |
+| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 30 killed, 2 waived, of 32 | `mutants` |
+| Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
+| Engine RTL against the bit-exact model, windows of the sweep at sigma 0.29 | every record equal | 550 of 1,000 engine windows run, all equal (run stopped) | `quality` (`--part rtl`) |
 | Bit-exact vs float64 model failure rate, 20,000 windows at sigma 0.29 | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--part sweep`) |
+| Layout of `tol_crc32` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,411 ps WC and +1,637 ps BC, hold +50.1 ps WC and +41.4 ps BC, 248 um2 at 42 % | `pnr` |
+| Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 325,977 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-`.ci/run` on a clean clone of the design as committed ran `make lint` (94 s),
-`make elab` (8 s), `make formal` (333 s) and `make test` (293 passed,
-3 skipped: the soak and the two long top-level variants, `TOL_LONG=1`, and 1
-listed expected failure, 1,033 s). Its `make mutants` had not finished when
-the figures were taken; the mutant figure above is from a run of the same
-rows on the design before the last change to rule 3 of section 4.3, after
-which the three `tol_ingest` rows were run again and killed. The 500-window
-RTL match of `make quality`, the soak and the coverage figure were not run.
+`.ci/run` on a clean clone of the design as committed passed in 42 minutes:
+`make lint` 95 s, `make elab` 8 s, `make formal` 553 s beside the others,
+`make test` 1,381 s (304 passed, 3 skipped: the soak and the two long
+top-level variants, which need `TOL_LONG=1`) and `make mutants` 1,058 s. A
+synthesis and the gate-level run shared the machine during that run. The
+latency figures above are from that run. `make gate` ran on the design as
+committed, `make pnr` on `tol_crc32` as committed and `make model` on the
+models as committed. The RTL match of `make quality` ran on the engine before
+its last three changes (the two-entry operation FIFO, the registered damping
+weights and the tree slot sum), which `test_engine` checks against the same
+model.
 
-`make synth` maps the RAM arrays above 4,096 bits to the platform macros and
-times them with the macros' Liberty views, which the platform gives at the
-typical corner only, so they stand for both corners. The following table
-gives the units synthesized alone at the full size. The `tol_ingest` figure
-is from the RTL before the last change to rule 3 of section 4.3, which adds
-one gate to the pairing rule.
+## Synthesis
 
-| Unit | Cells | Flops | Macros | Macro bits | Setup slack, slow | Hold slack, fast |
-|---|---|---|---|---|---|---|
-| `tol_ingest` | 12,364 | 2,191 | 6 | 24,576 | +684 ps | -2.3 ps |
-| `tol_iterctl` | 6,658 | 1,000 | 0 | 0 | +467 ps | +27 ps |
-| `tol_decimate` | 8,194 | 497 | 0 | 0 | +443 ps | +27 ps |
-| `tol_csr` | 15,061 | 1,885 | 0 | 0 | +724 ps | +27 ps |
-| `tol_graph_hazard` | 6,999 | 1,088 | 0 | 0 | +373 ps | +27 ps |
-| `tol_graph_seq` | 40,973 | 7,068 | 0 | 0 | +363 ps | +27 ps |
-| `tol_gkp_llr` | 69,747 | 8,357 | 16 | 131,072 | +514 ps | +27 ps |
-| `tol_commit` | 57,192 | 6,974 | 288 | 2,359,296 | -14,651 ps | +27 ps |
-| `tol_window` | 157,591 | 20,478 | 200 | 1,605,632 | -5,218 ps | +7.5 ps |
+`make synth` builds the full-size design bottom-up (section 10 of
+`doc/verification.rst`). Each unit is synthesized once for each parameter set
+of its instances, with the units below it as black boxes, repaired in
+OpenROAD before placement (port buffers, `repair_design -pre_placement`,
+`repair_timing -hold`, no wires) and timed with OpenSTA at SS for setup and
+FF for hold. The macros are timed with their typical-corner Liberty views at
+both corners. The following table gives each unit timed alone, after repair,
+with the figure before repair in brackets.
 
-Three engine units were synthesized alone with the earlier form of the flow,
-in which every RAM array was a zero-delay black box: `tol_vnp` (87,868 cells,
-20,231 flops, +54 ps setup, +27 ps hold), `tol_msgmem_arb` (116,927 cells,
-+208 ps, +27 ps) and `tol_crc32` (+1,402 ps, +42 ps). `tol_cnp`,
-`tol_msgmem`, `tol_graph`, `tol_bp_engine` and `tol_top` have no figure.
+| Unit | Instances | Cells | Flops | Macros | Macro bits | Setup slack, slow | Hold slack, fast |
+|---|---|---|---|---|---|---|---|
+| `tol_cnp_row` | 64 | 28,423 | 5,194 | 0 | 0 | +1,116 ps (+1,169) | +36.7 ps (+26.9) |
+| `tol_cnp`, own logic | 2 | 16,466 | 2,805 | 40 | 163,840 | +1,383 ps (+87) | +29.2 ps (+26.9) |
+| `tol_vnp` | 2 | 134,646 | 17,614 | 41 | 167,936 | +307 ps (+48) | +25.5 ps (+19.4) |
+| `tol_msgmem_arb` | 2 | 126,620 | 7,238 | 0 | 0 | +88 ps (+186) | +40.6 ps (+26.9) |
+| `tol_msgmem`, own logic | 2 | no result | | | | | |
+| `tol_graph` | 2 | 87,198 | 10,757 | 77 | 585,728 | +250 ps (-1,045) | +26.4 ps (+21.5) |
+| `tol_iterctl` | 2 | 7,339 | 1,000 | 0 | 0 | +395 ps (+501) | +36.7 ps (+26.9) |
+| `tol_decimate` | 2 | 13,754 | 497 | 0 | 0 | +593 ps (+730) | +36.7 ps (+26.9) |
+| `tol_bp_engine`, own logic | 2 | no result | | | | | |
+| `tol_csr` | 1 | 17,381 | 1,885 | 0 | 0 | +651 ps (+737) | +40.6 ps (+26.9) |
+| `tol_ingest` | 1 | 14,165 | 2,191 | 6 | 24,576 | +907 ps (+987) | +11.4 ps (-2.3) |
+| `tol_gkp_llr` | 1 | 79,847 | 8,725 | 16 | 131,072 | +481 ps (+537) | +36.7 ps (+26.9) |
+| `tol_window` | 1 | 165,514 | 18,929 | 200 | 1,605,632 | +512 ps (+546) | +22.5 ps (+7.5) |
+| `tol_commit` | 1 | 59,786 | 7,236 | 36 | 294,912 | +697 ps (+775) | +28.9 ps (+19.1) |
+| `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608 ps (+1,601) | +69.4 ps (+52.1) |
+| `tol_top`, stitched | 1 | no result | | | | | |
+
+The rows were measured by the flow of `make synth`, run on a few units at a
+time (`syn/synth.py OUT UNIT...`) on the RTL as committed, except
+`tol_cnp_row`, `tol_cnp`, `tol_msgmem_arb`, `tol_iterctl`, `tol_decimate`,
+`tol_ingest` and the glue of `tol_top`, which were measured in an earlier run
+on RTL that has not changed since, apart from one added port connection in
+`tol_top`. Cells include the buffers of the repair step.
+`tol_msgmem` has no result, because ABC ran out of memory on it, so
+`tol_bp_engine` and the stitched `tol_top` have none either (known issues).
 
 ## Known issues
 
 The following table lists every failing test, missed target, unfinished
 feature and known weakness. A failing test stays in the suite as a strict
-expected failure (`dv/tests/conftest.py`), and a failing proof as a known
-failure (`formal/known_failures.tsv`, empty at present), so CI runs both and
-reports them.
+expected failure (`dv/tests/conftest.py`, empty at present), and a failing
+proof as a known failure (`formal/known_failures.tsv`, empty at present), so
+CI runs both and reports them.
 
 | Item | Reason |
 |---|---|
-| Full-size synthesis | `tol_top` at the full size did not finish `make synth` (Yosys was still in its generic optimization after 76 minutes). `tol_cnp`, `tol_msgmem`, `tol_graph` and `tol_bp_engine` have not been synthesized at the full size. |
-| Macro address fan-out | `tol_commit` (-14,651 ps) and `tol_window` (-5,213 ps) fail setup at macro address and data pins, because one gate drives up to 288 macro pins and synthesis builds no buffer tree. `tol_commit` keeps its logical masks as sixteen 8-bit byte lanes, which takes 288 register-file macros where 36 would hold 64-bit words. |
-| Hold at macro pins | A flop that drives a macro data pin directly misses the macro's 50 ps hold time by 2.3 ps at the fast corner before hold repair (`tol_ingest`). |
-| Flop arrays above 4,096 bits | `tol_msgmem`'s operation FIFO (3 x 1,732 bits) is still inferred as flops, which the layout flow refuses. |
-| Timing margin of `tol_vnp` | Setup slack is 54 ps on the path from CFG_ALGO.BETA to the posterior word. |
-| Layout and gate level | `make pnr` never got past synthesis: the reduced-size design (N 144, M 72, W 6, G 18, K 12, NCP 4) needed about 9.7 GB in ABC and was stopped, so there is no layout and no gate-level run. |
-| Noise table read-back | A read of the noise copy in use waits at most ceil((N+M)/8) cycles while rounds carry beats of both types (section 9.3), but longer for rounds of one type only. `test_noise_read.py::test_one_type_stream_wait` is a listed expected failure. |
-| Drain-split check | Section 5.3 gives the split in port cycles, but the top-level checker still decides it with its own 64 and 32 cycle tolerances, because the planted checker fault `ordinary_too_late` of `test_top` sits in an interval that section 5.3 leaves open. |
+| Full-size timing of `tol_top` | `make synth` does not finish. ABC ran out of memory on `tol_msgmem` (12.3 GB, both copies), whose bank crossbars are one flat block, and `tol_msgmem_bank` alone did not finish ABC in 25 minutes. So `tol_msgmem`, `tol_bp_engine` and the stitched `tol_top` have no timing.  |
+| Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
+| Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
+| Layout | `tol_top` is 320,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). Only `tol_crc32` has been laid out. `tol_iterctl` was stopped in detailed routing (951 violations after the first pass), and the other units were not run. |
+| Coverage | No coverage run over the whole suite has finished, so coverage is not part of CI and there is no whole-suite figure (`make coverage`). With coverage, `tb_top` took 1,310 s and `tb_engine` 1,124 s to build with two compile jobs on a loaded machine. Part of one run gave 97.8 % of lines and 94.7 % of branches of the files it reached, and 41 of 54 cover points. `c_llr_sat_high`, `c_llr_sat_low` (`tol_gkp_llr` never saturates, because Cq is clamped, `test_llr_largest_magnitude`) and `c_tag_every_beat` (rule 6 of section 4.3) cannot be hit, and replacement points are written beside them (`dv/coverage/README.md`). |
+| CI time | CI took 42 minutes (above) against about 30. Coverage would add its slower builds and simulations to `make test`. |
 | Restart after a falling limit | If BACKLOG or a newly queued window lowers the budget limit during a restart's drain, the design refuses the new run's first iteration, which the model always runs. No test reaches it. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
-| Latency under output backpressure | With 50 % output backpressure LATENCY_MAX reached 4,610 in the worst-case run. The specification bounds the latency with the output ready only. |
-| Latency at W 2, C 1 | Up to 4,340 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
+| Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
+| Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
-| Budget arithmetic proof | The comparisons of `tol_iterctl_budget` have no proof (the solvers did not decide them); they are checked by assertions in simulation. |
-| Round-tag Murphi model | The rate-limited run leaves out the liveness checks, which take past five minutes (`make model`). |
-| Coverage | `make coverage` has not completed a run over the whole suite, so there is no line, branch or cover-point figure and coverage is not part of CI. |
-| Not run | the 2,000-round throughput soak (`make soak`), the 500-window RTL match of `make quality`, `make model`'s posterior-pipeline runs in this state of the design. |
+| Not run to the end | `make soak` stopped at its former 30-minute wall-clock limit at about cycle 245,000 of 1,561,209 (51 windows, all equal to the model, latency 3,777 to 3,780). The limit now grows with the cycle watchdog, and a full soak takes about 3.5 hours on a loaded machine. The RTL match of `make quality` covered 550 of its 1,000 engine windows. |
