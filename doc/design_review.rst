@@ -42,7 +42,8 @@ The following table lists every finding.
      - Posterior banks are one-read one-write memories.
      - ``tol_ram_1r1w`` wrapper assertions, the engine cycle count in
        ``test_engine`` (3,520 cycles for 24 iterations); the macro map of
-       ``make synth`` is not run yet
+       ``make synth`` has no result for ``tol_msgmem``, which holds the
+       posterior banks
    * - DR-03
      - A slot split into conflict subsets breaks a fixed read-to-write
        latency: writes run ahead of the check processors or two write
