@@ -42,8 +42,8 @@ software is `sw/tol_regs.h`.
   every fault class.
 - RAM arrays above 4,096 bits tiled onto the platform's register-file and
   SRAM macros behind the `tol_ram_1r1w` and `tol_ram_1p` wrappers.
-- Table reads over the AXI4 port served within ceil((N_MAX+M_MAX)/8) = 216
-  cycles while beats arrive at one per cycle.
+- Reads of the noise table in use over the AXI4 port served within
+  ceil((N_MAX+M_MAX)/8) = 216 cycles while beats arrive at one per cycle.
 
 ## Layout
 
