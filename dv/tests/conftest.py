@@ -124,10 +124,10 @@ def _heavy_builds(config):
     jobs = os.environ.get("TOL_BUILD_JOBS", "2")
     builds = []
     if _selected(config, "test_top.py"):
-        top = vsim.filelist("tol_top") + [str(vsim.TB / "tb_top.sv")]
+        top = vsim.testbench_sources("tol_top", "tb_top")
         builds.append(lambda: vsim.build("tb_top", top, "prebuild/top", extra=["-j", jobs]))
     if _selected(config, "test_engine.py"):
-        engine = vsim.filelist("tol_engine") + [str(vsim.TB / "tb_engine.sv")]
+        engine = vsim.testbench_sources("tol_engine", "tb_engine")
         for ptype in (0, 1):
             builds.append(lambda ptype=ptype: vsim.build(
                 "tb_engine", engine, f"prebuild/engine/type{ptype}", params={"TYPE": ptype}))

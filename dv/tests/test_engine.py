@@ -270,7 +270,7 @@ _BINARIES = {}
 
 def binary(ptype):
     if ptype not in _BINARIES:
-        sources = vsim.filelist("tol_engine") + [str(vsim.TB / "tb_engine.sv")]
+        sources = vsim.testbench_sources("tol_engine", "tb_engine")
         _BINARIES[ptype] = vsim.build("tb_engine", sources, f"{BUILD_NAME}/type{ptype}",
                                       params={"TYPE": ptype})
     return _BINARIES[ptype]

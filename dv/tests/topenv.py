@@ -97,7 +97,7 @@ def register_name(addr):
 
 def build_top():
     """Verilate tb_top over rtl/tol_top.f into build/top; return the binary."""
-    sources = vsim.filelist("tol_top")
+    sources = vsim.testbench_sources("tol_top", "tb_top")
     missing = [s for s in sources if not Path(s).exists()]
     if missing:
         raise FileNotFoundError("tol_top sources missing: "
@@ -105,8 +105,7 @@ def build_top():
     jobs = os.environ.get("TOL_BUILD_JOBS", str(min(8, os.cpu_count() or 1)))
     REPORT.unlink(missing_ok=True)
     started = time.time()
-    binary = vsim.build("tb_top", sources + [str(vsim.TB / "tb_top.sv")],
-                        BUILD_NAME, extra=["-j", jobs])
+    binary = vsim.build("tb_top", sources, BUILD_NAME, extra=["-j", jobs])
     note(f"build of tb_top took {time.time() - started:.0f} s")
     return binary
 
@@ -1340,7 +1339,7 @@ def build_top_shared(name):
     """
     import fcntl
 
-    sources = vsim.filelist("tol_top") + [str(vsim.TB / "tb_top.sv")]
+    sources = vsim.testbench_sources("tol_top", "tb_top")
     missing = [s for s in sources if not Path(s).exists()]
     if missing:
         raise FileNotFoundError("tol_top sources missing: "

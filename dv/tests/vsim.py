@@ -99,6 +99,11 @@ def filelist(name):
     return sources
 
 
+def testbench_sources(name, testbench):
+    """Return the sources of rtl/<name>.f followed by dv/tb/<testbench>.sv."""
+    return filelist(name) + [str(TB / f"{testbench}.sv")]
+
+
 def sim_sources():
     """Sources of the simulation-only lists in SIM_LISTS that exist."""
     sources = []
