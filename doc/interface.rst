@@ -90,7 +90,7 @@ full-size parameters.
      - AXI4-Lite write address channel
    * - ``i_axil_wdata``, ``i_axil_wstrb``, ``i_axil_wvalid``, ``o_axil_wready``
      - 
-     - 32
+     - 32, 4
      - AXI4-Lite write data channel
    * - ``o_axil_bresp``, ``o_axil_bvalid``, ``i_axil_bready``
      - 
@@ -102,7 +102,7 @@ full-size parameters.
      - AXI4-Lite read address channel
    * - ``o_axil_rdata``, ``o_axil_rresp``, ``o_axil_rvalid``, ``i_axil_rready``
      - 
-     - 32
+     - 32, 2
      - AXI4-Lite read data channel
    * - ``i_axi_awid``, ``i_axi_awaddr``, ``i_axi_awlen``, ``i_axi_awsize``,
        ``i_axi_awburst``, ``i_axi_awvalid``, ``o_axi_awready``
@@ -133,8 +133,10 @@ full-size parameters.
      - 1
      - interrupt, level, active high
 
-AXI4-Lite has no AWPROT or ARPROT and AXI4 has no lock, cache, prot, QoS or
-user signals, because the block ignores them.
+Where a row names several signals, its width column gives the widths of the
+signals wider than one bit, in order. AXI4-Lite has no AWPROT or ARPROT and
+AXI4 has no lock, cache, prot, QoS or user signals, because the block ignores
+them.
 
 2.2 Parameters
 --------------
@@ -219,10 +221,14 @@ clip or leak flag is set is an erasure and gets LLR 0.
 For a wrapped sample X and noise entry Cq of its sample index, the LLR is
 computed from the five terms, in units of 1/256,
 
+::
+
     E_n = -((Cq * (X + 4096 n)^2) >> 24),   n = -2 .. 2
 
 and the two-input log-sum-exp ``lse`` with 8 fraction bits and a correction
 table at 1/32 resolution (section 3.4):
+
+::
 
     even = lse(lse(E_-2, E_0), E_2)
     odd  = lse(E_-1, E_1)
@@ -236,6 +242,8 @@ value is beyond +/-127.75.
 ---------------
 
 ``lse`` with F fraction bits and table resolution R bits is
+
+::
 
     lse(a, b) = max(a, b) + T(|a - b|)
     T(d)      = TAB[d >> (F - R)]   if (d >> (F - R)) < 8 * 2^R, else 0
@@ -334,7 +342,7 @@ tag, modulo 2^16, read as a signed 16-bit value. The position of a beat is
    bucket. If the bucket has fewer than d tokens, nothing changes and both
    beats are dropped and counted as CORRUPT_TAG. An advance clears the
    resynchronization candidate.
-8. Any other confirmed tag (|d| > GAP, or a tag sent here by rule 3) is a
+8. Any other confirmed tag (``|d| > GAP``, or a tag sent here by rule 3) is a
    resynchronization candidate. If the
    candidate is empty, or its tag is neither this tag nor this tag minus 1,
    the candidate becomes (tag, 1). If its tag is this tag minus 1 the
@@ -431,6 +439,8 @@ where x is the data sample and y the ancilla sample of that round. The syndrome
 bit is m(j,r) = 1 when the ancilla LLR of check j in round r is negative (0 for
 an erased sample). The detectors are
 
+::
+
     d(j,0) = m(j,b) xor m(j,b-1) xor f_carry(j)
     d(j,t) = m(j,b+t) xor m(j,b+t-1),   t >= 1
 
@@ -513,6 +523,8 @@ Every edge e of check (j,t) keeps a message R_e (s8) from the previous
 iteration of the current run, taken as 0 in the first iteration of a run. When
 the check is processed, for every edge:
 
+::
+
     Q_e  = sat10(L_e - R_e)
     q_e  = sat8(Q_e)
     hd_e = 1 when L_e < 0
@@ -521,6 +533,8 @@ where L_e is the posterior of the edge's variable as defined by the schedule.
 The check is unsatisfied when d(j,t) xor (xor of hd_e) = 1. The new message
 Rn_e is computed from the q of the other edges of the check (section 6.2),
 then damped:
+
+::
 
     Rd_e = sat8(R_e + (((8 - BETA) * (Rn_e - R_e)) >>> 3))
 
@@ -535,6 +549,8 @@ negative when d(j,t) xor (xor over the other edges of (q_e' < 0)) is 1.
 
 Sum-product (CFG_ALGO.SP = 1): each q is scaled to 4 fraction bits (times 4),
 and with ``lse`` at F = 4, R = 4 the box-plus is
+
+::
 
     a [+] b = lse(0, a + b) - lse(a, b)
 
@@ -588,7 +604,7 @@ a tie, over every run of the window. A converged state is always best.
 A run that ends without convergence is followed by a restart when fewer than
 CFG_ITER.RESTARTS restarts have been made, the budget allows it (section 6.6)
 and a decimation candidate exists. The candidate is the variable with the
-smallest min(|L_e|, 255) over every edge of every unsatisfied check of the
+smallest ``min(|L_e|, 255)`` over every edge of every unsatisfied check of the
 run's last iteration, the lowest variable index on a tie. The restart sets its prior to
 +511 when its hard decision at the end of the run is 1, and to -511 otherwise.
 A prior fixed this way stays fixed for the rest of the window. A run that ends
@@ -604,6 +620,8 @@ flagged unconverged unless it converged.
 
 An iteration starts at cycle ``now`` only when
 
+::
+
     now + I <= min(D - TAIL, min over queued windows q (D_q - TAIL - q ZERO))
                - BACKLOG * STEP
 
@@ -617,6 +635,8 @@ in which the budget stopped an iteration or restart that would otherwise have
 run.
 
 A restart decided at cycle ``now`` is made only when
+
+::
 
     now + 2 I + P + SETTLE <= min(D - TAIL, min over queued windows q (D_q - TAIL - q ZERO))
                               - BACKLOG * STEP
@@ -700,7 +720,10 @@ overflow (section 4.6).
 The AXI4-Lite port has 32-bit registers at the byte addresses below. Reads of
 an unmapped or unaligned address return 0 with DECERR and writes to it are
 ignored with DECERR. Writes to read-only registers are ignored with OKAY. Byte strobes are
-honoured. The following table lists the registers.
+honoured. The port takes one write and one read at a time. Once a write's
+address (or data) has been accepted, AWREADY (or WREADY) stays low up to and
+including the cycle in which its response is accepted, and ARREADY is low
+while RVALID is high. The following table lists the registers.
 
 .. list-table::
    :header-rows: 1
@@ -792,28 +815,49 @@ honoured. The following table lists the registers.
    * - 0x04C
      - WINDOWS
      - RO
-     - records sent since reset
+     - records sent since reset, modulo 2^32
    * - 0x050
      - ROUNDS
      - RO
-     - rounds entered into the ring since reset
+     - rounds entered into the ring since reset, modulo 2^32
    * - 0x054
      - LATENCY_MAX
      - RW
-     - largest window latency since reset, a write clears it
+     - largest window latency since reset or the last clear
    * - 0x058
      - ITER_LEN
      - RO
-     - [15:0] iteration length in use for X, [31:16] for Z
+     - [15:0] iteration length I of section 6.6 for X, [31:16] for Z
    * - 0x100 + 4i
      - COUNTER_i
      - RW
-     - saturating count of fault class i, a write clears it
+     - saturating count of fault class i
 
 Every field not listed reads 0. Registers marked S are staged: a write changes
 the value read back at once, but the engines use the value latched by the last
 accepted swap (section 9.5). CFG_INGEST and CFG_RATE apply at once. Reset
-values not given are 0.
+values not given are 0. ALPHA outside 1 to 16 and CAP 0 are not supported, and
+the decoding that results from them is not specified.
+
+A write takes effect in the cycle in which the later of its address and data
+is accepted, and the units see the new value from the next cycle. A read
+returns the value of the cycle in which its address is accepted.
+
+The STATUS fields not defined elsewhere are the following. BUSY is 1 from the
+start of a window until the readout of its record has ended (section 5.3).
+RING_LEVEL is the number of closed rounds in the ring from the first round of
+the window loaded last (from round 0 before the first window loads), and
+reads 0 while no stream runs. NOISE_PENDING is 1 from an accepted swap until
+the round that was open at the swap point has closed (section 9.5).
+
+WINDOWS, the WINDOW interrupt bit, the UNCONVERGED count and LATENCY_MAX are
+updated when the last beat of a record is accepted. Records completed while
+FLUSH is 1 are included. ROUNDS counts every round that enters the ring,
+erased and overflowed rounds included. Only reset clears WINDOWS and ROUNDS.
+
+ITER_LEN reads 0 in the first cycle after reset. From the next cycle it reads
+the larger of the latched CFG_COST.ITER (144 after reset) and the longest
+iteration measured since the last accepted swap.
 
 8.2 Control
 -----------
@@ -822,15 +866,29 @@ ENABLE and FLUSH are levels. Writing 1 to DRAIN requests a drain and writing 1
 to SWAP requests a swap. Both read back as pending until done. Writing 1 to
 CRC_CLEAR sets CRC_VALUE back to its initial value and reads 0. A DRAIN written
 while a drain is pending, while FLUSH is 1 or while no stream runs has no
-effect. REFUSAL gives the reason for the last refused swap: 1 CRC mismatch,
-2 invalid geometry, 3 N, M or K changed without a flush.
+effect, and neither has a DRAIN in a write that also clears ENABLE or sets
+FLUSH. A SWAP written while a swap is pending has no effect. A write with
+SWAP and CRC_CLEAR both set clears the CRC first, so that swap is checked
+against the CRC of the beats accepted after the write.
+
+A beat accepted in the cycle of a CTRL write is handled with ENABLE and FLUSH
+as they were before the write. So when a write sets FLUSH, the first beat
+counted as FLUSHED is one accepted in the next cycle, and when a write
+releases FLUSH, a beat in the cycle of the write is still FLUSHED.
+
+REFUSAL gives the reason for the last refused swap: 1 CRC mismatch, 2 invalid
+geometry, 3 N, M or K changed without a flush. Where several hold, the lowest
+number is given. An accepted swap clears SWAP_REFUSED and leaves REFUSAL
+unchanged.
 
 8.3 Counters and interrupt
 --------------------------
 
 A counter adds the number of events of its cycle and stops at 0xFFFFFFFF. A
-write clears it, and events of the same cycle are counted after the clear, so
-the counter then holds their number. An IRQ_STATUS bit is set by its event and
+write with at least one strobe bit set clears it, whatever the data, and
+events of the same cycle are counted after the clear, so the counter then
+holds their number. LATENCY_MAX is cleared the same way, and a latency of the
+same cycle is then taken as the new maximum. An IRQ_STATUS bit is set by its event and
 cleared by writing 1. When both happen in one cycle the bit stays set.
 ``o_irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
@@ -931,17 +989,24 @@ CFG_WINDOW.
 -------------------------------
 
 Bursts must be INCR with AxSIZE = 3 and a first address whose byte field is
-0. Every other burst is answered with SLVERR and writes nothing. Each beat is decoded on its own address. A write
-beat is answered as follows, and a burst's BRESP is the worst over its beats
-(DECERR above SLVERR above OKAY):
+0. Every other burst is answered with SLVERR on every beat and writes nothing,
+and its read beats return 0. The burst length is taken from AxLEN, and
+``i_axi_wlast`` must be set on the last beat exactly, because it is not used.
+Each beat is decoded on its own address. A write beat is answered by the first
+of the following rules that applies, and a burst's BRESP is the worst over its
+beats (DECERR above SLVERR above OKAY):
 
+- burst of another kind: SLVERR, nothing written,
 - unmapped address: DECERR, nothing written,
 - active copy: SLVERR, nothing written,
 - shadow copy while a swap is pending: SLVERR, nothing written,
 - otherwise OKAY, and the bytes whose strobe is set are written.
 
-Every beat answered with SLVERR or DECERR counts one TABLE_WRITE. A noise
-entry written outside [1986, 17872] is stored clamped and counts one CLAMPED.
+Every write beat answered with SLVERR or DECERR counts one TABLE_WRITE, and
+read errors are not counted. A noise entry written outside [1986, 17872] is
+stored clamped and counts one CLAMPED. An entry with one of its two strobe
+bits set is first merged with its stored byte, and the merged value is
+clamped, so its unstrobed byte can change.
 Reads return the stored data with OKAY from either copy, or 0 with DECERR from
 an unmapped address. The check map, group table and layer sequence keep only
 the fields of section 9.2, and their other bits read 0. The row table,
@@ -996,11 +1061,16 @@ the swap is refused when any of the following holds:
 2. the staged geometry is invalid: N = 0 or above N_MAX, M above M_MAX, K
    above K_MAX, G = 0 or above G_MAX, W outside 2 to W_MAX, C outside 1 to
    W-1, W + C above 23, a group row count outside 1 to NCP or slot count
-   outside 2 to 5, or W times the sum of the slot counts above MSG_WORDS
-   (counted as SWAP_REFUSE),
+   outside 2 to 5 in groups 0 to G-1 of either type, or W times the sum of
+   the slot counts of one type above MSG_WORDS (counted as SWAP_REFUSE),
 3. N, M or K differs from the active value while tables are valid and FLUSH
    is 0 (counted as SWAP_REFUSE).
 
+The checks use the staged registers and CRC_EXPECT as they are at the swap
+point, after every write beat accepted up to the cycle of the SWAP write has
+been written. The
+swap point is not visible at the ports, so whether a staged register or
+CRC_EXPECT written while SWAP_PENDING is 1 is taken by that swap is free.
 A refused swap sets STATUS.SWAP_REFUSED and REFUSAL and ends the pending
 state. An accepted swap makes the shadow copy active and the active copy the
 shadow, sets TABLES_VALID, clears SWAP_REFUSED, and latches every staged
@@ -1117,6 +1187,8 @@ FLUSH starts a new stream (section 4.2).
 -----------------------
 
 The following table gives the outcome where two requests meet on one resource.
+A cycle here is the cycle in which a transfer is accepted at the ports, and a
+register write is accepted in the cycle of its later half.
 
 .. list-table::
    :header-rows: 1
@@ -1124,25 +1196,50 @@ The following table gives the outcome where two requests meet on one resource.
 
    * - Requests
      - Outcome
-   * - counter write and counter event in one cycle
-     - cleared, then the events counted
+   * - counter or LATENCY_MAX write and its event in one cycle
+     - cleared, then the events counted or the latency taken
    * - IRQ_STATUS write 1 and the bit's event in one cycle
      - the bit stays set
    * - register read and write in one cycle
      - the read returns the old value
-   * - table write and swap request
-     - beats accepted before the SWAP write are in the shadow and the CRC,
-       later beats get SLVERR until the swap completes
+   * - AXI4-Lite write address and data in different cycles
+     - the write takes effect in the cycle of the later one
+   * - table write beat and SWAP write
+     - beats accepted up to and in the cycle of the SWAP write are in the
+       shadow and the CRC, later beats get SLVERR until the swap completes
+   * - table write beat and CRC_CLEAR in one cycle
+     - the beat is written but is not in the CRC
+   * - staged register or CRC_EXPECT write while a swap is pending
+     - the order is free (section 9.5)
+   * - SWAP write while a swap is pending
+     - no effect
    * - swap request in the middle of a window
      - performed after that window, the next window uses the new tables
+   * - noise swap and the first beat of a round
+     - a round opened before the swap point, or in its cycle, keeps the old
+       copy, and the swap completes when that round closes
+   * - beat and a CTRL write that changes ENABLE or FLUSH in one cycle
+     - the beat is handled with the old values (section 8.2)
    * - drain and flush
      - the flush cancels the drain, a drain during a flush has no effect
-   * - AXI4 read and write of one word
-     - the order is free
+   * - DRAIN in a write that also clears ENABLE or sets FLUSH
+     - no drain
+   * - drain request and a window start
+     - section 5.3
    * - swap while a drain is pending
      - performed between two windows of the drain, like any swap
-   * - noise swap while a round is open
-     - the open round keeps the old noise copy
+   * - X and Z engines finishing a window in different cycles
+     - the record waits for both, and its content does not depend on the
+       order
+   * - host read of the active copy of a graph table and a window in decode
+     - the read may wait until no window is in decode
+   * - host read of the noise copy in use and input beats
+     - section 9.3
+   * - AXI4 read and write of one word
+     - the order is free
+   * - output backpressure and a finished window
+     - the window waits until the record before it has left, and no record
+       is lost (section 7)
 
 12 Latency
 ==========
