@@ -8,9 +8,11 @@ Toliman-BP design review findings
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on one state, full queues, errors and resets
 in mid-operation, and the cycle budgets. A second pass over the plan and the
-requirements added the R2 rows. Each row gives the failing case, its
-severity, the fix now in the specification or the architecture, and the test
-or run that covers it. A row whose test does not exist yet says so.
+requirements added the R2 rows. The C rows are faults of the built design
+found while closing it, by tests, synthesis and the gate-level run. Each row
+gives the failing case, its severity, the fix now in the specification, the
+architecture or the RTL, and the test or run that covers it. Tests are named
+as pytest node IDs under ``dv/tests``. A row without a test says why.
 
 2 Findings
 ==========
@@ -33,17 +35,20 @@ The following table lists every finding.
      - high
      - One-port RAM at twice the word width, pair reads and pair writes on
        alternate cycles, two-word read-ahead and write buffers.
-     - ``test_msgmem`` (odd and even holds, odd slot counts), RAM port
-       assertion, posterior Murphi model
+     - ``test_msgmem.py::test_msgmem[conflict_even]``, ``[conflict_odd]``,
+       ``[stalls_holds]``, ``test_msgmem_small[small_odd]``, the pair and
+       lost-write assertions of ``tol_msgmem_msg``, ``tol_posterior_pipe.m``
+       (``make model``)
    * - DR-02
      - One-port posterior banks need two cycles per slot, so 24 iterations
        take 7,107 cycles against 4,608.
      - high
      - Posterior banks are one-read one-write memories.
-     - ``tol_ram_1r1w`` wrapper assertions, the engine cycle count in
-       ``test_engine`` (3,520 cycles for 24 iterations); the macro map of
-       ``make synth`` has no result for ``tol_msgmem``, which holds the
-       posterior banks
+     - ``test_ram.py::test_ram_wrappers``, the iteration length and stall
+       check of every default-table case of ``test_engine.py::test_engine``
+       (144-cycle iterations, no stall, 3,520 cycles for 24 iterations in its
+       report). ``make synth`` has no result for ``tol_msgmem``, which holds
+       the posterior banks, so their timing is not shown
    * - DR-03
      - A slot split into conflict subsets breaks a fixed read-to-write
        latency: writes run ahead of the check processors or two write
@@ -52,23 +57,25 @@ The following table lists every finding.
      - Write phase a fixed latency after the read phase ends, replaying the
        logged subsets, Q in a matching delay line, read phases padded to the
        previous length, dependencies tracked by write completion.
-     - ``test_msgmem`` conflict tables, ``test_engine`` case
-       ``conflict_table``, posterior Murphi model
+     - ``test_msgmem.py::test_msgmem[conflict_even]``, ``[conflict_odd]``,
+       ``[heavy]``, ``test_engine.py::test_engine[conflict_table]``,
+       ``tol_posterior_pipe.m``
    * - DR-04
      - The prior loader and the readout hit one bank up to three times per
        cycle (q = 128, j = 0 and j = 24 in bank 0 for the gross code).
      - high
      - Load and readout go through the decoder's crossbars and arbiter in
        physical order.
-     - ``test_engine`` and ``test_top`` default-code cases
+     - ``test_engine.py::test_engine[layered_ms_s15]`` (read-back),
+       ``test_top.py::test_nominal_layered``
    * - DR-05
      - Ancilla sample N + j is the physical check, but groups are not
        contiguous, so detectors and measurement banks land on wrong checks.
      - high
      - Physical numbering outside the engine, row table and check map
        translate, detector bit kept in the f(j,t) word.
-     - ``test_engine`` case ``permuted_checks``, ``test_top`` gross-code
-       cases
+     - ``test_engine.py::test_engine[permuted_checks]``,
+       ``test_top.py::test_nominal_layered``
    * - DR-06
      - Flooding paired each unsatisfied count with the wrong state and saw
        false sign changes in partial sums, so wrong states were committed
@@ -76,51 +83,58 @@ The following table lists every finding.
      - high
      - The count of iteration i belongs to state i-1, signs compared between
        whole copies, best signs copied at the next first write.
-     - ``test_model`` flooding cases, ``test_engine`` flooding cases
+     - ``test_model.py::test_flooding_credits_state_before_iteration``,
+       ``test_engine.py::test_engine[flooding_ms_s15]``, ``[flooding_ms_s20]``,
+       ``[flooding_ms_s35]``
    * - DR-07
      - One corrupted tag (5000 to 9096) drops 4,096 rounds, and a counter
        restart never resynchronizes.
      - high
      - A far tag is dropped unless CONFIRM consecutive rounds confirm it.
-     - ``test_model`` and ``test_frontend_unit`` restart cases,
-       ``test_top`` case ``front_tag_restart``, round-tag Murphi model
+     - ``test_model.py::test_counter_restart_resyncs_after_confirm``,
+       ``test_frontend_unit.py::test_ingest_restart_keeps_time_base``,
+       ``test_top.py::test_front_end[tag_restart]``, ``tol_round_tag.m``
    * - DR-08
      - A drain built a final window longer than W (13 rounds at W 12, C 1
        with backlog).
      - high
      - Ordinary windows slide until at most W rounds remain, then one final
        window commits them all.
-     - ``test_model`` drain at W 12, C 1, ``test_frontend_unit`` drain,
-       ``test_top`` case ``drain_backlog`` (a listed known issue),
-       round-tag Murphi model
+     - ``test_model.py::test_drain_with_backlog_commits_every_round_once``,
+       ``test_frontend_unit.py::test_window_drain``,
+       ``test_top.py::test_drain_with_backlog``, ``tol_round_tag.m``
    * - DR-09
      - The governor looked only at the current deadline, so a queued window
        with the same deadline left about 80 cycles late.
      - high
      - An iteration starts only if every queued window still fits after it.
-     - ``test_top`` latency check on every window, ``test_engine`` case
-       ``budget_limited``
+     - ``test_top_modes.py::test_governor_queued``, the latency check on
+       every window of ``test_top.py``,
+       ``test_engine.py::test_engine[budget_limited]``
    * - DR-10
      - Dependent layers 8 layers apart wait on every layer with a 40-cycle
        read-to-write latency.
      - medium
-     - The compiler keeps dependent layers ceil((L + S)/S) apart, 11 for the
-       gross code.
-     - ``test_tables`` layer distance, ``test_engine`` stall count (0 for
-       the default table)
+     - The compiler keeps dependent layers ceil((40 + 2S)/S) apart for S
+       slots per layer, 12 for the default table (interface section 9.6).
+     - ``test_tables.py::test_gross_layer_distance`` (distance 12 at W 12,
+       no stall), the stall check of ``test_engine.py`` (0 for the default
+       table)
    * - DR-11
      - After a swap a round that straddles it reads the old noise copy while
        the host rewrites it.
      - medium
      - The swap completes only when the last old-noise round has closed,
        shadow writes get SLVERR until then.
-     - ``test_top`` case ``swap_mid_window`` (a listed known issue)
+     - ``test_model.py::test_swap_mid_round_keeps_old_noise_copy``,
+       ``test_frontend_unit.py::test_ingest_drain_and_noise_swap``,
+       ``test_top.py::test_swap_mid_window``
    * - DR-12
      - A size-changing swap allowed only while flushed races the digitizer,
        because the next beat ended the flush.
      - medium
      - While FLUSH is set every beat is dropped and counted.
-     - ``test_top`` case ``flush_size_change``
+     - ``test_top.py::test_flush_and_size_change``
    * - R2-1
      - Layered: v goes +2, -2 (check A), +2 (check B), every check is seen
        satisfied and the end copies agree, so the window is called
@@ -128,7 +142,8 @@ The following table lists every finding.
      - high
      - Any hard-decision change at any update of the iteration blocks
        convergence (interface section 6.3).
-     - ``test_model`` layered convergence case, ``test_engine`` layered
+     - ``test_model.py::test_layered_zero_count_with_change_neither_converges_nor_credits``,
+       ``test_engine.py::test_engine[layered_ms_s20]`` and the other layered
        cases
    * - R2-2
      - The final drain window inherits an expired deadline and commits the
@@ -136,33 +151,159 @@ The following table lists every finding.
      - medium
      - The final window's deadline counts from the later of the drain
        request and the previous record (interface section 5.3).
-     - ``test_top`` case ``drain_late``
+     - ``test_top.py::test_late_drain``
    * - R2-3
      - One tag bit flip within the gap limit closes round 96 early, erases
        97 to 99 and fills round 100 with samples of round 96.
      - high
      - A beat with a new tag is held until the next beat confirms it
        (interface section 4.3).
-     - ``test_model`` and ``test_frontend_unit`` held-beat cases,
-       ``test_top`` case ``front_corrupt_tag``, round-tag Murphi model
+     - ``test_model.py::test_single_corrupt_tag_costs_no_round``,
+       ``test_model.py::test_corrupt_last_beat_stays_out_of_next_round``,
+       ``test_frontend_unit.py::test_ingest_held_beat_position``,
+       ``test_top.py::test_front_end[corrupt_tag]``, ``tol_round_tag.m``
    * - R2-4
      - A layered count of 0 from an iteration that flipped a decision is
        credited, so a false state wins the tie against a converged one.
      - high
      - Such a count is not credited, and a converged state is always best.
-     - ``test_model`` credit case
+     - ``test_model.py::test_layered_zero_count_with_change_neither_converges_nor_credits``
    * - R2-5
      - A tag that advances on every beat opens a round per beat, queues 100
        windows and breaks the latency bound.
      - high
      - Hold and confirm, and a round-token bucket that bounds round creation.
-     - ``test_model`` fast-tag case, ``test_top`` case
-       ``front_tag_rapid_jump``, round-tag Murphi model
+     - ``test_model.py::test_rapid_tags_open_no_round``,
+       ``test_model.py::test_token_bucket_limits_round_creation``,
+       ``test_top.py::test_front_end[tag_rapid_jump]``, ``tol_round_tag.m``
    * - R2-6
      - An iteration with an odd slot count needs one more one-port cycle
        than it has, so a message write is lost within a few iterations.
      - high
      - One idle cycle in every iteration with an odd slot count, included in
        the iteration length.
-     - ``test_msgmem`` odd slot counts, ``test_engine`` case ``odd_slots``,
-       posterior Murphi model
+     - ``test_msgmem.py::test_msgmem[conflict_odd]``,
+       ``test_msgmem_small[small_odd]``,
+       ``test_engine.py::test_engine[odd_slots]``, ``tol_posterior_pipe.m``
+   * - C-01
+     - Draining the running iteration before a restart takes up to one
+       iteration, one write phase and the settle, against the 64 cycles the
+       budget reserved, so a restart near the deadline ends after it.
+     - high
+     - A restart is made only if 2 I + P + SETTLE still fit, with I and P
+       measured (interface section 6.6), and ``tol_iterctl`` asserts the
+       drain time.
+     - ``test_budget.py::test_restart_at_budget_edge``,
+       ``test_top_modes.py::test_restarts``, ``test_worst_case[0]``, the
+       budget proof (``make formal``)
+   * - C-02
+     - A resynchronization after attempts refused by the token bucket
+       inserted CONFIRM - 1 erased rounds, so the time base ended one round
+       short per refused attempt.
+     - high
+     - The candidate count keeps growing and count - 1 erased rounds are
+       inserted (interface section 4.3).
+     - ``test_frontend_unit.py::test_ingest_resync_after_refused_attempts``,
+       ``test_top_resync.py::test_refused_resync_keeps_numbering``,
+       ``test_model.py::test_resync_waits_for_confirm_tokens``
+   * - C-03
+     - Advances refused by the token bucket until the tags drift past GAP
+       are followed by a resynchronization that fills only the candidate
+       rounds, so the rounds between are missing from the numbering.
+     - medium
+     - None yet, listed in the known issues.
+     - none, no test drives a refused advance that long
+   * - C-04
+     - If BACKLOG or a newly queued window lowers the budget limit during a
+       restart's drain, the design refuses the new run's first iteration,
+       which the model always runs.
+     - medium
+     - None yet, listed in the known issues. The window still commits on
+       time with its best state.
+     - none, no test reaches the case
+   * - C-05
+     - A host read of the noise copy in use waited as long as beats kept
+       reading it, which is unbounded at one beat per cycle.
+     - medium
+     - The read waits at most ceil((N_MAX + M_MAX)/8) cycles, then one beat
+       is held for a cycle (interface section 9.3).
+     - ``test_noise_read.py::test_single_read_wait``,
+       ``test_one_type_stream_wait``, ``test_one_type_read_burst``,
+       ``test_delay_full``
+   * - C-06
+     - ``tol_commit`` kept its masks as sixteen byte lanes on 288 macros, and
+       one gate drove up to 288 macro address pins (-14,651 ps in
+       ``tol_commit``, -5,213 ps in ``tol_window``).
+     - high
+     - 64-bit mask words on 36 macros with registered RAM pins, and
+       registered ring writes in ``tol_window``. Partial-strobe mask writes
+       take three cycles (known issues).
+     - ``test_csr_unit.py::test_commit_mask_strobes``, ``make synth``
+       (``tol_commit`` +697 ps, ``tol_window`` +512 ps)
+   * - C-07
+     - A flop that drives a macro data pin directly misses the macro's 50 ps
+       hold time by 2.3 ps at the fast corner (``tol_ingest``).
+     - medium
+     - Hold repair in the synthesis flow, and the layout flow repairs hold
+       again.
+     - ``make synth`` (``tol_ingest`` hold +11.4 ps after repair)
+   * - C-08
+     - The register-file macros give an undefined output after a cycle
+       without a read, so a read word held over an idle cycle was lost.
+     - high
+     - ``tol_ram_1r1w`` and ``tol_ram_1p`` keep the last word read in a hold
+       register, which costs one word of flops and a multiplexer per RAM.
+     - ``test_ram.py::test_ram_wrappers`` (reads held over idle cycles)
+   * - C-09
+     - The saturation branches of ``tol_gkp_llr`` cannot be reached,
+       because Cq is clamped to at most 17872 and the largest LLR stays below
+       127.75.
+     - low
+     - None. The branches stay, because saturation with the correct sign is
+       required, and their cover points are replaced.
+     - ``test_gkp_llr.py::test_llr_largest_magnitude``
+   * - C-10
+     - A flooding iteration waits for the previous iteration's count, so it
+       takes 165 cycles on the default table instead of 144.
+     - low
+     - None. The latency bound is still met (4,218 cycles at most).
+     - ``test_top_modes.py::test_sum_product[flooding]``,
+       ``test_engine.py::test_engine[flooding_ms_s20]``
+   * - C-11
+     - The operation FIFO of ``tol_msgmem`` (3 x 1,732 bits) was a flop
+       array above 4,096 bits, and the damping weights and the shadow slot
+       sum were long paths (``tol_vnp`` +54 ps, ``tol_graph`` a chain of
+       G_MAX adders).
+     - medium
+     - A two-entry operation FIFO that counts a pop as room, registered
+       damping weights and a tree slot sum.
+     - ``test_msgmem.py::test_msgmem`` (load rate), ``test_engine.py``,
+       ``make synth`` (``tol_vnp`` +307 ps, ``tol_graph`` +250 ps)
+   * - C-12
+     - The bank crossbars of ``tol_msgmem`` are one flat block, and ABC ran
+       out of memory on it (12.3 GB), so ``tol_msgmem``, ``tol_bp_engine``
+       and the stitched ``tol_top`` have no timing.
+     - high
+     - None yet, listed in the known issues.
+     - ``make synth`` (no result)
+   * - C-13
+     - With 50 % output backpressure the worst-case run reached 4,590 cycles
+       at the ports and LATENCY_MAX 4,610, above 4,608.
+     - low
+     - None. The bound is specified with the output ready (interface
+       section 12).
+     - ``test_top_modes.py::test_worst_case[50]`` (reported, not held to
+       the bound)
+   * - C-14
+     - The AXI4 RRESP output was unknown while RVALID was low after reset,
+       because the read FIFO data is not reset.
+     - low
+     - RRESP reads OKAY while RVALID is low.
+     - ``make gate``
+   * - C-15
+     - The drain split was given only in internal events, so a testbench
+       could not decide from the ports whether a drain gives a final or an
+       ordinary window.
+     - medium
+     - Port-cycle figures for the split (interface section 5.3).
+     - ``test_top.py::test_drain_split_edges``
