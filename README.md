@@ -7,16 +7,18 @@ per Pauli type, that decode sliding spacetime windows of up to 12 syndrome
 rounds and commit Pauli-frame corrections with a per-window latency bound.
 
 ```
- s_axis 128b                                                       m_axis 64b
- ─────────► tol_ingest ─► tol_gkp_llr ─► tol_window ─────► tol_commit ─────────►
-            tags, FIFO     8 LSE lanes    ring, loader  ▲   frame, masks
-                                              │ load    │ readout
-                                       ┌──────▼─────────┴──┐
-                                       │ tol_bp_engine X   │  graph, msgmem,
-                                       │ tol_bp_engine Z   │  cnp, vnp,
-                                       └───────────────────┘  iterctl, decimate
- axil 32b ─► tol_csr: registers, counters, interrupt, swap ──► o_irq
- axi 64b  ─► tol_csr: table port, CRC, shadow and active tables
+ s_axis 128b                                                      m_axis 64b
+ ─────► tol_ingest ─► tol_gkp_llr ─► tol_window ───────► tol_commit ───────►
+        tags, FIFO,   8 LSE lanes,   ring, windows, ▲    frame, masks,
+        erasures      noise tables   drain, carry   │    records
+                                        │ load      │ readout
+                               ┌────────▼───────────┴──┐
+                               │ tol_bp_engine X       │  graph, msgmem,
+                               │ tol_bp_engine Z       │  cnp, vnp,
+                               └───────────────────────┘  iterctl, decimate
+ axil 32b ─► tol_csr: registers, counters, swap, interrupt ─────────► o_irq
+ axi 64b  ─► tol_csr: table port and CRC, table bus to the noise tables,
+             the code tables of both engines and the logical masks
 ```
 
 The specification is `doc/interface.rst`. The architecture, the design review
@@ -26,24 +28,40 @@ software is `sw/tol_regs.h`.
 
 ## Features
 
+- CSS codes of up to 1,152 qubits and 576 checks per type, windows of 2 to
+  12 rounds and commit depth 1 to W-1, all set at run time with the code
+  tables.
 - Eight GKP LLR lanes per cycle from 16-bit samples, with per-sample noise
-  tables, clamping, and clip and leak erasures.
+  tables, clamping, and clip and leak erasures. Ancilla samples give the
+  soft priors of the measurement-error variables.
 - Round-tag tracking that marks missing, late, repeated and out-of-order
-  rounds, follows a restarted tag counter and never stops the input.
-- Two belief-propagation engines (X and Z) over sliding windows of 2 to 12
-  rounds with commit depth 1 to W-1, 32 check processors each, normalized
-  min-sum or sum-product, layered or flooding, damping, an iteration cap,
-  oscillation detection and decimation restarts.
+  rounds as erased, follows a restarted tag counter and never stops the
+  input.
+- Two belief-propagation engines (X and Z) with 32 check processors and 64
+  edges per cycle each, normalized min-sum or sum-product with the same
+  log-sum-exp primitive as the LLR stage, layered or flooding, damping, an
+  iteration cap, oscillation detection and decimation restarts.
+- Banked message and posterior memory with bank-conflict stalls of bounded
+  wait.
 - A cycle budget tied to every window's deadline and to the backlog, so a
   window commits its best decision on time and is flagged when it did not
   converge.
-- Code and noise tables staged in shadow memory with a CRC check and swapped
-  only between windows, drain and flush, and a counter and interrupt bit for
-  every fault class.
+- Pauli-frame update, per-window logical-observable flips and one output
+  record per window.
+- Code, noise and mask tables staged in shadow memory with a CRC check and
+  swapped only between windows, drain and flush, and a counter and interrupt
+  bit for every fault class.
+- AXI4-Stream input (128 bits) and output (64 bits), an AXI4 subordinate
+  table port (64 bits), AXI4-Lite registers (32 bits) and one interrupt.
 - RAM arrays above 4,096 bits tiled onto the platform's register-file and
   SRAM macros behind the `tol_ram_1r1w` and `tol_ram_1p` wrappers.
 - Reads of the noise table in use over the AXI4 port served within
   ceil((N_MAX+M_MAX)/8) = 216 cycles while beats arrive at one per cycle.
+
+Every feature of the requirements is built. Their later-work items
+(ordered-statistics post-processing, detector-error-model tables, correlated
+X and Z decoding, time-multiplexed patches, window merging and on-chip sigma
+tracking) are not.
 
 ## Layout
 
