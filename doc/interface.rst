@@ -1072,7 +1072,7 @@ been written. The
 swap point is not visible at the ports, so whether a staged register or
 CRC_EXPECT written while SWAP_PENDING is 1 is taken by that swap is free.
 A refused swap sets STATUS.SWAP_REFUSED and REFUSAL and ends the pending
-state. An accepted swap makes the shadow copy active and the active copy the
+state, and its SWAP_REFUSE event sets IRQ bit 11 but not SWAP_DONE. An accepted swap makes the shadow copy active and the active copy the
 shadow, sets TABLES_VALID, clears SWAP_REFUSED, and latches every staged
 register, so every window is decoded with one configuration. Both outcomes
 restart the CRC. After an accepted swap the shadow copy holds the tables that
