@@ -850,9 +850,12 @@ the window loaded last (from round 0 before the first window loads), and
 reads 0 while no stream runs. NOISE_PENDING is 1 from an accepted swap until
 the round that was open at the swap point has closed (section 9.5).
 
-WINDOWS, the WINDOW interrupt bit, the UNCONVERGED count and LATENCY_MAX are
-updated when the last beat of a record is accepted. Records completed while
-FLUSH is 1 are included. ROUNDS counts every round that enters the ring,
+WINDOWS, the WINDOW interrupt bit, the UNCONVERGED count and LATENCY_MAX
+belong to the cycle in which the last beat of a record is accepted, and a
+read accepted two cycles later or after returns them. Records completed while
+FLUSH is 1 are included. The stream counts decided on an input beat, and
+their IRQ bits, are returned by a read accepted four cycles after the beat or
+later. ROUNDS counts every round that enters the ring,
 erased and overflowed rounds included. Only reset clears WINDOWS and ROUNDS.
 
 ITER_LEN reads 0 in the first cycle after reset. From the next cycle it reads
