@@ -15,20 +15,22 @@ Toliman-BP architecture
 
 ::
 
-     s_axis 128b                                                     m_axis 64b
-   ───────────► tol_ingest ─► tol_gkp_llr ─► tol_window ──► tol_commit ─────────►
-                    │  items      8 lanes     │ ring   ▲ readout  │ masks
-                    │                         ▼ load   │          │
-                    │                  ┌──────────────────┐       │
-                    │                  │ tol_bp_engine X  │       │
-                    │                  │ tol_bp_engine Z  │       │
-                    │                  └──────────────────┘       │
-   axil 32b ──► tol_csr ── registers, table bus, swap, counters, irq ──► o_irq
-   axi 64b  ──►   │
+     s_axis 128b                                                      m_axis 64b
+     ─────► tol_ingest ─► tol_gkp_llr ─► tol_window ───────► tol_commit ───────►
+            tags, FIFO,   8 LSE lanes,   ring, windows, ▲    frame, masks,
+            erasures      noise tables   drain, carry   │    records
+                                            │ load      │ readout
+                                   ┌────────▼───────────┴──┐
+                                   │ tol_bp_engine X       │  graph, msgmem,
+                                   │ tol_bp_engine Z       │  cnp, vnp,
+                                   └───────────────────────┘  iterctl, decimate
+     axil 32b ─► tol_csr: registers, counters, swap, interrupt ─────────► o_irq
+     axi 64b  ─► tol_csr: table port and CRC, table bus to the noise tables,
+                 the code tables of both engines and the logical masks
 
 Every unit is reset by the one synchronous active-low reset. ``i_run`` is
-high while a stream runs (ENABLE, no FLUSH, tables valid); its falling edge
-acts as a flush for every unit behind the port.
+high while a stream runs (ENABLE, no FLUSH, tables valid), and its falling
+edge acts as a flush for every unit behind the port.
 
 2 Front end
 ===========
@@ -78,28 +80,28 @@ items come. The ROUNDS count is paid out one round per cycle.
 2.2 tol_ingest ports
 --------------------
 
-=======================  =====  ==============================================
-Port                     Width  Meaning
-=======================  =====  ==============================================
-i_s_tvalid, i_s_tdata,   1,128, input stream
+=======================  ========  ==============================================
+Port                     Width     Meaning
+=======================  ========  ==============================================
+i_s_tvalid, i_s_tdata,   1, 128,   input stream
 i_s_tuser, i_s_tlast     45, 1
-o_s_tready               1      high out of reset
-i_run                    1      stream enabled
-i_gap, i_confirm         4, 4   CFG_INGEST
-i_idle                   16     CFG_INGEST.IDLE
-i_rate_interval          16     CFG_RATE.INTERVAL
-i_rate_burst             4      CFG_RATE.BURST
-i_n, i_m_x, i_m_z        11,11  active geometry
-i_drain_req              1      pulse, CTRL.DRAIN written 1
-i_noise_swap             1      pulse, accepted swap
-o_noise_pending          1      rounds on the old noise copy still open
-o_noise_swap_done        1      pulse, last old-noise round closed
-i_ring_head              16     oldest round held by the ring
-i_cycle                  32     free-running cycle counter
-o_item_valid, o_item     1, -   ing_item_t
-o_fault_inc              -      [FAULT_NUM][5] events this cycle
-o_rounds_inc             1      a round entered the ring
-=======================  =====  ==============================================
+o_s_tready               1         high out of reset
+i_run                    1         stream enabled
+i_gap, i_confirm         4, 4      CFG_INGEST
+i_idle                   16        CFG_INGEST.IDLE
+i_rate_interval          16        CFG_RATE.INTERVAL
+i_rate_burst             4         CFG_RATE.BURST
+i_n, i_m_x, i_m_z        11,11     active geometry
+i_drain_req              1         pulse, CTRL.DRAIN written 1
+i_noise_swap             1         pulse, accepted swap
+o_noise_pending          1         rounds on the old noise copy still open
+o_noise_swap_done        1         pulse, last old-noise round closed
+i_ring_head              16        oldest round held by the ring
+i_cycle                  32        free-running cycle counter
+o_item_valid, o_item     1, -      ing_item_t
+o_fault_inc              -         [FAULT_NUM][5] events this cycle
+o_rounds_inc             1         a round entered the ring
+=======================  ========  ==============================================
 
 2.3 tol_window ports
 --------------------
@@ -265,7 +267,7 @@ slot_done                             msgmem     pulse, last subset of a slot is
 rd_valid[NLANE], rd_word[NLANE],      msgmem,    lane data RD_LATENCY after issue,
 rd_msg[NLANE], rd_lane[NLANE],        vnp        R_old, lane request, the slot's
 rd_info, rd_subset_last                          info, last subset of the slot
-cnp_valid[NLANE], cnp_q[NLANE],       vnp, cnp   q, hard decision, |L| (8 bits,
+cnp_valid[NLANE], cnp_q[NLANE],       vnp, cnp   q, hard decision, \|L\| (8 bits,
 cnp_hd[NLANE], cnp_mag[NLANE],                   saturated), lane request
 cnp_lane[NLANE], cnp_info,                       (variable, bank, address), info,
 cnp_subset_last, cnp_det[NCP]                    last subset, detector bits
@@ -335,32 +337,32 @@ copy.
 The following table lists the ports of ``tol_bp_engine``. The parameter
 ``TYPE`` selects the Pauli type, whose check count and tables it uses.
 
-=============================  =====  ===========================================
-Port                           Width  Meaning
-=============================  =====  ===========================================
-i_run, i_cycle                 1, 32  stream enabled, cycle counter
-i_cfg, i_active_copy           -, 1   dec_cfg_t, physical copy of active tables
-i_tab_valid, i_tab             1, -   table bus (row, cmap, group, layer tables)
-o_tab_ready, o_tab_rvalid,     1,1,64 table bus answer
+=============================  ========  ===========================================
+Port                           Width     Meaning
+=============================  ========  ===========================================
+i_run, i_cycle                 1, 32     stream enabled, cycle counter
+i_cfg, i_active_copy           -, 1      dec_cfg_t, physical copy of active tables
+i_tab_valid, i_tab             1, -      table bus (row, cmap, group, layer tables)
+o_tab_ready, o_tab_rvalid,     1, 1, 64  table bus answer
 o_tab_rdata
-i_shadow_g                     6      staged group count of this type
-o_shadow_ok, o_shadow_slots    1, 10  shadow group table valid, sum of slots
-i_ld_valid, o_ld_ready         1, 1   load beat
-i_ld_meas, i_ld_round,         1,4,11 kind, round, first qubit or check
+i_shadow_g                     6         staged group count of this type
+o_shadow_ok, o_shadow_slots    1, 10     shadow group table valid, sum of slots
+i_ld_valid, o_ld_ready         1, 1      load beat
+i_ld_meas, i_ld_round,         1, 4, 11  kind, round, first qubit or check
 i_ld_base
-i_ld_prior, i_ld_det,          -      [NLANE] priors, detector bits, lane valid
+i_ld_prior, i_ld_det,          -         [NLANE] priors, detector bits, lane valid
 i_ld_lane
-o_idle                         1      ready to load a window
-i_start, i_length              1, 4   decode the loaded window of i_length rounds
-i_deadline, i_queue_limit      32,32  budget inputs
-i_backlog                      5      STATUS.BACKLOG
-o_done                         1      pulse, decoding finished
-o_converged, o_budget_limited  1, 1   results, valid from o_done to i_release
+o_idle                         1         ready to load a window
+i_start, i_length              1, 4      decode the loaded window of i_length rounds
+i_deadline, i_queue_limit      32,32     budget inputs
+i_backlog                      5         STATUS.BACKLOG
+o_done                         1         pulse, decoding finished
+o_converged, o_budget_limited  1, 1      results, valid from o_done to i_release
 o_iterations, o_restarts       8, 4
-i_rd_valid, o_rd_ready         1, 1   readout request
-i_rd_meas, i_rd_round,         1,4,11 kind, round, first qubit or check
+i_rd_valid, o_rd_ready         1, 1      readout request
+i_rd_meas, i_rd_round,         1, 4, 11  kind, round, first qubit or check
 i_rd_base
-o_rd_valid, o_rd_bits          1, -   NLANE decision bits, in request order
-i_release                      1      readout complete, back to idle
-o_iter_len                     16     iteration length in use
-=============================  =====  ===========================================
+o_rd_valid, o_rd_bits          1, -      NLANE decision bits, in request order
+i_release                      1         readout complete, back to idle
+o_iter_len                     16        iteration length in use
+=============================  ========  ===========================================
