@@ -237,6 +237,50 @@
 #define TOL_NOISE_C_MAX         17872u
 
 /* =============================================================================
+ * Output record, 64-bit beats: shift and mask of a beat value
+ * ============================================================================= */
+/* beat 0 */
+#define TOL_REC0_WINDOW_SHIFT     0
+#define TOL_REC0_WINDOW_MASK      0xFFFFFFFFu
+#define TOL_REC0_TAG_SHIFT        32
+#define TOL_REC0_TAG_MASK         0xFFFFu
+#define TOL_REC0_COMMITTED_SHIFT  48
+#define TOL_REC0_COMMITTED_MASK   0xFu
+#define TOL_REC0_LENGTH_SHIFT     52
+#define TOL_REC0_LENGTH_MASK      0xFu
+#define TOL_REC0_FINAL_SHIFT      56
+#define TOL_REC0_FINAL_MASK       0x1u
+
+/* beat 1 */
+#define TOL_REC1_ITER_X_SHIFT     0
+#define TOL_REC1_ITER_X_MASK      0xFFu
+#define TOL_REC1_ITER_Z_SHIFT     8
+#define TOL_REC1_ITER_Z_MASK      0xFFu
+#define TOL_REC1_RESTARTS_X_SHIFT 16
+#define TOL_REC1_RESTARTS_X_MASK  0xFu
+#define TOL_REC1_RESTARTS_Z_SHIFT 20
+#define TOL_REC1_RESTARTS_Z_MASK  0xFu
+#define TOL_REC1_ERASED_SHIFT     24
+#define TOL_REC1_ERASED_MASK      0xFu
+#define TOL_REC1_CONV_X_SHIFT     28
+#define TOL_REC1_CONV_X_MASK      0x1u
+#define TOL_REC1_CONV_Z_SHIFT     29
+#define TOL_REC1_CONV_Z_MASK      0x1u
+#define TOL_REC1_UNCONV_X_SHIFT   30
+#define TOL_REC1_UNCONV_X_MASK    0x1u
+#define TOL_REC1_UNCONV_Z_SHIFT   31
+#define TOL_REC1_UNCONV_Z_MASK    0x1u
+#define TOL_REC1_BUDGET_X_SHIFT   32
+#define TOL_REC1_BUDGET_X_MASK    0x1u
+#define TOL_REC1_BUDGET_Z_SHIFT   33
+#define TOL_REC1_BUDGET_Z_MASK    0x1u
+
+/* beats of one record for N qubits and M_X, M_Z checks */
+#define TOL_REC_WORDS(count)      (((count) + 63u) / 64u)
+#define TOL_REC_BEATS(n, m_x, m_z)                                               \
+  (2u + 2u * TOL_REC_WORDS(n) + TOL_REC_WORDS(m_x) + TOL_REC_WORDS(m_z) + 4u)
+
+/* =============================================================================
  * AXI responses
  * ============================================================================= */
 #define TOL_RESP_OKAY           0u

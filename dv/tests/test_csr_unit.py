@@ -1239,6 +1239,19 @@ HEADER_VALUES = {
     "TOL_NOISE_C_MIN": 1986, "TOL_NOISE_C_MAX": 17872,
     "TOL_RESP_OKAY": OKAY, "TOL_RESP_SLVERR": SLVERR, "TOL_RESP_DECERR": DECERR,
 }
+# output record fields of interface section 7 as (beat, name, lsb, width)
+RECORD_FIELDS = [
+    (0, "WINDOW", 0, 32), (0, "TAG", 32, 16), (0, "COMMITTED", 48, 4), (0, "LENGTH", 52, 4),
+    (0, "FINAL", 56, 1), (1, "ITER_X", 0, 8), (1, "ITER_Z", 8, 8), (1, "RESTARTS_X", 16, 4),
+    (1, "RESTARTS_Z", 20, 4), (1, "ERASED", 24, 4), (1, "CONV_X", 28, 1), (1, "CONV_Z", 29, 1),
+    (1, "UNCONV_X", 30, 1), (1, "UNCONV_Z", 31, 1), (1, "BUDGET_X", 32, 1), (1, "BUDGET_Z", 33, 1),
+]
+for beat, name, lsb, width in RECORD_FIELDS:
+    field = f"TOL_REC{beat}_{name}"
+    HEADER_VALUES[f"(unsigned long long){field}_MASK << {field}_SHIFT"] = ((1 << width) - 1) << lsb
+# 2 header beats, 2 NX corrections, MX and MZ boundary flips, 4 logical beats
+HEADER_VALUES["TOL_REC_BEATS(1152, 576, 576)"] = 2 + 2 * 18 + 9 + 9 + 4
+HEADER_VALUES["TOL_REC_BEATS(144, 72, 72)"] = 2 + 2 * 3 + 2 + 2 + 4
 HEADER_VALUES.update({f"TOL_FAULT_{name}": number for name, number in FAULT.items()})
 HEADER_VALUES.update({f"TOL_TAB_{name}": number for name, number in
                       dict(ROW=0, CMAP=1, GROUP=2, LAYER=3, MASK=4, NOISE=5).items()})
