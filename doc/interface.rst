@@ -851,12 +851,12 @@ reads 0 while no stream runs. NOISE_PENDING is 1 from an accepted swap until
 the round that was open at the swap point has closed (section 9.5).
 
 WINDOWS, the WINDOW interrupt bit, the UNCONVERGED count and LATENCY_MAX
-belong to the cycle in which the last beat of a record is accepted, and a
-read accepted two cycles later or after returns them. Records completed while
-FLUSH is 1 are included. The stream counts decided on an input beat, and
-their IRQ bits, are returned by a read accepted four cycles after the beat or
-later. ROUNDS counts every round that enters the ring,
-erased and overflowed rounds included. Only reset clears WINDOWS and ROUNDS.
+belong to the cycle in which the last beat of a record is accepted, and a read
+accepted two cycles later or after returns them. Records completed while FLUSH
+is 1 are included. The stream counts decided on an input beat, and their IRQ
+bits, are returned by a read accepted four cycles after the beat or later.
+ROUNDS counts every round that enters the ring, erased and overflowed rounds
+included. Only reset clears WINDOWS and ROUNDS.
 
 ITER_LEN reads 0 in the first cycle after reset. From the next cycle it reads
 the larger of the latched CFG_COST.ITER (144 after reset) and the longest
@@ -891,8 +891,9 @@ A counter adds the number of events of its cycle and stops at 0xFFFFFFFF. A
 write with at least one strobe bit set clears it, whatever the data, and
 events of the same cycle are counted after the clear, so the counter then
 holds their number. LATENCY_MAX is cleared the same way, and a latency of the
-same cycle is then taken as the new maximum. An IRQ_STATUS bit is set by its event and
-cleared by writing 1. When both happen in one cycle the bit stays set.
+same cycle is then taken as the new maximum. An IRQ_STATUS bit is set by its
+event and cleared by writing 1. When both happen in one cycle the bit stays
+set.
 ``o_irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE.
 
 A read and a write of one register accepted in the same cycle return the value
@@ -1069,18 +1070,20 @@ the swap is refused when any of the following holds:
 3. N, M or K differs from the active value while tables are valid and FLUSH
    is 0 (counted as SWAP_REFUSE).
 
-The checks use the staged registers and CRC_EXPECT as they are at the swap
-point, after every write beat accepted up to the cycle of the SWAP write has
-been written. The
-swap point is not visible at the ports, so whether a staged register or
-CRC_EXPECT written while SWAP_PENDING is 1 is taken by that swap is free.
+The checks are made at the swap point, once every write beat accepted up to
+the cycle of the SWAP write has been written, on the staged registers and
+CRC_EXPECT of that point. The swap point is not visible at the ports, so
+whether a staged register or CRC_EXPECT written while SWAP_PENDING is 1 is
+taken by that swap is free.
+
 A refused swap sets STATUS.SWAP_REFUSED and REFUSAL and ends the pending
-state, and its SWAP_REFUSE event sets IRQ bit 11 but not SWAP_DONE. An accepted swap makes the shadow copy active and the active copy the
-shadow, sets TABLES_VALID, clears SWAP_REFUSED, and latches every staged
-register, so every window is decoded with one configuration. Both outcomes
-restart the CRC. After an accepted swap the shadow copy holds the tables that
-were active before it, so a host that changes any table must write the
-complete table set again before the next swap.
+state, and its SWAP_REFUSE event sets IRQ bit 11 but not SWAP_DONE. An
+accepted swap makes the shadow copy active and the active copy the shadow,
+sets TABLES_VALID, clears SWAP_REFUSED, and latches every staged register, so
+every window is decoded with one configuration. Both outcomes restart the CRC.
+After an accepted swap the shadow copy holds the tables that were active
+before it, so a host that changes any table must write the complete table set
+again before the next swap.
 
 The noise table swaps at the same point and applies to every round whose
 first beat is accepted after it. Rounds already open keep the old copy. The
