@@ -55,6 +55,7 @@ HEAVY_TOPS = {"tb_top", "tb_engine"}
 # Coverage builds, TOL_COVERAGE=1 only
 COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_SLOWDOWN = 4
 COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
 
 
@@ -291,6 +292,10 @@ def run(binary, plusargs=None, timeout=900, cwd=None, seed=1):
     if COVERAGE:
         data, record, entry = _coverage_record(binary, cmd)
         cmd.append(f"+verilator+coverage+file+{data}")
+
+        # Coverage builds simulate about three times slower, and the cycle
+        # watchdog, not this limit, is what ends a hung run.
+        timeout *= COVERAGE_SLOWDOWN
     try:
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, timeout=timeout, cwd=cwd or binary.parent)
