@@ -13,9 +13,9 @@ again with deadlines around the edge given by the restart rule,
 so that the restart is refused one cycle before the edge and made at it.
 Every window must equal the model with the design's iteration and restart
 counts as the budget, every restart must be followed by an iteration of the
-new run that begins by D - TAIL - I (the model runs that iteration
-unasked), and the last write must land within P of D - TAIL as for any
-other iteration.
+new run that begins by D - TAIL - I (the right side is constant here, so
+that iteration always starts), and the last write must land within P of
+D - TAIL as for any other iteration.
 """
 
 from dataclasses import replace

@@ -646,6 +646,47 @@ def test_budget_override_limits_iterations(small_tables):
     assert not free.budget_limited
 
 
+# The restart is made and the right side then falls during its drain, so the
+# new run's first iteration is refused (section 6.6). The restart counts, the
+# window is budget-limited and commits the best state of the first run.
+def test_restart_with_first_iteration_refused(small_tables):
+    rng = np.random.default_rng(11)
+    table = small_tables[0]
+    graph = decoder.WindowGraph(decoder.engine_table_from_compiled(table), 3)
+    config = decoder.DecodeConfig(cap=3, restarts=1)
+    single = decoder.DecodeConfig(cap=3, restarts=0)
+    # a window whose second run finds a better state, which must not count
+    found = None
+    for _ in range(400):
+        prior, det = _random_window(rng, table.n, table.m, 3)
+        free = decoder.decode(graph, prior, det.ravel(), config)
+        if free.restarts != 1 or free.runs[1]["iterations"] == 0:
+            continue
+        first = decoder.decode(graph, prior, det.ravel(), single)
+        if free.best_count < first.best_count:
+            found = (prior, det, free, first)
+            break
+    assert found is not None, "no window improved after its restart"
+    prior, det, free, first = found
+    assert not np.array_equal(free.state, first.state)
+
+    def refuse_after_restart(done, restart):
+        return restart or done < config.cap
+
+    got = decoder.decode(graph, prior, det.ravel(), config, budget=refuse_after_restart)
+    assert (got.iterations, got.restarts, got.converged, got.budget_limited) == \
+        (config.cap, 1, False, True)
+    assert [run["iterations"] for run in got.runs] == [config.cap, 0]
+    assert got.decimated == free.decimated
+    assert got.best_count == first.best_count
+    assert np.array_equal(got.state, first.state)
+
+    # the int form cannot make the restart without its first iteration
+    counted = decoder.decode(graph, prior, det.ravel(), config, budget=config.cap)
+    assert (counted.iterations, counted.restarts, counted.budget_limited) == \
+        (config.cap, 0, True)
+
+
 # =============================================================================
 # Windows against GF(2)
 # =============================================================================

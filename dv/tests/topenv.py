@@ -1451,17 +1451,19 @@ def design_budget(iterations, restarts):
     A restart needs more room than an iteration (section 6.6), so the design
     can refuse a restart and still run iterations. The design's restart count
     stands in for that decision as its iteration count does for the others.
+    A restart is granted even when the iteration count is used up, because
+    the right side can fall during its drain so that the new run's first
+    iteration is refused.
     """
     granted = [0]
 
     def allowed(done, restart):
-        if done >= iterations:
-            return False
         if restart:
             if granted[0] >= restarts:
                 return False
             granted[0] += 1
-        return True
+            return True
+        return done < iterations
 
     return allowed
 

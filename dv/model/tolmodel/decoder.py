@@ -14,11 +14,15 @@ order (detectors as ``t M + j``).
 ``budget`` stands in for the cycle budget, which a transaction-level model
 cannot evaluate. It is None (the budget never binds), an int (the total
 number of iterations the budget lets the window run) or a callable
-``budget(done, restart) -> bool`` asked before every iteration that is not
-the first of a restarted run, and before every restart, with ``done`` the
-iterations run so far in the window and ``restart`` True for a restart.
-The int form cannot express a restart refused while a plain iteration still
-fits, which the restart rule of section 6.6 (``restart_room``) makes common.
+``budget(done, restart) -> bool`` asked before every iteration and before
+every restart, with ``done`` the iterations run so far in the window and
+``restart`` True for a restart. The first iteration of a restarted run is
+asked like any other, because section 6.6 refuses it when the right side of
+the rule has fallen during the restart's drain. The restart then counts and
+the window commits the best state of its earlier runs. The int form cannot
+express a restart refused while a plain iteration still fits, which the
+restart rule (``restart_room``) makes common, nor a restart made whose first
+iteration is refused.
 """
 
 from __future__ import annotations
@@ -604,7 +608,6 @@ def decode(graph, prior, detectors, config, arithmetic=None, budget=None):
         for variable, value in fixed.items():
             run_prior[variable] = value
         run = _Run(graph, run_prior, arithmetic)
-        first_free = bool(fixed)
         run_iterations = 0
         run_low = None
         stale = 0
@@ -615,8 +618,7 @@ def decode(graph, prior, detectors, config, arithmetic=None, budget=None):
         restart = False
 
         while run_iterations < config.cap:
-            if not (first_free and run_iterations == 0) \
-                    and not allowed(result.iterations, False):
+            if not allowed(result.iterations, False):
                 result.budget_limited = True
                 ended = "budget"
                 break
