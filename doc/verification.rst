@@ -99,6 +99,13 @@ that runs them.
        worst-case latency run, each against the model, the latency bound and
        GF(2)
      - ``make test``
+   * - ``test_top_budget``
+     - a restart followed by a fall of the budget limit, from a closed round
+       (BACKLOG) and from a newly queued window, with the fall placed before,
+       during and after the restart's drain: the new run's first iteration
+       refused, the restart counted and the best earlier state committed,
+       each against the model
+     - ``make test``
    * - proofs
      - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,
        every lane served once per slot, bounded waits; round order through
@@ -180,6 +187,9 @@ named beside it.
      - ``test_top``
    * - window whose budget is limited by a queued window's deadline
      - ``test_top_modes``
+   * - restart whose new run's first iteration is refused because the limit
+       fell during the restart's drain
+     - ``test_model``, ``test_top_budget``
    * - table swap requested mid-window, shadow write during a pending swap
      - ``test_top``
    * - swap refused for CRC, geometry and size change without flush

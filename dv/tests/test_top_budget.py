@@ -1,0 +1,240 @@
+# =============================================================================
+# test_top_budget.py : tol_top restart whose budget limit falls in its drain
+# =============================================================================
+"""A restart made with room, followed by a fall of the budget's right side.
+
+Section 6.6 lets the rule at the start of the new run's first iteration
+decide it, so a fall during the restart's drain refuses that iteration. The
+restart still counts, and the window commits the best state of its first run
+(section 6.5), flagged budget-limited.
+
+Every stream of a run carries the same 12 rounds, so window 0 decodes the
+same way and decides its restart in the same cycle after its last round. One
+further event follows that round by an offset that differs per stream, and a
+flush ends the stream. In the backlog run the event is the close of round 12
+with STEP equal to BOUND - TAIL, so one closed round leaves no room at all.
+In the queued run a tag jump of six completes window 1 with erased rounds,
+STEP is 0 and ZERO is larger than BOUND, so the queued window leaves no room.
+The first stream of each run has no event and must run the restarted run.
+"""
+
+import functools
+
+import pytest
+
+import topenv as te
+from topenv import BOUND, CTRL_ENABLE, CTRL_FLUSH, START
+from tolmodel import bitexact as bx
+from tolmodel import stim
+
+F = stim.Fault
+BUILD = "top_budget"
+
+# =============================================================================
+# Stimulus and configuration
+# =============================================================================
+
+SIGMA = 0.42
+ROUNDS = 13
+ROUND_PERIOD = 64
+CAP = 3
+RESTARTS = 1
+TAIL = 160
+ITER_COST = 144
+ZERO_DEFAULT = 256
+ZERO_LARGE = 8192
+JUMP = 6
+
+# A round every 64 cycles needs a faster round-token refill than the reset
+# value, so the bucket stays full and no advance is refused.
+RATE = 32 | (15 << 16)
+
+# flush and enable, in cycles before the next stream's first beat
+FLUSH_BEFORE = 400
+ENABLE_BEFORE = 200
+
+# Offsets of the event after the closing beat of round 11, None for no event.
+# With these rounds a fall at offset 560 or earlier refuses the restart, one
+# at 630 or later comes after the new run has begun, and those between refuse
+# its first iteration, so the sweep reaches both ends of the restart's drain.
+OFFSETS = (None,) + tuple(range(540, 670, 10))
+
+VARIANTS = {
+    "backlog": dict(step=BOUND - TAIL, zero=ZERO_DEFAULT, jump=0, windows=1,
+                    event_beat=-1, span=3800),
+    "queued": dict(step=0, zero=ZERO_LARGE, jump=JUMP, windows=2, event_beat=1,
+                   span=5000),
+}
+
+
+def budget_registers(variant):
+    v = VARIANTS[variant]
+    return [(bx.REG_CFG_ITER, CAP | (RESTARTS << 8)),
+            (bx.REG_CFG_BUDGET, v["step"] | (TAIL << 16)),
+            (bx.REG_CFG_COST, ITER_COST | (v["zero"] << 16))]
+
+
+@functools.lru_cache(maxsize=None)
+def base_stream(variant):
+    """Rounds 0 to 12 from cycle 0, with the tag jump of the queued run."""
+    v = VARIANTS[variant]
+    faults = (F("tag_jump", ROUNDS - 1, value=v["jump"]),) if v["jump"] else ()
+    return te.stream("gross", ROUNDS, stim.SEEDS["stats"], SIGMA, start=0,
+                     round_period=ROUND_PERIOD, faults=faults)
+
+
+def stream_beats(variant, offset):
+    """Beats of one stream from cycle 0 and the cycles of its two events.
+
+    Returns (beats, close, event): close is the closing beat of round 11 and
+    event the cycle of the event beat of round 12, None without one.
+    """
+    source = base_stream(variant)
+    pairs = list(zip(source.beats, source.origin))
+    close = max(b.cycle for b, o in pairs if o["round"] == ROUNDS - 2)
+    beats = [b for b, o in pairs if o["round"] < ROUNDS - 1]
+    if offset is None:
+        return beats, close, None
+    last = [b for b, o in pairs if o["round"] == ROUNDS - 1]
+    shift = close + offset - last[VARIANTS[variant]["event_beat"]].cycle
+    beats += [stim.Beat(b.cycle + shift, b.tdata, b.tuser, b.tlast) for b in last]
+    return beats, close, close + offset
+
+
+@functools.lru_cache(maxsize=None)
+def plan_fall(variant):
+    img = te.make_image("gross", 12, 6, SIGMA, budget_registers(variant))
+    script = te.Script().load(img)
+    script.reg(bx.REG_CFG_RATE, RATE)
+    script.reg(bx.REG_CTRL, CTRL_ENABLE).go()
+    span = VARIANTS[variant]["span"]
+    beats, events = [], []
+    for number, offset in enumerate(OFFSETS):
+        origin = START + number * span
+        own, close, event = stream_beats(variant, offset)
+        beats += te.shifted(own, origin)
+        events.append(dict(offset=offset, close=origin + close,
+                           event=None if event is None else origin + event))
+        if event is not None:
+            script.until(origin + event + 64).peek(bx.REG_STATUS)
+        script.until(origin + span - FLUSH_BEFORE).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
+        script.until(origin + span - ENABLE_BEFORE).reg(bx.REG_CTRL, CTRL_ENABLE)
+    script.finish(drain=False, settle=64)
+    return te.Plan(f"budget_fall_{variant}", script, beats, extra=dict(events=events))
+
+
+@pytest.fixture(scope="module")
+def sims():
+    binary = te.build_top_shared(BUILD)
+    batch = te.RestartBatch(binary, [plan_fall(name) for name in VARIANTS], jobs=2)
+    yield batch
+    batch.close()
+
+
+# =============================================================================
+# Checks
+# =============================================================================
+
+def outcome_class(h, p):
+    """0 restart refused, 1 restart made and its first iteration refused,
+    2 restarted run started."""
+    name = "xz"[p]
+    iterations, restarts = h[f"iter_{name}"], h[f"restart_{name}"]
+    if restarts == 0:
+        return 0
+    return 1 if iterations == CAP * restarts else 2
+
+
+@pytest.mark.parametrize("variant", list(VARIANTS))
+def test_restart_after_falling_limit(sims, variant):
+    plan = plan_fall(variant)
+    outcome = sims.run(plan, latency_limit=BOUND)
+    events = plan.extra["events"]
+    windows = VARIANTS[variant]["windows"]
+
+    # window 0 of every stream, with the port cycles of its stream
+    streams = {}
+    for segment, _, record, view, _ in outcome.matched:
+        streams.setdefault(view.stream, []).append((te.header(record.beats), record, view))
+    if sorted(streams) != list(range(len(OFFSETS))):
+        outcome.fail(f"records of streams {sorted(streams)}, expected 0 to "
+                     f"{len(OFFSETS) - 1}")
+    for number, entries in streams.items():
+        wanted = windows if events[number]["event"] is not None else 1
+        if len(entries) != wanted:
+            outcome.fail(f"stream {number}: {len(entries)} records, expected {wanted}")
+
+    status = {}
+    for cycle, addr, data, _, tag in outcome.log.logged:
+        if addr == bx.REG_STATUS and tag == "Q":
+            status[cycle] = (data >> 16) & 0x1F
+
+    # the plan counts cycles from the digitizer start, the log from reset
+    go = outcome.log.go or 0
+    rows = []
+    for number, entries in sorted(streams.items()):
+        h, record, view = entries[0]
+        event = {key: value if key == "offset" or value is None else go + value
+                 for key, value in events[number].items()}
+        classes = [outcome_class(h, p) for p in (0, 1)]
+
+        # the model's own run list of a refused first iteration
+        for p in (0, 1):
+            runs = [run["iterations"] for run in view.types[p]["result"].runs]
+            if classes[p] == 1 and runs != [CAP, 0]:
+                outcome.fail(f"stream {number} type {'XZ'[p]}: model runs {runs}, expected "
+                             f"[{CAP}, 0]")
+        backlog = [value for cycle, value in status.items()
+                   if event["event"] is not None and event["event"] < cycle < event["event"] + 128]
+        rows.append(dict(offset=event["offset"], classes=classes,
+                         iterations=(h["iter_x"], h["iter_z"]),
+                         restarts=(h["restart_x"], h["restart_z"]),
+                         limited=(h["budget_x"], h["budget_z"]),
+                         converged=(h["conv_x"], h["conv_z"]),
+                         commit=record.first - event["close"],
+                         event=None if event["event"] is None else event["event"] - event["close"],
+                         backlog=backlog[0] if backlog else None))
+        if h["window"] != 0:
+            outcome.fail(f"stream {number}: first record is window {h['window']}")
+
+    for row in rows:
+        te.note(f"{outcome.name}: offset {row['offset']} iterations {row['iterations']} "
+                f"restarts {row['restarts']} limited {row['limited']} converged "
+                f"{row['converged']} class {row['classes']} first record beat "
+                f"{row['commit']} after round 11 closed, BACKLOG {row['backlog']}")
+
+    # without the event the restarted run starts and the budget never binds
+    if rows and rows[0]["offset"] is None:
+        first = rows[0]
+        if first["classes"] != [2, 2] or any(first["limited"]):
+            outcome.fail(f"stream without a fall: {first}, expected a restart and its run "
+                         f"for both types, not budget-limited")
+    else:
+        outcome.fail("no record of the stream without a fall")
+
+    # A later fall leaves the right side higher in every cycle, so with the
+    # same data a window can only run more.
+    swept = [row for row in rows if row["offset"] is not None]
+    for before, after in zip(swept, swept[1:]):
+        for p in (0, 1):
+            if after["iterations"][p] < before["iterations"][p] \
+                    or after["restarts"][p] < before["restarts"][p]:
+                outcome.fail(f"type {'XZ'[p]}: the fall at offset {after['offset']} gave "
+                             f"{after['iterations'][p]} iterations and {after['restarts'][p]} "
+                             f"restarts, fewer than the earlier fall at offset "
+                             f"{before['offset']}")
+
+    # the sweep reaches a fall before the restart, in its drain and after it
+    seen = {c for row in swept for c in row["classes"]}
+    if seen != {0, 1, 2}:
+        outcome.fail(f"the falls gave classes {sorted(seen)} only, expected a refused "
+                     f"restart, a refused first iteration and a started run")
+    reached = [row for row in swept if 1 in row["classes"]]
+    for row in reached:
+        if row["event"] > row["commit"]:
+            outcome.fail(f"offset {row['offset']}: first iteration refused, but the window "
+                         f"committed before the limit fell")
+    te.note(f"{outcome.name}: {len(reached)} of {len(swept)} falls refused the first "
+            f"iteration of a restarted run, offsets {[row['offset'] for row in reached]}")
+    te.save_summary(outcome, dict(rows=rows))
+    assert not outcome.failures, outcome.report()
