@@ -171,7 +171,6 @@ CI runs both and reports them.
 | Layout | `tol_top` is 320,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). Only `tol_crc32` has been laid out. `tol_iterctl` was stopped in detailed routing (951 violations after the first pass), and the other units were not run. |
 | Coverage | No coverage run over the whole suite has finished, so coverage is not part of CI and there is no whole-suite figure (`make coverage`). With coverage, `tb_top` took 1,310 s and `tb_engine` 1,124 s to build with two compile jobs on a loaded machine. Part of one run gave 97.8 % of lines and 94.7 % of branches of the files it reached, and 41 of 54 cover points. `c_llr_sat_high`, `c_llr_sat_low` (`tol_gkp_llr` never saturates, because Cq is clamped, `test_llr_largest_magnitude`) and `c_tag_every_beat` (rule 6 of section 4.3) cannot be hit, and replacement points are written beside them (`dv/coverage/README.md`). |
 | CI time | CI took 42 minutes (above) against about 30. Coverage would add its slower builds and simulations to `make test`. |
-| Restart after a falling limit | If BACKLOG or a newly queued window lowers the budget limit during a restart's drain, the design refuses the new run's first iteration, which the model always runs. No test reaches it. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
