@@ -36,6 +36,9 @@ rtl/tol_graph.sv
 rtl/tol_msgmem_pkg.sv
 rtl/tol_msgmem_arb.sv
 rtl/tol_msgmem_port.sv
+rtl/tol_msgmem_read_mux.sv
+rtl/tol_msgmem_write_mux.sv
+rtl/tol_msgmem_return_mux.sv
 rtl/tol_msgmem_bank.sv
 rtl/tol_msgmem_log.sv
 rtl/tol_msgmem_msg.sv
