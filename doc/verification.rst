@@ -694,8 +694,11 @@ with the units below it read as black boxes.
      - Units read as black boxes
    * - ``tol_cnp``
      - ``tol_cnp_row``
+   * - ``tol_msgmem_bank``
+     - ``tol_msgmem_read_mux``, ``tol_msgmem_write_mux``,
+       ``tol_msgmem_return_mux``
    * - ``tol_msgmem``
-     - ``tol_msgmem_arb``
+     - ``tol_msgmem_arb``, ``tol_msgmem_bank``
    * - ``tol_bp_engine``
      - ``tol_cnp``, ``tol_vnp``, ``tol_msgmem``, ``tol_graph``,
        ``tol_iterctl``, ``tol_decimate``
@@ -703,9 +706,15 @@ with the units below it read as black boxes.
      - ``tol_csr``, ``tol_ingest``, ``tol_gkp_llr``, ``tol_window``,
        ``tol_bp_engine``, ``tol_commit``
 
-``tol_cnp_row``, ``tol_vnp``, ``tol_msgmem_arb``, ``tol_graph``,
-``tol_iterctl``, ``tol_decimate``, ``tol_csr``, ``tol_ingest``,
-``tol_gkp_llr``, ``tol_window`` and ``tol_commit`` contain no other unit.
+``tol_cnp_row``, ``tol_vnp``, ``tol_msgmem_arb``, the three crossbar muxes of
+``tol_msgmem_bank``, ``tol_graph``, ``tol_iterctl``, ``tol_decimate``,
+``tol_csr``, ``tol_ingest``, ``tol_gkp_llr``, ``tol_window`` and
+``tol_commit`` contain no other unit. Each output of the posterior-bank
+crossbars is one instance of a crossbar mux (read address of a bank, written
+address and word of a bank, returned word of a lane), so each of the three is
+synthesized once and placed 64 times in each engine. They are three modules
+rather than one mux of two widths, because Yosys reads a black box with the
+ports of its first instance and resizes the ports of the others.
 The parameters of every unit are read top-down from the elaborated parents,
 and a unit is synthesized once for each distinct set of declared parameters
 among its instances. The two engines differ in ``TYPE``, so ``tol_bp_engine``,
@@ -752,6 +761,7 @@ table:
 
 1. a failed or timed-out step, or a missing or unparsed report,
 2. a black-box instance whose parameters differ from its synthesized copy,
+   or whose ports Yosys resized to those of another instance,
 3. an array above 4,096 bits left as a memory,
 4. a combinational loop,
 5. negative setup slack at the slow corner or negative hold slack at the fast

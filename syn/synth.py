@@ -28,23 +28,28 @@ import netlist  # noqa: E402
 # Bottom-up order. Each unit is synthesized with the units it names read as
 # black boxes, once for every distinct parameter set of its instances.
 UNITS = [
-    ("tol_cnp_row",    ()),
-    ("tol_cnp",        ("tol_cnp_row",)),
-    ("tol_vnp",        ()),
-    ("tol_msgmem_arb", ()),
-    ("tol_msgmem",     ("tol_msgmem_arb",)),
-    ("tol_graph",      ()),
-    ("tol_iterctl",    ()),
-    ("tol_decimate",   ()),
-    ("tol_bp_engine",  ("tol_cnp", "tol_vnp", "tol_msgmem", "tol_graph", "tol_iterctl",
-                        "tol_decimate")),
-    ("tol_csr",        ()),
-    ("tol_ingest",     ()),
-    ("tol_gkp_llr",    ()),
-    ("tol_window",     ()),
-    ("tol_commit",     ()),
-    ("tol_top",        ("tol_csr", "tol_ingest", "tol_gkp_llr", "tol_window",
-                        "tol_bp_engine", "tol_commit")),
+    ("tol_cnp_row",           ()),
+    ("tol_cnp",               ("tol_cnp_row",)),
+    ("tol_vnp",               ()),
+    ("tol_msgmem_arb",        ()),
+    ("tol_msgmem_read_mux",   ()),
+    ("tol_msgmem_write_mux",  ()),
+    ("tol_msgmem_return_mux", ()),
+    ("tol_msgmem_bank",       ("tol_msgmem_read_mux", "tol_msgmem_write_mux",
+                              "tol_msgmem_return_mux")),
+    ("tol_msgmem",            ("tol_msgmem_arb", "tol_msgmem_bank")),
+    ("tol_graph",             ()),
+    ("tol_iterctl",           ()),
+    ("tol_decimate",          ()),
+    ("tol_bp_engine",         ("tol_cnp", "tol_vnp", "tol_msgmem", "tol_graph", "tol_iterctl",
+                              "tol_decimate")),
+    ("tol_csr",               ()),
+    ("tol_ingest",            ()),
+    ("tol_gkp_llr",           ()),
+    ("tol_window",            ()),
+    ("tol_commit",            ()),
+    ("tol_top",               ("tol_csr", "tol_ingest", "tol_gkp_llr", "tol_window",
+                              "tol_bp_engine", "tol_commit")),
 ]
 CHILDREN = dict(UNITS)
 TOP = "tol_top"
@@ -60,6 +65,7 @@ CORNER_LIBS = ["asap7sc7p5t_AO_RVT_{}_nldm_211120.lib.gz",
 
 PARAMETER_LINE = re.compile(r"^\s*parameter\s+(?:int\s+unsigned|int|bit|logic)\b[^=]*?(\w+)\s*=",
                             re.M)
+RESIZED_PORT = re.compile(r"Resizing cell port (\S+) from")
 
 
 class FlowError(Exception):
@@ -289,6 +295,11 @@ def synthesize(flow, sources, name, record):
     started = time.time()
     flow.run(["yosys", "-q", "-l", str(folder / "yosys.full.log"), "-c",
               str(SYN_DIR / "synth.tcl")], folder, "yosys", env)
+    # A black box keeps the ports of its first instance, so an instance of
+    # another width would be cut down to it without an error.
+    resized = RESIZED_PORT.findall((folder / "yosys.full.log").read_text())
+    if resized:
+        raise FlowError(f"{name}: ports resized to a black box, {resized[0]}")
     log(f"{name}: yosys {time.time() - started:.0f} s")
 
 
