@@ -52,10 +52,17 @@ proc section { name } {
 set fields {fanout net}
 
 # reporting groups, so port budgets and register paths are listed apart
-group_path -name in2reg  -from [all_inputs] -to [all_registers]
-group_path -name reg2out -from [all_registers] -to [all_outputs]
-group_path -name in2out  -from [all_inputs] -to [all_outputs]
-group_path -name reg2reg -from [all_registers] -to [all_registers]
+proc path_group { name from to } {
+  # group_path fails on an empty end, as in a unit without registers
+  if { [llength $from] > 0 && [llength $to] > 0 } {
+    group_path -name $name -from $from -to $to
+  }
+}
+
+path_group in2reg  [all_inputs]    [all_registers]
+path_group reg2out [all_registers] [all_outputs]
+path_group in2out  [all_inputs]    [all_outputs]
+path_group reg2reg [all_registers] [all_registers]
 
 set report [open $out/sta_summary.txt w]
 puts $report "setup_wns_slow [worst_slack -corner slow -max]"
