@@ -140,8 +140,8 @@ named beside it.
      - Test
    * - sample on the wrap boundary (codes +4096 and -4096)
      - ``test_gkp_llr``, ``test_ingest_cover``
-   * - LLR saturated at both signs
-     - ``test_gkp_llr``
+   * - LLR saturated at both signs (posterior)
+     - ``test_msgmem``
    * - noise entry clamped low and high
      - ``test_gkp_llr``, ``test_top``
    * - round with every sample clipped, absent round
@@ -152,8 +152,8 @@ named beside it.
      - ``test_model``, ``test_ingest_cover``, ``test_top``
    * - counter restart and forward jump followed after CONFIRM rounds
      - ``test_model``, ``test_top``
-   * - tag advancing on every beat, token bucket empty
-     - ``test_model``, ``test_top``
+   * - tag advancing on every beat (held beats), token bucket empty
+     - ``test_model``, ``test_ingest_cover``, ``test_top``
    * - partial round closed by tlast and by idle timeout
      - ``test_model``, ``test_top``
    * - duplicated beat, malformed type and index
@@ -197,6 +197,21 @@ named beside it.
    * - partial mask writes merged in order, beside a mask read and during
        the fold
      - ``test_csr_unit``
+
+Two rows are observed away from the place where they first seem to arise,
+because the case cannot occur there. The LLR of ``tol_gkp_llr`` never
+saturates. Cq is clamped into [1986, 17872] at write, so even - odd lies
+within +/-17,697 (LLR +/-277) for every X, far inside the saturation
+threshold of 32,736 (LLR 511), and ``test_llr_largest_magnitude`` checks
+this bound on the model and drives the extreme beats. Saturation at both
+signs is therefore covered where a posterior is written in ``tol_vnp``. A
+tag that advances on every beat creates no round (rule 6 of section 4.3 of
+the interface specification). The beat that creates a round confirms the
+held beat and is accepted, not held, so the next beat finds no held beat to
+confirm. The row is covered as held beats that replace each other, each
+dropped as CORRUPT_TAG. Neither case has a cover point where it cannot
+occur, since that point could never be hit and the report has no exclusion
+for cover points.
 
 4 Mutants
 =========

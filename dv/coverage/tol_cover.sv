@@ -19,17 +19,11 @@ module tol_cover_gkp_llr (
     input logic       i_clk,
     input logic       i_rst_n,
     input logic [7:0] i_wrap,
-    input logic [7:0] i_sat_high,
-    input logic [7:0] i_sat_low,
     input logic [3:0] i_clamp_low,
     input logic [3:0] i_clamp_high
 );
   c_wrap_boundary :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_wrap != '0);
-  c_llr_sat_high :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sat_high != '0);
-  c_llr_sat_low :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_sat_low != '0);
   c_noise_clamp_low :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clamp_low != '0);
   c_noise_clamp_high :
@@ -40,12 +34,6 @@ endmodule
 `define TOL_COVER_LANE_WRAP(lane) \
   (i_item_valid && (i_item.head.kind == tol_pkg::ITEM_BEAT) && !i_item.head.erase[lane] \
    && (i_item.x[lane] == tol_pkg::XW_W'(13'h1000)))
-`define TOL_COVER_LANE_LIVE(lane) \
-  ((head_r[13].kind == tol_pkg::ITEM_BEAT) && !head_r[13].erase[lane] && valid_r[13])
-`define TOL_COVER_SAT_HIGH(lane) \
-  (`TOL_COVER_LANE_LIVE(lane) && (g_lane[lane].diff13_r >= DIFF_W'(DIFF_HIGH)))
-`define TOL_COVER_SAT_LOW(lane) \
-  (`TOL_COVER_LANE_LIVE(lane) && (g_lane[lane].diff13_r <= DIFF_W'(DIFF_LOW)))
 `define TOL_COVER_WRITTEN(entry) \
   ((write_state_r == WRITE_COMMIT) ? merge_r[entry*ENTRY_W+:ENTRY_W] \
                                    : i_tab.wdata[entry*ENTRY_W+:ENTRY_W])
@@ -64,16 +52,6 @@ bind tol_gkp_llr tol_cover_gkp_llr u_tol_cover (
       `TOL_COVER_LANE_WRAP(4), `TOL_COVER_LANE_WRAP(3), `TOL_COVER_LANE_WRAP(2),
       `TOL_COVER_LANE_WRAP(1), `TOL_COVER_LANE_WRAP(0)
     }),
-    .i_sat_high  ({
-      `TOL_COVER_SAT_HIGH(7), `TOL_COVER_SAT_HIGH(6), `TOL_COVER_SAT_HIGH(5),
-      `TOL_COVER_SAT_HIGH(4), `TOL_COVER_SAT_HIGH(3), `TOL_COVER_SAT_HIGH(2),
-      `TOL_COVER_SAT_HIGH(1), `TOL_COVER_SAT_HIGH(0)
-    }),
-    .i_sat_low   ({
-      `TOL_COVER_SAT_LOW(7), `TOL_COVER_SAT_LOW(6), `TOL_COVER_SAT_LOW(5),
-      `TOL_COVER_SAT_LOW(4), `TOL_COVER_SAT_LOW(3), `TOL_COVER_SAT_LOW(2),
-      `TOL_COVER_SAT_LOW(1), `TOL_COVER_SAT_LOW(0)
-    }),
     .i_clamp_low ({
       `TOL_COVER_CLAMP_LOW(3), `TOL_COVER_CLAMP_LOW(2), `TOL_COVER_CLAMP_LOW(1),
       `TOL_COVER_CLAMP_LOW(0)
@@ -85,9 +63,6 @@ bind tol_gkp_llr tol_cover_gkp_llr u_tol_cover (
 );
 
 `undef TOL_COVER_LANE_WRAP
-`undef TOL_COVER_LANE_LIVE
-`undef TOL_COVER_SAT_HIGH
-`undef TOL_COVER_SAT_LOW
 `undef TOL_COVER_WRITTEN
 `undef TOL_COVER_CLAMP_LOW
 `undef TOL_COVER_CLAMP_HIGH
@@ -112,7 +87,6 @@ module tol_cover_ingest (
     input logic i_same_closed,
     input logic i_late,
     input logic i_skip,
-    input logic i_step,
     input logic i_hold,
     input logic i_held_valid,
     input logic i_held_next,
@@ -134,7 +108,6 @@ module tol_cover_ingest (
   logic clipped_r;
   logic clipped;
   logic skip_r;
-  logic step_r;
   logic advance_r;
   logic held_one_bit_r;
   logic held_within_r;
@@ -154,7 +127,6 @@ module tol_cover_ingest (
     if (!i_rst_n || !i_run) begin
       clipped_r      <= 1'b0;
       skip_r         <= 1'b0;
-      step_r         <= 1'b0;
       advance_r      <= 1'b0;
       held_one_bit_r <= 1'b0;
       held_within_r  <= 1'b0;
@@ -165,7 +137,6 @@ module tol_cover_ingest (
         skip_r <= i_skip;
       end
       if (i_good) begin
-        step_r    <= i_create && i_step;
         advance_r <= i_hold && i_held_valid && i_held_next;
       end
       if (i_hold) begin
@@ -200,9 +171,6 @@ module tol_cover_ingest (
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_resync_back);
   c_resync_jump :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_resync_ahead);
-  c_tag_every_beat :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      i_good && i_create && i_step && step_r);
   // A new tag needs a second beat to confirm it, so a tag advancing on every
   // beat is seen as held beats replacing each other, never as created rounds.
   c_tag_advance_held :
@@ -242,7 +210,6 @@ bind tol_ingest tol_cover_ingest u_tol_cover (
     .i_same_closed  (same && !open_r),
     .i_late         (late),
     .i_skip         (near && (delta.low > 4'd1)),
-    .i_step         (near && (delta.low == 4'd1)),
     .i_hold         (hold),
     .i_held_valid   (held_valid_r),
     .i_held_next    (in_tag_r == held_tag_r + 1'b1),
