@@ -42,12 +42,17 @@ class ReportError(Exception):
 # Data files
 # =============================================================================
 def check_runs(folder, errors):
-    """Return the data files of every recorded run; list runs without one."""
+    """Return the data files of every recorded run, the failed and the stopped runs.
+
+    A run whose test required it to stop on an error (expect_failure) leaves
+    no data when it exits non-zero, and only that missing file is accepted.
+    """
     records = sorted((folder / "runs").glob("*.json"))
     if not records:
         errors.append(f"no runs recorded in {folder / 'runs'}")
     files = []
     failed = []
+    stopped = []
     for record in records:
         try:
             entry = json.loads(record.read_text())
@@ -55,17 +60,24 @@ def check_runs(folder, errors):
             errors.append(f"{record.name}: run record not readable ({error})")
             continue
         data = folder / Path(entry["data"]).name
-        if entry.get("returncode") not in (0,):
-            failed.append(f"{data.name}: testbench returned {entry.get('returncode')}")
+        code = entry.get("returncode")
+        expected = entry.get("expect_failure") is True and isinstance(code, int) and code != 0
+        if expected and not data.is_file():
+            plusargs = " ".join(entry["cmd"][3:-1])
+            stopped.append(f"{data.name}: {Path(entry['binary']).name} {plusargs} "
+                           f"returned {code}")
+            continue
+        if code not in (0,):
+            failed.append(f"{data.name}: testbench returned {code}")
         if not data.is_file():
             errors.append(f"{data.name}: no coverage data from {entry['binary']} "
-                          f"(returned {entry.get('returncode')})")
+                          f"(returned {code})")
             continue
         files.append(data)
     strays = sorted(set(folder.glob("*.dat")) - set(files) - {folder / "merged.dat"})
     for stray in strays:
         errors.append(f"{stray.name}: data file without a run record")
-    return files, failed
+    return files, failed, stopped
 
 
 def check_unrecorded(folder, suite, errors):
@@ -338,7 +350,7 @@ def main():
     errors = []
     out = []
     suite = check_suite(folder, errors)
-    files, failed = check_runs(folder, errors)
+    files, failed, stopped = check_runs(folder, errors)
     check_unrecorded(folder, suite, errors)
     merged = merge(folder, files, errors)
     points = parse(merged, errors) if merged else []
@@ -392,6 +404,12 @@ def main():
         state = "hit" if counts.get(name, 0) else "NOT HIT"
         out.append(f"  {name:<30} {module:<18} {counts.get(name, 0):>10}  {state:<8} {row}")
     out.append("")
+
+    # runs stopped on purpose, without data
+    if stopped:
+        out.append(f"Runs stopped on an error as their test requires, no data ({len(stopped)})")
+        out.extend(f"  {entry}" for entry in stopped)
+        out.append("")
 
     # runs that failed but left data
     if failed:

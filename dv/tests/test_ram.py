@@ -64,6 +64,6 @@ def test_ram_range_checks_after_first_edge():
     assert "RESULT done" in log and "ERROR" not in log, log[-2000:]
     assert "Assertion failed" not in log, log[-2000:]
 
-    code, log = vsim.run(binary, ["late_range"], timeout=600)
+    code, log = vsim.run(binary, ["late_range"], timeout=600, expect_failure=True)
     assert code != 0, log[-2000:]
     assert "a_rd_addr_range" in log or "a_addr_range" in log, log[-2000:]

@@ -267,29 +267,33 @@ def coverage_dir():
     return BUILD / PREFIX / "coverage"
 
 
-def _coverage_record(binary, cmd):
+def _coverage_record(binary, cmd, expect_failure):
     """Name this run's data file and record the run, so a missing file is seen."""
     folder = coverage_dir()
     (folder / "runs").mkdir(parents=True, exist_ok=True)
     name = f"{Path(binary).parent.name}-{uuid.uuid4().hex[:12]}"
     data = folder / f"{name}.dat"
     record = folder / "runs" / f"{name}.json"
-    entry = {"binary": str(binary), "data": str(data), "cmd": cmd, "returncode": None}
+    entry = {"binary": str(binary), "data": str(data), "cmd": cmd, "returncode": None,
+             "expect_failure": expect_failure}
     record.write_text(json.dumps(entry))
     return data, record, entry
 
 
-def run(binary, plusargs=None, timeout=900, cwd=None, seed=1):
+def run(binary, plusargs=None, timeout=900, cwd=None, seed=1, expect_failure=False):
     """Run a built testbench; return (returncode, output text).
 
     seed is the Verilator seed of the random initial state. Every run of a
     testbench must come through here, so a coverage run records its data.
+    expect_failure marks a run that its test requires to stop on an error.
+    Verilator writes no coverage data when a run stops that way, and the
+    report accepts the missing file only for such a run that exited non-zero.
     """
     cmd = [str(binary), f"+verilator+seed+{int(seed)}", "+verilator+rand+reset+2"]
     cmd += [f"+{arg}" for arg in (plusargs or [])]
     record = None
     if COVERAGE:
-        data, record, entry = _coverage_record(binary, cmd)
+        data, record, entry = _coverage_record(binary, cmd, expect_failure)
         cmd.append(f"+verilator+coverage+file+{data}")
     try:
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,

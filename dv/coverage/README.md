@@ -20,6 +20,13 @@ Verilator seed. A run made around it would leave its data in `coverage.dat`
 in its own folder, so the report fails when it finds such a file written
 since the suite started.
 
+A run that stops on an error writes no data file, because Verilator ends
+before it writes one. A test that requires its run to stop that way (the late
+range check of `test_ram`) passes `expect_failure=True` to `vsim.run`, which
+puts the flag in the run record. The report lists such runs and accepts the
+missing file only for a flagged run that exited non-zero. Any other run
+without its data file fails the report.
+
 `make coverage TOL_COVERAGE=1` only reports the data of the last such run.
 This is how CI gets its coverage from its one suite run.
 
