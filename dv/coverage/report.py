@@ -274,7 +274,7 @@ def code_figures(points, rows, errors):
     sources = {}
     off = {}
     files = defaultdict(lambda: {"lines": defaultdict(bool), "branches": [0, 0],
-                                 "excluded": 0, "missed": []})
+                                 "excluded": 0, "missed": [], "return_arms": 0})
     for (name, line, _column, kind), entry in sorted(merged.items()):
         if name not in sources:
             sources[name] = (rtl / name).read_text().splitlines()
@@ -299,7 +299,9 @@ def code_figures(points, rows, errors):
             figure["branches"][0] += int(hit)
             figure["branches"][1] += 1
         if not hit:
-            figure["missed"].append((line, kind))
+            returned = kind in ARM_KINDS and return_arm(sources[name], entry["lines"])
+            figure["missed"].append((line, kind + " (return arm)" if returned else kind))
+            figure["return_arms"] += int(returned)
     # Verilator puts no points in package functions, so only modules count here
     for path in map(Path, vsim.filelist("tol_top")):
         text = path.read_text()
@@ -311,6 +313,23 @@ def code_figures(points, rows, errors):
             errors.append(f"exclusions.tsv:{row['number']}: {row['file']} {row['what']!r} "
                           f"matches no point")
     return files
+
+
+# Verilator 5.052 never counts an arm whose only statement is a return: its
+# counter is placed after the jump out of the function. Such points stay
+# missed, and the report names them so that they are not mistaken for
+# untested code.
+ARM_HEADER = re.compile(r"^\s*(end\s+)?(else\s+)?(if\s*\(.*\)\s*)?begin\s*$|^\s*else\s*$")
+ARM_KINDS = {"if", "else", "elsif", "case"}
+RETURN = re.compile(r"^\s*([\w:.', ]+:\s*)?return\b")
+
+
+def return_arm(source, lines):
+    """True when the statement lines of a point are one return and its arm header."""
+    texts = [source[number - 1] for number in sorted(lines) if 0 < number <= len(source)]
+    returns = [text for text in texts if RETURN.search(text)]
+    others = [text for text in texts if not RETURN.search(text) and not ARM_HEADER.search(text)]
+    return len(returns) == 1 and not others
 
 
 def percent(hit, total):
@@ -362,7 +381,8 @@ def main():
     tests = suite.get("tests") if suite else None
     out.append(f"Coverage of rtl/ from {len(files)} data files of {tests} tests in {folder}")
     out.append("")
-    out.append(f"{'file':<26} {'lines':>14} {'%':>6} {'branches':>14} {'%':>6} {'excl':>5}")
+    out.append(f"{'file':<26} {'lines':>14} {'%':>6} {'branches':>14} {'%':>6} {'excl':>5} "
+               f"{'ret':>4}")
     total = [0, 0, 0, 0]
     ranked = []
     for name, figure in sorted(figures.items()):
@@ -374,13 +394,16 @@ def main():
         ranked.append((percent(line_hit, line_all) + percent(branch_hit, branch_all), name))
         out.append(f"{name:<26} {line_hit:>6}/{line_all:<7} {percent(line_hit, line_all):>6.1f} "
                    f"{branch_hit:>6}/{branch_all:<7} {percent(branch_hit, branch_all):>6.1f} "
-                   f"{figure['excluded']:>5}")
+                   f"{figure['excluded']:>5} {figure['return_arms']:>4}")
     if total[1] == 0 or total[3] == 0:
         errors.append("no line or branch points of rtl/ in the data")
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
     out.append(f"{'total':<26} {total[0]:>6}/{total[1]:<7} {line_pct:>6.1f} "
                f"{total[2]:>6}/{total[3]:<7} {branch_pct:>6.1f}")
+    arms = sum(figure["return_arms"] for figure in figures.values())
+    out.append(f"ret: {arms} missed points are arms whose only statement is a return, "
+               f"which Verilator 5.052 never counts. They stay missed.")
     out.append("")
 
     # worst files and their missed points

@@ -64,6 +64,18 @@ Verilator 5.052 puts no points in the functions of a package, so the
 saturation functions of `tol_pkg.sv` are counted nowhere and that file is not
 required to have points.
 
+Verilator 5.052 also never counts an `if`, `else` or `case` arm whose only
+statement is a `return`, because it places the arm's counter after the jump
+out of the function. A small module run with `--coverage-line` counted such
+arms 0 times, and the same arms written as assignments to a result variable
+as often as they ran. These points stay missed. The report marks them
+`(return arm)` in `missed.txt` and counts them per file in its `ret` column,
+so that they are not taken for untested code. The functions that have them
+are `read_view` of `tol_csr`, the address and owner functions of
+`tol_csr_table`, `pick` of `tol_decimate`, `clamp_entry` of `tol_gkp_llr`
+and the pointer increments of `tol_fifo`, `tol_cnp`, `tol_vnp` and
+`tol_commit`.
+
 ## 3 Exclusions
 
 Exclusions are listed in `exclusions.tsv`, one row per rule with the file
