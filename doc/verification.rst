@@ -168,7 +168,7 @@ named beside it.
      - ``test_engine``
    * - layered convergence blocked by a sign change
      - ``test_model``, ``test_engine``
-   * - flooding convergence with the next iteration's writes dropped
+   * - flooding convergence
      - ``test_engine``
    * - best state older than the last state (best-decision bit read out)
      - ``test_engine``
@@ -198,20 +198,23 @@ named beside it.
        the fold
      - ``test_csr_unit``
 
-Two rows are observed away from the place where they first seem to arise,
-because the case cannot occur there. The LLR of ``tol_gkp_llr`` never
-saturates. Cq is clamped into [1986, 17872] at write, so even - odd lies
-within +/-17,697 (LLR +/-277) for every X, far inside the saturation
-threshold of 32,736 (LLR 511), and ``test_llr_largest_magnitude`` checks
-this bound on the model and drives the extreme beats. Saturation at both
-signs is therefore covered where a posterior is written in ``tol_vnp``. A
-tag that advances on every beat creates no round (rule 6 of section 4.3 of
-the interface specification). The beat that creates a round confirms the
-held beat and is accepted, not held, so the next beat finds no held beat to
-confirm. The row is covered as held beats that replace each other, each
-dropped as CORRUPT_TAG. Neither case has a cover point where it cannot
-occur, since that point could never be hit and the report has no exclusion
-for cover points.
+Three rows describe cases that cannot occur where they first seem to arise.
+The LLR of ``tol_gkp_llr`` never saturates. Cq is clamped into [1986, 17872]
+at write, so even - odd lies within +/-17,697 (LLR +/-277) for every X, far
+inside the saturation threshold of 32,736 (LLR 511), and
+``test_llr_largest_magnitude`` checks this bound on the model and drives the
+extreme beats. Saturation at both signs is therefore covered where a
+posterior is written in ``tol_vnp``. A tag that advances on every beat
+creates no round (rule 6 of section 4.3 of the interface specification). The
+beat that creates a round confirms the held beat and is accepted, not held,
+so the next beat finds no held beat to confirm. The row is covered as held
+beats that replace each other, each dropped as CORRUPT_TAG. A flooding
+iteration is granted only when no earlier iteration of the run is undecided,
+so no next iteration is granted or in flight when a flooding convergence is
+decided, and no writes are ever dropped for it. The row is covered as
+flooding convergence alone. None of these cases has a cover point where it
+cannot occur, since that point could never be hit and the report has no
+exclusion for cover points.
 
 4 Mutants
 =========

@@ -385,7 +385,6 @@ module tol_cover_iterctl (
     input logic i_run,
     input logic i_layered_blocked,
     input logic i_flooding_converged,
-    input logic i_flooding_dropped,
     input logic i_best_older,
     input logic i_oscillation,
     input logic i_restart,
@@ -397,8 +396,6 @@ module tol_cover_iterctl (
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_layered_blocked);
   c_flooding_converged :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_flooding_converged);
-  c_flooding_writes_dropped :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_flooding_dropped);
   c_best_older_than_last :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run) i_best_older);
   c_oscillation :
@@ -421,7 +418,6 @@ bind tol_iterctl tol_cover_iterctl u_tol_cover (
     .i_run               (i_run),
     .i_layered_blocked   (decide && !i_cfg.flooding && (head.count == '0) && head.changed),
     .i_flooding_converged(decide && i_cfg.flooding && dec_converged),
-    .i_flooding_dropped  (decide && i_cfg.flooding && dec_converged && (pend_r || in_flight)),
     .i_best_older        ((state_r == ST_FINISH) && best_valid_r
         && ((best_prior_r && !prior_intact_r) || (!best_prior_r && best_over_r))),
     .i_oscillation       (decide && dec_osc),

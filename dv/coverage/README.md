@@ -100,14 +100,16 @@ in `tol_cover.sv`, bound into the RTL module that decides the case.
 binds only read signals of the module they are bound into, and a bind whose
 module a testbench does not compile is dropped.
 
-Two rows of the plan have no cover point where they first seem to arise,
-because the case cannot occur there (section 3 of
-`doc/verification.rst`). The LLR of `tol_gkp_llr` never saturates, so
-saturation is observed at the posterior write of `tol_vnp`, and a tag that
-advances on every beat creates no round, so it is observed as held beats
-that replace each other. The report has no exclusion for a cover point, so a
-point that no input can reach is left out of `cover_points.tsv` and
-`tol_cover.sv`, with its reason in the plan.
+Three rows of the plan have no cover point where they first seem to arise,
+because the case cannot occur there (section 3 of `doc/verification.rst`). The
+LLR of `tol_gkp_llr` never saturates, so saturation is observed at the
+posterior write of `tol_vnp`. A tag that advances on every beat creates no
+round, so it is observed as held beats that replace each other. A flooding
+iteration is granted only after the previous one is decided, so no iteration
+is granted or in flight at a flooding convergence, and only the convergence is
+observed. The report has no exclusion for a cover point, so a point that no
+input can reach is left out of `cover_points.tsv` and `tol_cover.sv`, with its
+reason in the plan.
 
 Some rows are observed through a signal that stands for the case in the
 design. These readings are listed in the following table.
@@ -120,7 +122,6 @@ design. These readings are listed in the following table.
 | `c_tag_bit_within_gap`      | a held beat whose tag differs in one bit from the open or next tag, dropped, within the gap limit     |
 | `c_resync_restart`          | a resynchronization to a tag behind the open tag by more than the gap                                |
 | `c_tag_advance_held`        | two successive good beats that are each held and each drop a held beat of the tag before their own  |
-| `c_flooding_writes_dropped` | a flooding convergence decided while the next iteration is granted or in flight                      |
 | `c_decimate_tie`            | two candidates of equal magnitude and different variable meeting in the running minimum of `tol_decimate` |
 | `c_drain_w12_c1_backlog`    | a drain point reaching `tol_window` at W 12, C 1 with STATUS.BACKLOG nonzero                         |
 | `c_drain_late`              | a drain point reaching `tol_window` while it is idle with fewer than W rounds left                   |
