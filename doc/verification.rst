@@ -479,6 +479,14 @@ The following table lists them.
        choice), ``tol_cnp_row`` (tree levels) and ``tol_crc32`` (XOR masks)
      - evaluated at elaboration to size an instance and never called while a
        testbench runs, and the report fails if one of their points is reached
+   * - the ``default`` arms of the state machines of ``tol_commit`` (record),
+       ``tol_csr_table`` (writes) and ``tol_graph_tables``
+     - every encoding of the state register is a named state with its own
+       arm, so no value selects the arm, and the report fails if it is reached
+   * - the ``default`` arm of the state machine of ``tol_iterctl``
+     - the case is clocked in the block that resets the state and assigns it
+       only named states, so no clock edge after reset selects the arm, and
+       the report fails if it is reached
 
 Coverage is part of CI (section 8). No coverage run of the whole suite has
 completed yet, so no figure is given here. ``dv/coverage/README.md`` gives

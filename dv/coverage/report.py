@@ -285,8 +285,8 @@ def code_figures(points, rows, errors):
         if hits:
             for row in hits:
                 row["points"] += 1
-                # a function excluded as elaboration-only must never run
-                if row["what"].startswith("function ") and entry["count"] > 0:
+                # every row but assertion code claims its points are never reached
+                if row["what"] != "ifndef SYNTHESIS" and entry["count"] > 0:
                     errors.append(f"exclusions.tsv:{row['number']}: {name}:{line} is "
                                   f"excluded as {row['what']!r} but was reached "
                                   f"{entry['count']} times")

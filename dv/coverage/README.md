@@ -86,11 +86,19 @@ block, or `function NAME`, which takes every point from the header of that
 function to its `endfunction`. The report gives the number of points each row
 removed.
 
-A `function` row is used only for a constant function, one that sizes an
-instance at elaboration and is never called while a testbench runs. Verilator
-still places points in it, and they can never be reached. The report fails
-when a point of such a row was reached, because the row would then hide live
-code.
+Every row except `ifndef SYNTHESIS` states that its points can never be
+reached, so the report fails when one of them was, because the row would then
+hide live code. A `function` row is used only for a constant function, one
+that sizes an instance at elaboration and is never called while a testbench
+runs. Verilator still places points in it. A pattern row takes the `default`
+arm of a state machine only where no value of the register can select it. In
+`tol_commit`, `tol_csr_table` (writes) and `tol_graph_tables` every encoding
+of the state is a named state with its own arm. In `tol_iterctl` the case is
+clocked in the block that resets the state, so it never sees the value from
+before reset. The other `default` arms of state machines are left in, because
+a combinational case can see the random state from before the first reset
+edge. Those of `tol_csr`, `tol_gkp_llr`, `tol_window` and `tol_commit`
+(sections) were reached that way.
 
 ## 4 Cover points
 
