@@ -232,10 +232,20 @@ def function_lines(source, function):
     return lines
 
 
-def excluded_by(row, name, line, source, off_lines):
+# A line or pattern may be followed by one point kind, such as cond_then, to
+# take only that arm of a line that holds several.
+KINDS = {"block", "if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def excluded_by(row, name, line, kind, source, off_lines):
     if row["file"] not in ("*", name):
         return False
     what = row["what"]
+    head, _, last = what.rpartition(" ")
+    if head and last in KINDS and (head.isdigit() or head.endswith("/")):
+        if kind != last:
+            return False
+        what = head
     if what == "ifndef SYNTHESIS":
         return line in off_lines
     if what.startswith("function "):
@@ -280,7 +290,7 @@ def code_figures(points, rows, errors):
             sources[name] = (rtl / name).read_text().splitlines()
             off[name] = synthesis_off(sources[name])
         hits = [row for row in rows
-                if excluded_by(row, name, line, sources[name], off[name])]
+                if excluded_by(row, name, line, kind, sources[name], off[name])]
         figure = files[name]
         if hits:
             for row in hits:

@@ -83,8 +83,9 @@ Exclusions are listed in `exclusions.tsv`, one row per rule with the file
 `/regular expression/` matched against the source line of the point,
 `ifndef SYNTHESIS`, which takes every point inside an `` `ifndef SYNTHESIS``
 block, or `function NAME`, which takes every point from the header of that
-function to its `endfunction`. The report gives the number of points each row
-removed.
+function to its `endfunction`. A line number or pattern may be followed by one
+point kind (`cond_then`, `else` and so on) to take only that arm of a line that
+holds several. The report gives the number of points each row removed.
 
 Every row except `ifndef SYNTHESIS` states that its points can never be
 reached, so the report fails when one of them was, because the row would then
@@ -98,7 +99,11 @@ clocked in the block that resets the state, so it never sees the value from
 before reset. The other `default` arms of state machines are left in, because
 a combinational case can see the random state from before the first reset
 edge. Those of `tol_csr`, `tol_gkp_llr`, `tol_window` and `tol_commit`
-(sections) were reached that way.
+(sections) were reached that way. Two arms are excluded by their kind. The
+kill arm of `tol_vnp` is never taken because `tol_bp_engine` ties
+`i_write_kill` to 0, and the saturation of the stale count in `tol_iterctl`
+cannot be reached because a run of at most 255 decisions leaves the count at
+253 or less when it is read.
 
 ## 4 Cover points
 
