@@ -460,8 +460,11 @@ counted.
 Lines and branches must each reach 90 %, and every cover point of section 3
 must be hit. The report also fails when the data does not come from one
 whole, passing run of ``dv/tests`` on the current RTL, when a run left no
-data file, when a line of the data does not parse, or when an exclusion has
-no reason or matches no point.
+data file (except a run that its test requires to stop on an error), when a
+line of the data does not parse, when an exclusion has no reason or matches
+no point, or when a point that an exclusion other than assertion code takes
+was reached. Verilator 5.052 never counts an arm whose only statement is a
+``return``, so such arms stay missed and the report marks them.
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason.
 The following table lists them.
