@@ -30,10 +30,13 @@ CASES = [
 ITERATION_CYCLES = 200
 
 
-def run_case(case, watchdog):
+def run_case(case, watchdog, tables_extra=()):
+    """Run a case, with tables_extra placed after its table writes; return its log."""
     table = engine.table_of(case)
     windows = engine.window_set(case, table)
     program, reads, _ = engine.program_of(case, table, windows)
+    if tables_extra:
+        program = program.replace("\nA 1\n", "\n" + "\n".join(tables_extra) + "\nA 1\n", 1)
     engine.OUT.mkdir(parents=True, exist_ok=True)
     program_path = engine.OUT / f"{case.name}.prog"
     log_path = engine.OUT / f"{case.name}.log"
@@ -91,3 +94,40 @@ def test_cover_engine(case):
     if case.cap == 255:
         assert all(record.iterations == 255 for record in records), records
     assert not errors, "\n".join(errors[:20])
+
+
+# =============================================================================
+# Group table byte strobes
+# =============================================================================
+# A group word holds the row count in byte 0 and the slot count in byte 1.
+# Each byte is written only with its strobe (section 9.3 of the interface
+# specification), so a write with one strobe keeps the other field.
+def test_cover_group_strobes():
+    case = engine.Case("cover_group_strobes", sigma=0.25, windows=1, seed=33)
+    table = engine.table_of(case)
+    words = engine.image.group_words(table)
+    stored = engine.STORED[engine.TAB_GROUP]
+    junk = (1 << 64) - 1
+    extra = []
+    expected = []
+    for index, strobe in ((0, 0x02), (1, 0x01)):
+        mask = sum(0xFF << (8 * byte) for byte in range(8) if strobe >> byte & 1)
+        extra.append(f"T {engine.TAB_GROUP} {index} 1 {junk:016x} {strobe:02x}")
+        extra.append(f"Q {engine.TAB_GROUP} {index} 1")
+        expected.append(((words[index] & ~mask) | (junk & mask)) & stored)
+        extra.append(f"T {engine.TAB_GROUP} {index} 1 {words[index]:016x} ff")
+        extra.append(f"Q {engine.TAB_GROUP} {index} 1")
+        expected.append(words[index] & stored)
+    assert expected[0] != expected[1] and expected[2] != expected[3]
+
+    table, windows, reads, lines = run_case(case, 40_000, extra)
+    values = [int(line[1], 16) for line in lines if line[0] == "V"]
+    assert values == expected, [f"{value:x}" for value in values]
+
+    # the restored table decodes as the model does
+    done = [line for line in lines if line[0] == "D"]
+    bits = [int(line[1], 16) for line in lines if line[0] == "B"]
+    expected_windows = [engine.expected_of(case, table, prior, det) for prior, det in windows]
+    errors = engine.compare_windows(table, engine.length_of(case), ["window 0"], reads, done,
+                                    bits, lambda index, record: expected_windows[index])
+    assert not errors, "\n".join(errors)

@@ -57,6 +57,10 @@ COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
 
+# A coverage build simulates about four times slower, so its wall-clock limits
+# are stretched by that much.
+COVERAGE_SLOWDOWN = 4
+
 
 def out_dir(build_name):
     """Return build/<prefix>/<build_name>, the folder of a test's own files."""
@@ -293,6 +297,7 @@ def run(binary, plusargs=None, timeout=900, cwd=None, seed=1, expect_failure=Fal
     cmd += [f"+{arg}" for arg in (plusargs or [])]
     record = None
     if COVERAGE:
+        timeout *= COVERAGE_SLOWDOWN
         data, record, entry = _coverage_record(binary, cmd, expect_failure)
         cmd.append(f"+verilator+coverage+file+{data}")
     try:

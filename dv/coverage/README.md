@@ -16,7 +16,9 @@ a digest of every file of `rtl/`. When the run ends it adds the exit status and
 the number of tests. Without the variable the builds and runs are unchanged.
 
 Every testbench run must go through `vsim.run`, which also sets the
-Verilator seed. A run made around it would leave its data in `coverage.dat`
+Verilator seed and, with coverage, stretches the run's wall-clock limit four
+times, because a coverage build simulates about four times slower. The cycle
+watchdogs of the testbenches are unchanged. A run made around it would leave its data in `coverage.dat`
 in its own folder, so the report fails when it finds such a file written
 since the suite started.
 
