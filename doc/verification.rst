@@ -85,6 +85,18 @@ that runs them.
        responses, CRC, swap refusals, records of ``tol_commit``, mask words
        written with byte strobes beside reads and during the fold
      - ``make test``
+   * - ``test_cover_csr``
+     - records of codes without checks of one type or of both, a flush while
+       a record's words are collected
+     - ``make test``
+   * - ``test_cover_engine``
+     - engine windows with a cap of 0, with 510 iterations (the iteration
+       count saturates at 255), flooding with a cap of 1 and restarts, and
+       group table writes with one byte strobe, each against the model
+     - ``make test``
+   * - ``test_cover_top``
+     - records under 98 % output backpressure against the model
+     - ``make test``
    * - ``test_top``
      - end-to-end records against the model with backpressure, faults,
        swaps, drain, flush and reset in mid-traffic, latency on every window,
@@ -177,7 +189,7 @@ named beside it.
    * - two equal-weight degenerate errors resolved deterministically
      - ``test_top_modes``
    * - window stopped by the budget, zero-iteration window
-     - ``test_top``
+     - ``test_top``, ``test_cover_engine``
    * - window whose budget is limited by a queued window's deadline
      - ``test_top_modes``
    * - table swap requested mid-window, shadow write during a pending swap
@@ -189,7 +201,7 @@ named beside it.
    * - flush with beats during it and a size-changing swap
      - ``test_top``
    * - output backpressure over a whole record
-     - ``test_top``
+     - ``test_cover_top``
    * - reset in mid-traffic, access in the first cycle after reset
      - ``test_top``
    * - counter write and event in one cycle, W1C and event in one cycle
