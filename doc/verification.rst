@@ -509,6 +509,10 @@ The following table lists them.
      - the count is cleared when a window or a run starts and grows by at
        most one a decision, and a run has at most CAP (255 or less)
        decisions, so it never exceeds 253 where it is read
+   * - the implicit ``else`` of the accepted-beat bitmap update in
+       ``tol_ingest`` when a round is created
+     - a created round always accepts the confirming beat, so the test
+       inside the creation branch is always true
 
 Coverage is part of CI (section 8). No coverage run of the whole suite has
 completed yet, so no figure is given here. ``dv/coverage/README.md`` gives

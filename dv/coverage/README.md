@@ -105,7 +105,10 @@ edge. Those of `tol_csr`, `tol_gkp_llr`, `tol_window` and `tol_commit`
 kill arm of `tol_vnp` is never taken because `tol_bp_engine` ties
 `i_write_kill` to 0, and the saturation of the stale count in `tol_iterctl`
 cannot be reached because a run of at most 255 decisions leaves the count at
-253 or less when it is read.
+253 or less when it is read. One row takes a line by its number, the implicit
+`else` of `if (accept_in)` inside `if (create)` in `tol_ingest`, because the
+same text appears on a line whose `else` is reached. `accept_in` is set
+whenever `create` is.
 
 ## 4 Cover points
 
