@@ -151,95 +151,88 @@ design. These readings are listed in the following table.
 `build/coverage/report.txt`, and every missed point with its source line in
 `missed.txt` beside it.
 
-No run of the whole suite with coverage has completed yet, so no figure for
-the whole suite is quoted. One run was started with
+### 5.1 Whole-suite run
 
-    make test TOL_COVERAGE=1 JOBS=3 TOL_BUILD_JOBS=2 TOL_HEAVY_BUILDS=1 TOL_SIM_JOBS=2
+One run of the whole suite with coverage has finished. It ran on a clone of
+the design before the cover tests, the exclusions and the report changes
+described in this file were added, with
 
-on the shared eight-core machine at a load of 12 to 17, and it had not
-finished when these notes were written. Its build and run times are given in
-the following table, beside the same builds without coverage where they are
-known.
+    make test TOL_COVERAGE=1 JOBS=4 TOL_BUILD_JOBS=3 TOL_HEAVY_BUILDS=2
+    make coverage TOL_COVERAGE=1 JOBS=4
 
-| Item                            | With coverage | Without coverage  |
-|---------------------------------|---------------|-------------------|
-| `tb_engine` build, 2 jobs       | 1,124 s       | not measured      |
-| `tb_top` build, 2 jobs          | 1,310 s       | 305 s with 4 jobs |
-| `tb_ingest`, `tb_window` builds | 75 to 144 s   | 9 to 27 s         |
-| `test_top` run `nominal_0.25`   | 566 s         | 143 s             |
+on the shared eight-core machine at a load of about 20. The following table
+gives its figures.
 
-The load of the machine is part of every figure, so the table does not give
-the cost of coverage alone. With `TOL_HEAVY_BUILDS=1` the three heavy builds
-(`tb_engine` of both types and `tb_top`) ran one after another, and every
-pytest worker that held a heavy test file waited for them. `conftest.py` now
-starts these builds in the pytest controller when a session starts.
+| Figure             | Measured                                    | Target            |
+|--------------------|---------------------------------------------|-------------------|
+| `make test`        | 4,491 s, 301 passed, 3 failed, 3 skipped    | every test passes |
+| `make coverage`    | 12 s, failed                                | passes            |
+| Lines of `rtl/`    | 3,564 of 3,635 (98.0 %)                     | 90 %              |
+| Branches of `rtl/` | 1,419 of 1,489 (95.3 %)                     | 90 %              |
+| Cover points       | 51 of 57 hit                                | every point       |
 
-A copy of its data taken while it ran, 122 data files from every light test
-file, most engine cases and 12 top-level simulations, gave 3,433 of 3,512
-lines (97.8 %) and 1,374 of 1,451 branches (94.7 %) over the files it
-reached, with 41 of the 54 cover points hit. The lowest branch figures were
-`tol_csr.sv` (79.3 %) and `tol_csr_table.sv` (84.1 %). The following table
-lists the cover points not hit in that copy and what is known of each.
+The three failed tests are the degenerate-pair tests of `test_top_modes`.
+Their seed-1 simulation (cycle watchdog at 90,520 cycles) reached its
+wall-clock limit of 1,810 s at about 30 cycles per second and left no data.
+The late range check of `test_ram` stops on an assertion and left no data,
+as it always does. Both are handled now (section 1). The cover points that
+run missed are listed in the following table.
 
-| Cover point                  | State                                                                          |
-|------------------------------|--------------------------------------------------------------------------------|
-| `c_swap_mid_window`, `c_flush_with_beats`, `c_reset_mid_traffic`, `c_drain_w12_c1_backlog`, `c_record_backpressure`, `c_zero_iterations` | their `test_top` simulations had not yet ended |
-| `c_flooding_writes_dropped`  | its flooding engine cases had not yet all ended                                |
-| `c_llr_sat_high`, `c_llr_sat_low` | cannot be reached (below) |
-| `c_wrap_code_minus`, `c_tag_bit_beyond_gap`, `c_round_overflowed` | hit by the `tol_ingest` tests with the fixed binds (below) |
-| `c_rounds_out_of_order`      | hit by `test_ingest_late_across_skipped_tag` (below), and the hits in this run come from the stale bind |
-| `c_tag_every_beat`           | cannot be reached (below)                                                      |
+| Cover point                                                  | Handling                                                                 |
+|--------------------------------------------------------------|--------------------------------------------------------------------------|
+| `c_llr_sat_high`, `c_llr_sat_low`, `c_tag_every_beat`, `c_flooding_writes_dropped` | no input reaches them, removed with the reason in the plan (section 4)   |
+| `c_zero_iterations`                                          | `test_cover_engine`, a cap of 0                                          |
+| `c_record_backpressure`                                      | `test_cover_top`, 98 % output backpressure                               |
 
-That run was started before two fixes, and its report will show both. The
-binds of `tol_ingest` still named `back`, `free_r`, `overflow_rounds` and
-`entry`, which the pipelined `tol_ingest` no longer has, so Verilator made
-them undriven implicit nets. The points `c_ring_full`, `c_round_overflowed`,
-`c_overflow_entered`, `c_tag_bit_beyond_gap`, `c_resync_restart`,
-`c_resync_jump`, `c_rounds_out_of_order` and `c_tag_every_beat` of that run
-do not count. The ring points are now bound into `tol_ingest_ring`, and
-`` `default_nettype none`` makes a missing name stop the build. A coverage
-run of the 30 `tol_ingest` tests of `test_frontend_unit` and
-`test_ingest_cover` with the fixed binds
+Of the 70 missed branch points, 45 are return arms (section 2). They alone
+keep three files below 90 % of branches: `tol_csr.sv` (79.3 %, all 25 of its
+missed points), `tol_csr_table.sv` (84.5 %, 11 of 13) and `tol_decimate.sv`
+(81.2 %, 3 of 3). The other 25 points are listed in the following table.
 
-    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covingest python3 -m pytest -q -p no:cacheprovider \
-        dv/tests/test_frontend_unit.py dv/tests/test_ingest_cover.py -k ingest
-    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covingest python3 dv/coverage/report.py
+| Points                                                       | Case                                                                     | Handling                     |
+|--------------------------------------------------------------|--------------------------------------------------------------------------|------------------------------|
+| `tol_commit.sv` 122, 462 (both arms), 468                    | a flush while a record's words are collected, records with M_X or M_Z 0  | `test_cover_csr`             |
+| `tol_graph_tables.sv` 395, 398                               | a group table write with one byte strobe                                 | `test_cover_engine`          |
+| `tol_iterctl.sv` 489, 657, 660                               | a saturated iteration count, no credited state, the best state from the priors of an earlier run | `test_cover_engine` |
+| `tol_commit.sv` 140, `tol_csr_table.sv` 229, `tol_graph_tables.sv` 186, `tol_iterctl.sv` 327, 432, `tol_ingest.sv` 470, `tol_vnp.sv` 304 | no input reaches them | excluded (section 3) |
+| `tol_csr_table.sv` 367                                       | `default` arm of the read state machine, seen only before reset          | left missed                  |
+| `tol_ingest.sv` 113                                          | CFG_INGEST.CONFIRM written as 0, outside the specified 1 to 15           | left missed                  |
+| `tol_graph_seq.sv` 554, `tol_iterctl.sv` 591                 | an iteration of 65,536 cycles or more, where 16-bit lengths saturate     | left missed                  |
+| `tol_iterctl.sv` 477                                         | a granted iteration cancelled by a decision that stops the run          | left missed                  |
+| `tol_graph_seq.sv` 324                                       | the first row word of a group requested only after it became current     | left missed                  |
+| `tol_graph_hazard.sv` 146                                    | the end of a layer whose group is at or above G_MAX                      | left missed                  |
+| `tol_msgmem_msg.sv` 250                                      | an iteration whose message words fill the whole memory                   | left missed                  |
+| `tol_window_rounds.sv` 134                                   | a round opened across skipped slots that wrap past the end of the ring   | left missed                  |
 
-passed, and the report counted `c_wrap_code_minus` 9 times,
-`c_round_all_clipped` once, `c_tag_bit_beyond_gap` 44 times, `c_ring_full`
-5,397 times, `c_round_overflowed` 157 times and `c_overflow_entered` 163
-times. The seeded runs of `test_top_modes` also ran outside `vsim.run`, so
-their data is in `coverage.dat` files the report rejects.
+### 5.2 Cover tests
 
-A later run of the three directed tests below with the same variables and
-`TOL_BUILD_PREFIX=covcover` passed, and its report counted
-`c_rounds_out_of_order` twice and `c_tag_advance_held` 8 times.
+Each new cover test was run with coverage on its own testbench and reported
+into its own prefix, for example
 
-    python3 -m pytest -q -p no:cacheprovider -n 2 dv/tests/test_ingest_cover.py \
-        dv/tests/test_gkp_llr.py -k "late_across or every_beat or largest_magnitude"
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covcsr python3 -m pytest -q -p no:cacheprovider \
+        dv/tests/test_cover_csr.py
+    TOL_BUILD_PREFIX=covcsr python3 dv/coverage/report.py
 
-`c_llr_sat_high` and `c_llr_sat_low` cannot be reached in `tol_gkp_llr`.
-Because Cq is clamped to 17,872, the even minus odd difference lies between
--17,697 and +17,697 (LLR -277 to +277) over every X and every Cq, far from the
-threshold of 32,736 (LLR 511). Even the largest value of the 15 bits of Cq
-that the datapath reads, 32,767, gives only 32,592. `test_llr_largest_magnitude`
-checks the bound on the model and drives the extreme beats, and every output
-matched the model. The saturation branches of `tol_gkp_llr.sv` were still
-counted (10 and 3 times in that run), so they are taken only in cycles
-without a valid live lane, where `head_r` and the datapath registers, which
-are not reset, hold stale or random values. The saturated LLR is therefore
-also observed where a posterior is written, as `c_posterior_sat_high` and
-`c_posterior_sat_low` of `tol_vnp`. A run of the four `test_msgmem` cases with
-posterior updates (`-k "vnp or one_round"`, `TOL_BUILD_PREFIX=covvnp`) passed
-and counted them 299 and 226 times.
+Such a report fails as a partial run, and only the counts of the points were
+read from it. The following table gives them.
 
-`c_tag_every_beat` cannot be reached either. A round is created only by a
-beat that confirms a held beat of its own tag (rule 6 of section 4.3 of the
-interface specification), and that beat is accepted, not held. The next
-good beat therefore finds no held beat and cannot create a round. A tag that
-advances on every beat is seen instead as held beats that replace each other,
-each dropped as CORRUPT_TAG, which `c_tag_advance_held` records and
-`test_ingest_tag_every_beat` reaches.
+| Test file                                   | Result                     | Points reached (count)                                                                 |
+|---------------------------------------------|----------------------------|----------------------------------------------------------------------------------------|
+| `test_cover_csr.py`                         | 4 passed                   | `tol_commit.sv` 122 (7), 462 if (8), 462 else (9), 468 `cond_else` (6)                  |
+| `test_cover_engine.py`, the three cases     | 2 passed, 1 failed         | `c_zero_iterations` (2), `tol_iterctl.sv` 489 else (255), 657 (2), 660 `cond_else` (3) |
+| `test_cover_engine.py::test_cover_group_strobes` | passed                | `tol_graph_tables.sv` 395 else (1), 398 else (1)                                       |
+
+The failed case, `cover_flooding_prior_best` (flooding, a cap of 1, three
+restarts), is a strict expected failure and a known issue. When the best
+state is the priors state of a run before the last, the design commits the
+first decimated variable of the window with the sign of its fixed prior, and
+one decision per window differs from the model (variables 0, 128 and 138 of
+the three windows, which the model commits as 0 and the design as 1).
+
+Merged with the data of the whole-suite run, the data of these runs gives
+3,572 of 3,631 lines (98.4 %), 1,428 of 1,482 branches (96.4 %) and 52 of
+the 53 cover points. The whole-suite figure itself comes from the next run
+of `make test TOL_COVERAGE=1` and `make coverage TOL_COVERAGE=1`.
 
 ## 6 Running
 
