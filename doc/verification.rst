@@ -514,10 +514,12 @@ The following table lists them.
      - a created round always accepts the confirming beat, so the test
        inside the creation branch is always true
 
-Coverage is part of CI (section 8). No coverage run of the whole suite has
-completed yet, so no figure is given here. ``dv/coverage/README.md`` gives
-the build and run times of the coverage builds measured so far and the
-figures of the data a run had left when it was read.
+Coverage is part of CI (section 8). The first whole-suite run with coverage
+(``make test TOL_COVERAGE=1`` and ``make coverage TOL_COVERAGE=1``) measured
+98.0 % of lines and 95.3 % of branches, with 51 of the 57 cover points of the
+plan at that time hit, before the cover tests and the exclusions above were
+added. Its three failed tests, its missed points and their handling are
+given in ``dv/coverage/README.md``.
 
 8 Continuous integration
 ========================
