@@ -221,6 +221,13 @@ read from it. The following table gives them.
 | `test_cover_csr.py`                         | 4 passed                   | `tol_commit.sv` 122 (7), 462 if (8), 462 else (9), 468 `cond_else` (6)                  |
 | `test_cover_engine.py`, the three cases     | 2 passed, 1 failed         | `c_zero_iterations` (2), `tol_iterctl.sv` 489 else (255), 657 (2), 660 `cond_else` (3) |
 | `test_cover_engine.py::test_cover_group_strobes` | passed                | `tol_graph_tables.sv` 395 else (1), 398 else (1)                                       |
+| `test_cover_top.py` (plan run by hand, below) | 5 records equal to the model | `c_record_backpressure` (4)                                                   |
+
+The plan of `test_cover_top` was simulated on a copy of the `tb_top`
+coverage build of the whole-suite run, which has the same RTL and the bind
+file before the four points were removed, through `topenv.Batch` and the
+model replay of the test, because no slot was free for a `tb_top` coverage
+build of its own.
 
 The failed case, `cover_flooding_prior_best` (flooding, a cap of 1, three
 restarts), is a strict expected failure and a known issue. When the best
@@ -230,8 +237,8 @@ one decision per window differs from the model (variables 0, 128 and 138 of
 the three windows, which the model commits as 0 and the design as 1).
 
 Merged with the data of the whole-suite run, the data of these runs gives
-3,572 of 3,631 lines (98.4 %), 1,428 of 1,482 branches (96.4 %) and 52 of
-the 53 cover points. The whole-suite figure itself comes from the next run
+3,572 of 3,631 lines (98.4 %), 1,428 of 1,482 branches (96.4 %) and all 53
+cover points. The whole-suite figure itself comes from the next run
 of `make test TOL_COVERAGE=1` and `make coverage TOL_COVERAGE=1`.
 
 ## 6 Running
