@@ -40,6 +40,7 @@ def marked(case):
                             marks=pytest.mark.xfail(reason=KNOWN_ISSUES[case.name], strict=True))
     return pytest.param(case, id=case.name)
 
+
 # cycles per iteration at most, to size the cycle watchdog of the long case
 ITERATION_CYCLES = 200
 
