@@ -94,6 +94,10 @@ that runs them.
        count saturates at 255), flooding with a cap of 1 and restarts, and
        group table writes with one byte strobe, each against the model
      - ``make test``
+   * - ``test_cover_msgmem``
+     - an iteration of exactly MSG_WORDS slots, against the scoreboard of
+       ``test_msgmem``
+     - ``make test``
    * - ``test_cover_top``
      - records under 98 % output backpressure against the model
      - ``make test``
