@@ -238,8 +238,8 @@ one decision per window differs from the model (variables 0, 128 and 138 of
 the three windows, which the model commits as 0 and the design as 1).
 
 Merged with the data of the whole-suite run, the data of these runs gives
-3,572 of 3,631 lines (98.4 %), 1,428 of 1,482 branches (96.4 %) and all 53
-cover points, before `test_cover_msgmem` added one more branch. The whole-suite figure itself comes from the next run
+3,572 of 3,631 lines (98.4 %), 1,429 of 1,482 branches (96.4 %) and all 53
+cover points. The whole-suite figure itself comes from the next run
 of `make test TOL_COVERAGE=1` and `make coverage TOL_COVERAGE=1`.
 
 ## 6 Running
