@@ -4,9 +4,11 @@
 # =============================================================================
 """Merge the coverage data of one suite run and report it against the targets.
 
-Exit status 0 only when every run left a data file, every line of the merged
-data parses, every exclusion row has a reason and matches a point, every cover
-point is hit, and lines and branches of rtl/ both reach the target.
+Exit status 0 only when every run left a data file (a run that its test
+required to stop on an error excepted), every line of the merged data parses,
+every exclusion row has a reason, matches a point and takes no reached point
+(assertion code excepted), every cover point is hit, and lines and branches of
+rtl/ both reach the target.
 """
 
 import csv
