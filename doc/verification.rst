@@ -99,7 +99,8 @@ that runs them.
        ``test_msgmem``
      - ``make test``
    * - ``test_cover_top``
-     - records under 98 % output backpressure against the model
+     - records under 98 % output backpressure, and a missing round in the
+       last slot of the ring, against the model
      - ``make test``
    * - ``test_top``
      - end-to-end records against the model with backpressure, faults,

@@ -202,7 +202,7 @@ missed points), `tol_csr_table.sv` (84.5 %, 11 of 13) and `tol_decimate.sv`
 | `tol_graph_seq.sv` 324                                       | the first row word of a group requested only after it became current     | left missed                  |
 | `tol_graph_hazard.sv` 146                                    | the end of a layer whose group is at or above G_MAX                      | left missed                  |
 | `tol_msgmem_msg.sv` 250                                      | an iteration whose message words fill the whole memory                   | `test_cover_msgmem`          |
-| `tol_window_rounds.sv` 134                                   | a round opened across skipped slots that wrap past the end of the ring   | left missed                  |
+| `tol_window_rounds.sv` 134                                   | a round opened across skipped slots that wrap past the end of the ring   | `test_cover_top`             |
 
 ### 5.2 Cover tests
 
@@ -222,9 +222,9 @@ read from it. The following table gives them.
 | `test_cover_engine.py`, the three cases     | 2 passed, 1 failed         | `c_zero_iterations` (2), `tol_iterctl.sv` 489 else (255), 657 (2), 660 `cond_else` (3) |
 | `test_cover_engine.py::test_cover_group_strobes` | passed                | `tol_graph_tables.sv` 395 else (1), 398 else (1)                                       |
 | `test_cover_msgmem.py`                      | passed                     | `tol_msgmem_msg.sv` 250 `cond_then` (4)                                                |
-| `test_cover_top.py` (plan run by hand, below) | 5 records equal to the model | `c_record_backpressure` (4)                                                   |
+| `test_cover_top.py` (plans run by hand, below) | 5 and 5 records equal to the model | `c_record_backpressure` (4), `tol_window_rounds.sv` 134 else (1)        |
 
-The plan of `test_cover_top` was simulated on a copy of the `tb_top`
+The two plans of `test_cover_top` were simulated on a copy of the `tb_top`
 coverage build of the whole-suite run, which has the same RTL and the bind
 file before the four points were removed, through `topenv.Batch` and the
 model replay of the test, because no slot was free for a `tb_top` coverage
@@ -238,7 +238,7 @@ one decision per window differs from the model (variables 0, 128 and 138 of
 the three windows, which the model commits as 0 and the design as 1).
 
 Merged with the data of the whole-suite run, the data of these runs gives
-3,572 of 3,631 lines (98.4 %), 1,429 of 1,482 branches (96.4 %) and all 53
+3,574 of 3,631 lines (98.4 %), 1,430 of 1,482 branches (96.5 %) and all 53
 cover points. The whole-suite figure itself comes from the next run
 of `make test TOL_COVERAGE=1` and `make coverage TOL_COVERAGE=1`.
 
