@@ -194,6 +194,8 @@ missed points), `tol_csr_table.sv` (84.5 %, 11 of 13) and `tol_decimate.sv`
 | `tol_commit.sv` 122, 462 (both arms), 468                    | a flush while a record's words are collected, records with M_X or M_Z 0  | `test_cover_csr`             |
 | `tol_graph_tables.sv` 395, 398                               | a group table write with one byte strobe                                 | `test_cover_engine`          |
 | `tol_iterctl.sv` 489, 657, 660                               | a saturated iteration count, no credited state, the best state from the priors of an earlier run | `test_cover_engine` |
+| `tol_msgmem_msg.sv` 250                                      | an iteration whose message words fill the whole memory                   | `test_cover_msgmem`          |
+| `tol_window_rounds.sv` 134                                   | a round opened across skipped slots that wrap past the end of the ring   | `test_cover_top`             |
 | `tol_commit.sv` 140, `tol_csr_table.sv` 229, `tol_graph_tables.sv` 186, `tol_iterctl.sv` 327, 432, `tol_ingest.sv` 470, `tol_vnp.sv` 304 | no input reaches them | excluded (section 3) |
 | `tol_csr_table.sv` 367                                       | `default` arm of the read state machine, seen only before reset          | left missed                  |
 | `tol_ingest.sv` 113                                          | CFG_INGEST.CONFIRM written as 0, outside the specified 1 to 15           | left missed                  |
@@ -201,8 +203,6 @@ missed points), `tol_csr_table.sv` (84.5 %, 11 of 13) and `tol_decimate.sv`
 | `tol_iterctl.sv` 477                                         | a granted iteration cancelled by a decision that stops the run          | left missed                  |
 | `tol_graph_seq.sv` 324                                       | the first row word of a group requested only after it became current     | left missed                  |
 | `tol_graph_hazard.sv` 146                                    | the end of a layer whose group is at or above G_MAX                      | left missed                  |
-| `tol_msgmem_msg.sv` 250                                      | an iteration whose message words fill the whole memory                   | `test_cover_msgmem`          |
-| `tol_window_rounds.sv` 134                                   | a round opened across skipped slots that wrap past the end of the ring   | `test_cover_top`             |
 
 ### 5.2 Cover tests
 
