@@ -230,6 +230,11 @@ file before the four points were removed, through `topenv.Batch` and the
 model replay of the test, because no slot was free for a `tb_top` coverage
 build of its own.
 
+Without coverage the new files were also run as `make test` runs them:
+`test_cover_csr` 4 passed, `test_cover_engine` 3 passed and 1 expected
+failure, `test_cover_top` 2 passed through its own `tb_top` build, and
+`test_ram` with the flagged run passed.
+
 The failed case, `cover_flooding_prior_best` (flooding, a cap of 1, three
 restarts), is a strict expected failure and a known issue. When the best
 state is the priors state of a run before the last, the design commits the
