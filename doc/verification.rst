@@ -85,6 +85,24 @@ that runs them.
        responses, CRC, swap refusals, records of ``tol_commit``, mask words
        written with byte strobes beside reads and during the fold
      - ``make test``
+   * - ``test_cover_csr``
+     - records of codes without checks of one type or of both, a flush while
+       a record's words are collected
+     - ``make test``
+   * - ``test_cover_engine``
+     - engine windows with a cap of 0, with 510 iterations (the iteration
+       count saturates at 255), flooding with a cap of 1 and restarts (a
+       known issue, the best state), and group table writes with one byte
+       strobe, each against the model
+     - ``make test``
+   * - ``test_cover_msgmem``
+     - an iteration of exactly MSG_WORDS slots, against the scoreboard of
+       ``test_msgmem``
+     - ``make test``
+   * - ``test_cover_top``
+     - records under 98 % output backpressure, and a missing round in the
+       last slot of the ring, against the model
+     - ``make test``
    * - ``test_top``
      - end-to-end records against the model with backpressure, faults,
        swaps, drain, flush and reset in mid-traffic, latency on every window,
@@ -147,8 +165,8 @@ named beside it.
      - Test
    * - sample on the wrap boundary (codes +4096 and -4096)
      - ``test_gkp_llr``, ``test_ingest_cover``
-   * - LLR saturated at both signs
-     - ``test_gkp_llr``
+   * - LLR saturated at both signs (posterior)
+     - ``test_msgmem``
    * - noise entry clamped low and high
      - ``test_gkp_llr``, ``test_top``
    * - round with every sample clipped, absent round
@@ -159,8 +177,8 @@ named beside it.
      - ``test_model``, ``test_ingest_cover``, ``test_top``
    * - counter restart and forward jump followed after CONFIRM rounds
      - ``test_model``, ``test_top``
-   * - tag advancing on every beat, token bucket empty
-     - ``test_model``, ``test_top``
+   * - tag advancing on every beat (held beats), token bucket empty
+     - ``test_model``, ``test_ingest_cover``, ``test_top``
    * - partial round closed by tlast and by idle timeout
      - ``test_model``, ``test_top``
    * - duplicated beat, malformed type and index
@@ -175,7 +193,7 @@ named beside it.
      - ``test_engine``
    * - layered convergence blocked by a sign change
      - ``test_model``, ``test_engine``
-   * - flooding convergence with the next iteration's writes dropped
+   * - flooding convergence
      - ``test_engine``
    * - best state older than the last state (best-decision bit read out)
      - ``test_engine``
@@ -184,7 +202,7 @@ named beside it.
    * - two equal-weight degenerate errors resolved deterministically
      - ``test_top_modes``
    * - window stopped by the budget, zero-iteration window
-     - ``test_top``
+     - ``test_top``, ``test_cover_engine``
    * - window whose budget is limited by a queued window's deadline
      - ``test_top_modes``
    * - restart whose new run's first iteration is refused because the limit
@@ -199,7 +217,7 @@ named beside it.
    * - flush with beats during it and a size-changing swap
      - ``test_top``
    * - output backpressure over a whole record
-     - ``test_top``
+     - ``test_cover_top``
    * - reset in mid-traffic, access in the first cycle after reset
      - ``test_top``
    * - counter write and event in one cycle, W1C and event in one cycle
@@ -207,6 +225,24 @@ named beside it.
    * - partial mask writes merged in order, beside a mask read and during
        the fold
      - ``test_csr_unit``
+
+Three rows describe cases that cannot occur where they first seem to arise.
+The LLR of ``tol_gkp_llr`` never saturates. Cq is clamped into [1986, 17872]
+at write, so even - odd lies within +/-17,697 (LLR +/-277) for every X, far
+inside the saturation threshold of 32,736 (LLR 511), and
+``test_llr_largest_magnitude`` checks this bound on the model and drives the
+extreme beats. Saturation at both signs is therefore covered where a
+posterior is written in ``tol_vnp``. A tag that advances on every beat
+creates no round (rule 6 of section 4.3 of the interface specification). The
+beat that creates a round confirms the held beat and is accepted, not held,
+so the next beat finds no held beat to confirm. The row is covered as held
+beats that replace each other, each dropped as CORRUPT_TAG. A flooding
+iteration is granted only when no earlier iteration of the run is undecided,
+so no next iteration is granted or in flight when a flooding convergence is
+decided, and no writes are ever dropped for it. The row is covered as
+flooding convergence alone. None of these cases has a cover point where it
+cannot occur, since that point could never be hit and the report has no
+exclusion for cover points.
 
 4 Mutants
 =========
@@ -452,8 +488,11 @@ counted.
 Lines and branches must each reach 90 %, and every cover point of section 3
 must be hit. The report also fails when the data does not come from one
 whole, passing run of ``dv/tests`` on the current RTL, when a run left no
-data file, when a line of the data does not parse, or when an exclusion has
-no reason or matches no point.
+data file (except a run that its test requires to stop on an error), when a
+line of the data does not parse, when an exclusion has no reason or matches
+no point, or when a point that an exclusion other than assertion code takes
+was reached. Verilator 5.052 never counts an arm whose only statement is a
+``return``, so such arms stay missed and the report marks them.
 
 Every exclusion is a row of ``dv/coverage/exclusions.tsv`` with its reason.
 The following table lists them.
@@ -471,11 +510,32 @@ The following table lists them.
        choice), ``tol_cnp_row`` (tree levels) and ``tol_crc32`` (XOR masks)
      - evaluated at elaboration to size an instance and never called while a
        testbench runs, and the report fails if one of their points is reached
+   * - the ``default`` arms of the state machines of ``tol_commit`` (record),
+       ``tol_csr_table`` (writes) and ``tol_graph_tables``
+     - every encoding of the state register is a named state with its own
+       arm, so no value selects the arm, and the report fails if it is reached
+   * - the ``default`` arm of the state machine of ``tol_iterctl``
+     - the case is clocked in the block that resets the state and assigns it
+       only named states, so no clock edge after reset selects the arm, and
+       the report fails if it is reached
+   * - the write-kill arm of ``tol_vnp``
+     - ``tol_bp_engine`` ties ``i_write_kill`` to 0, because no flooding
+       iteration is in flight when a flooding convergence is decided
+   * - the saturation of the stale count of ``tol_iterctl``
+     - the count is cleared when a window or a run starts and grows by at
+       most one a decision, and a run has at most CAP (255 or less)
+       decisions, so it never exceeds 253 where it is read
+   * - the implicit ``else`` of the accepted-beat bitmap update in
+       ``tol_ingest`` when a round is created
+     - a created round always accepts the confirming beat, so the test
+       inside the creation branch is always true
 
-Coverage is part of CI (section 8). No coverage run of the whole suite has
-completed yet, so no figure is given here. ``dv/coverage/README.md`` gives
-the build and run times of the coverage builds measured so far and the
-figures of the data a run had left when it was read.
+Coverage is part of CI (section 8). The first whole-suite run with coverage
+(``make test TOL_COVERAGE=1`` and ``make coverage TOL_COVERAGE=1``) measured
+98.0 % of lines and 95.3 % of branches, with 51 of the 57 cover points of the
+plan at that time hit, before the cover tests and the exclusions above were
+added. Its three failed tests, its missed points and their handling are
+given in ``dv/coverage/README.md``.
 
 8 Continuous integration
 ========================

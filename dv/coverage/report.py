@@ -4,9 +4,11 @@
 # =============================================================================
 """Merge the coverage data of one suite run and report it against the targets.
 
-Exit status 0 only when every run left a data file, every line of the merged
-data parses, every exclusion row has a reason and matches a point, every cover
-point is hit, and lines and branches of rtl/ both reach the target.
+Exit status 0 only when every run left a data file (a run that its test
+required to stop on an error excepted), every line of the merged data parses,
+every exclusion row has a reason, matches a point and takes no reached point
+(assertion code excepted), every cover point is hit, and lines and branches of
+rtl/ both reach the target.
 """
 
 import csv
@@ -42,12 +44,17 @@ class ReportError(Exception):
 # Data files
 # =============================================================================
 def check_runs(folder, errors):
-    """Return the data files of every recorded run; list runs without one."""
+    """Return the data files of every recorded run, the failed and the stopped runs.
+
+    A run whose test required it to stop on an error (expect_failure) leaves
+    no data when it exits non-zero, and only that missing file is accepted.
+    """
     records = sorted((folder / "runs").glob("*.json"))
     if not records:
         errors.append(f"no runs recorded in {folder / 'runs'}")
     files = []
     failed = []
+    stopped = []
     for record in records:
         try:
             entry = json.loads(record.read_text())
@@ -55,17 +62,24 @@ def check_runs(folder, errors):
             errors.append(f"{record.name}: run record not readable ({error})")
             continue
         data = folder / Path(entry["data"]).name
-        if entry.get("returncode") not in (0,):
-            failed.append(f"{data.name}: testbench returned {entry.get('returncode')}")
+        code = entry.get("returncode")
+        expected = entry.get("expect_failure") is True and isinstance(code, int) and code != 0
+        if expected and not data.is_file():
+            plusargs = " ".join(entry["cmd"][3:-1])
+            stopped.append(f"{data.name}: {Path(entry['binary']).name} {plusargs} "
+                           f"returned {code}")
+            continue
+        if code not in (0,):
+            failed.append(f"{data.name}: testbench returned {code}")
         if not data.is_file():
             errors.append(f"{data.name}: no coverage data from {entry['binary']} "
-                          f"(returned {entry.get('returncode')})")
+                          f"(returned {code})")
             continue
         files.append(data)
     strays = sorted(set(folder.glob("*.dat")) - set(files) - {folder / "merged.dat"})
     for stray in strays:
         errors.append(f"{stray.name}: data file without a run record")
-    return files, failed
+    return files, failed, stopped
 
 
 def check_unrecorded(folder, suite, errors):
@@ -220,10 +234,20 @@ def function_lines(source, function):
     return lines
 
 
-def excluded_by(row, name, line, source, off_lines):
+# A line or pattern may be followed by one point kind, such as cond_then, to
+# take only that arm of a line that holds several.
+KINDS = {"block", "if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def excluded_by(row, name, line, kind, source, off_lines):
     if row["file"] not in ("*", name):
         return False
     what = row["what"]
+    head, _, last = what.rpartition(" ")
+    if head and last in KINDS and (head.isdigit() or head.endswith("/")):
+        if kind != last:
+            return False
+        what = head
     if what == "ifndef SYNTHESIS":
         return line in off_lines
     if what.startswith("function "):
@@ -262,19 +286,19 @@ def code_figures(points, rows, errors):
     sources = {}
     off = {}
     files = defaultdict(lambda: {"lines": defaultdict(bool), "branches": [0, 0],
-                                 "excluded": 0, "missed": []})
+                                 "excluded": 0, "missed": [], "return_arms": 0})
     for (name, line, _column, kind), entry in sorted(merged.items()):
         if name not in sources:
             sources[name] = (rtl / name).read_text().splitlines()
             off[name] = synthesis_off(sources[name])
         hits = [row for row in rows
-                if excluded_by(row, name, line, sources[name], off[name])]
+                if excluded_by(row, name, line, kind, sources[name], off[name])]
         figure = files[name]
         if hits:
             for row in hits:
                 row["points"] += 1
-                # a function excluded as elaboration-only must never run
-                if row["what"].startswith("function ") and entry["count"] > 0:
+                # every row but assertion code claims its points are never reached
+                if row["what"] != "ifndef SYNTHESIS" and entry["count"] > 0:
                     errors.append(f"exclusions.tsv:{row['number']}: {name}:{line} is "
                                   f"excluded as {row['what']!r} but was reached "
                                   f"{entry['count']} times")
@@ -287,7 +311,9 @@ def code_figures(points, rows, errors):
             figure["branches"][0] += int(hit)
             figure["branches"][1] += 1
         if not hit:
-            figure["missed"].append((line, kind))
+            returned = kind in ARM_KINDS and return_arm(sources[name], entry["lines"])
+            figure["missed"].append((line, kind + " (return arm)" if returned else kind))
+            figure["return_arms"] += int(returned)
     # Verilator puts no points in package functions, so only modules count here
     for path in map(Path, vsim.filelist("tol_top")):
         text = path.read_text()
@@ -299,6 +325,23 @@ def code_figures(points, rows, errors):
             errors.append(f"exclusions.tsv:{row['number']}: {row['file']} {row['what']!r} "
                           f"matches no point")
     return files
+
+
+# Verilator 5.052 never counts an arm whose only statement is a return: its
+# counter is placed after the jump out of the function. Such points stay
+# missed, and the report names them so that they are not mistaken for
+# untested code.
+ARM_HEADER = re.compile(r"^\s*(end\s+)?(else\s+)?(if\s*\(.*\)\s*)?begin\s*$|^\s*else\s*$")
+ARM_KINDS = {"if", "else", "elsif", "case"}
+RETURN = re.compile(r"^\s*([\w:.', ]+:\s*)?return\b")
+
+
+def return_arm(source, lines):
+    """True when the statement lines of a point are one return and its arm header."""
+    texts = [source[number - 1] for number in sorted(lines) if 0 < number <= len(source)]
+    returns = [text for text in texts if RETURN.search(text)]
+    others = [text for text in texts if not RETURN.search(text) and not ARM_HEADER.search(text)]
+    return len(returns) == 1 and not others
 
 
 def percent(hit, total):
@@ -338,7 +381,7 @@ def main():
     errors = []
     out = []
     suite = check_suite(folder, errors)
-    files, failed = check_runs(folder, errors)
+    files, failed, stopped = check_runs(folder, errors)
     check_unrecorded(folder, suite, errors)
     merged = merge(folder, files, errors)
     points = parse(merged, errors) if merged else []
@@ -350,7 +393,8 @@ def main():
     tests = suite.get("tests") if suite else None
     out.append(f"Coverage of rtl/ from {len(files)} data files of {tests} tests in {folder}")
     out.append("")
-    out.append(f"{'file':<26} {'lines':>14} {'%':>6} {'branches':>14} {'%':>6} {'excl':>5}")
+    out.append(f"{'file':<26} {'lines':>14} {'%':>6} {'branches':>14} {'%':>6} {'excl':>5} "
+               f"{'ret':>4}")
     total = [0, 0, 0, 0]
     ranked = []
     for name, figure in sorted(figures.items()):
@@ -362,13 +406,16 @@ def main():
         ranked.append((percent(line_hit, line_all) + percent(branch_hit, branch_all), name))
         out.append(f"{name:<26} {line_hit:>6}/{line_all:<7} {percent(line_hit, line_all):>6.1f} "
                    f"{branch_hit:>6}/{branch_all:<7} {percent(branch_hit, branch_all):>6.1f} "
-                   f"{figure['excluded']:>5}")
+                   f"{figure['excluded']:>5} {figure['return_arms']:>4}")
     if total[1] == 0 or total[3] == 0:
         errors.append("no line or branch points of rtl/ in the data")
     line_pct = percent(total[0], total[1])
     branch_pct = percent(total[2], total[3])
     out.append(f"{'total':<26} {total[0]:>6}/{total[1]:<7} {line_pct:>6.1f} "
                f"{total[2]:>6}/{total[3]:<7} {branch_pct:>6.1f}")
+    arms = sum(figure["return_arms"] for figure in figures.values())
+    out.append(f"ret: {arms} missed points are arms whose only statement is a return, "
+               f"which Verilator 5.052 never counts. They stay missed.")
     out.append("")
 
     # worst files and their missed points
@@ -392,6 +439,12 @@ def main():
         state = "hit" if counts.get(name, 0) else "NOT HIT"
         out.append(f"  {name:<30} {module:<18} {counts.get(name, 0):>10}  {state:<8} {row}")
     out.append("")
+
+    # runs stopped on purpose, without data
+    if stopped:
+        out.append(f"Runs stopped on an error as their test requires, no data ({len(stopped)})")
+        out.extend(f"  {entry}" for entry in stopped)
+        out.append("")
 
     # runs that failed but left data
     if failed:

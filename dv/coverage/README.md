@@ -16,9 +16,18 @@ a digest of every file of `rtl/`. When the run ends it adds the exit status and
 the number of tests. Without the variable the builds and runs are unchanged.
 
 Every testbench run must go through `vsim.run`, which also sets the
-Verilator seed. A run made around it would leave its data in `coverage.dat`
+Verilator seed and, with coverage, stretches the run's wall-clock limit four
+times, because a coverage build simulates about four times slower. The cycle
+watchdogs of the testbenches are unchanged. A run made around it would leave its data in `coverage.dat`
 in its own folder, so the report fails when it finds such a file written
 since the suite started.
+
+A run that stops on an error writes no data file, because Verilator ends
+before it writes one. A test that requires its run to stop that way (the late
+range check of `test_ram`) passes `expect_failure=True` to `vsim.run`, which
+puts the flag in the run record. The report lists such runs and accepts the
+missing file only for a flagged run that exited non-zero. Any other run
+without its data file fails the report.
 
 `make coverage TOL_COVERAGE=1` only reports the data of the last such run.
 This is how CI gets its coverage from its one suite run.
@@ -57,6 +66,18 @@ Verilator 5.052 puts no points in the functions of a package, so the
 saturation functions of `tol_pkg.sv` are counted nowhere and that file is not
 required to have points.
 
+Verilator 5.052 also never counts an `if`, `else` or `case` arm whose only
+statement is a `return`, because it places the arm's counter after the jump
+out of the function. A small module run with `--coverage-line` counted such
+arms 0 times, and the same arms written as assignments to a result variable
+as often as they ran. These points stay missed. The report marks them
+`(return arm)` in `missed.txt` and counts them per file in its `ret` column,
+so that they are not taken for untested code. The functions that have them
+are `read_view` of `tol_csr`, the address and owner functions of
+`tol_csr_table`, `pick` of `tol_decimate`, `clamp_entry` of `tol_gkp_llr`,
+the pointer increments of `tol_fifo`, `tol_cnp` and `tol_vnp`, and
+`tail_mask` of `tol_commit`.
+
 ## 3 Exclusions
 
 Exclusions are listed in `exclusions.tsv`, one row per rule with the file
@@ -64,14 +85,30 @@ Exclusions are listed in `exclusions.tsv`, one row per rule with the file
 `/regular expression/` matched against the source line of the point,
 `ifndef SYNTHESIS`, which takes every point inside an `` `ifndef SYNTHESIS``
 block, or `function NAME`, which takes every point from the header of that
-function to its `endfunction`. The report gives the number of points each row
-removed.
+function to its `endfunction`. A line number or pattern may be followed by one
+point kind (`cond_then`, `else` and so on) to take only that arm of a line that
+holds several. The report gives the number of points each row removed.
 
-A `function` row is used only for a constant function, one that sizes an
-instance at elaboration and is never called while a testbench runs. Verilator
-still places points in it, and they can never be reached. The report fails
-when a point of such a row was reached, because the row would then hide live
-code.
+Every row except `ifndef SYNTHESIS` states that its points can never be
+reached, so the report fails when one of them was, because the row would then
+hide live code. A `function` row is used only for a constant function, one
+that sizes an instance at elaboration and is never called while a testbench
+runs. Verilator still places points in it. A pattern row takes the `default`
+arm of a state machine only where no value of the register can select it. In
+`tol_commit`, `tol_csr_table` (writes) and `tol_graph_tables` every encoding
+of the state is a named state with its own arm. In `tol_iterctl` the case is
+clocked in the block that resets the state, so it never sees the value from
+before reset. The other `default` arms of state machines are left in, because
+a combinational case can see the random state from before the first reset
+edge. Those of `tol_csr`, `tol_gkp_llr`, `tol_window` and `tol_commit`
+(sections) were reached that way. Two arms are excluded by their kind. The
+kill arm of `tol_vnp` is never taken because `tol_bp_engine` ties
+`i_write_kill` to 0, and the saturation of the stale count in `tol_iterctl`
+cannot be reached because a run of at most 255 decisions leaves the count at
+253 or less when it is read. One row takes a line by its number, the implicit
+`else` of `if (accept_in)` inside `if (create)` in `tol_ingest`, because the
+same text appears on a line whose `else` is reached. `accept_in` is set
+whenever `create` is.
 
 ## 4 Cover points
 
@@ -80,6 +117,17 @@ in `tol_cover.sv`, bound into the RTL module that decides the case.
 `cover_points.tsv` maps every property to its module and plan row. The
 binds only read signals of the module they are bound into, and a bind whose
 module a testbench does not compile is dropped.
+
+Three rows of the plan have no cover point where they first seem to arise,
+because the case cannot occur there (section 3 of `doc/verification.rst`). The
+LLR of `tol_gkp_llr` never saturates, so saturation is observed at the
+posterior write of `tol_vnp`. A tag that advances on every beat creates no
+round, so it is observed as held beats that replace each other. A flooding
+iteration is granted only after the previous one is decided, so no iteration
+is granted or in flight at a flooding convergence, and only the convergence is
+observed. The report has no exclusion for a cover point, so a point that no
+input can reach is left out of `cover_points.tsv` and `tol_cover.sv`, with its
+reason in the plan.
 
 Some rows are observed through a signal that stands for the case in the
 design. These readings are listed in the following table.
@@ -91,9 +139,7 @@ design. These readings are listed in the following table.
 | `c_rounds_out_of_order`     | a late beat after the open round was created across a skipped tag                                    |
 | `c_tag_bit_within_gap`      | a held beat whose tag differs in one bit from the open or next tag, dropped, within the gap limit     |
 | `c_resync_restart`          | a resynchronization to a tag behind the open tag by more than the gap                                |
-| `c_tag_every_beat`          | two successive good beats that each create the next round                                           |
 | `c_tag_advance_held`        | two successive good beats that are each held and each drop a held beat of the tag before their own  |
-| `c_flooding_writes_dropped` | a flooding convergence decided while the next iteration is granted or in flight                      |
 | `c_decimate_tie`            | two candidates of equal magnitude and different variable meeting in the running minimum of `tol_decimate` |
 | `c_drain_w12_c1_backlog`    | a drain point reaching `tol_window` at W 12, C 1 with STATUS.BACKLOG nonzero                         |
 | `c_drain_late`              | a drain point reaching `tol_window` while it is idle with fewer than W rounds left                   |
@@ -105,95 +151,101 @@ design. These readings are listed in the following table.
 `build/coverage/report.txt`, and every missed point with its source line in
 `missed.txt` beside it.
 
-No run of the whole suite with coverage has completed yet, so no figure for
-the whole suite is quoted. One run was started with
+### 5.1 Whole-suite run
 
-    make test TOL_COVERAGE=1 JOBS=3 TOL_BUILD_JOBS=2 TOL_HEAVY_BUILDS=1 TOL_SIM_JOBS=2
+One run of the whole suite with coverage has finished. It ran on a clone of
+the design before the cover tests, the exclusions and the report changes
+described in this file were added, with
 
-on the shared eight-core machine at a load of 12 to 17, and it had not
-finished when these notes were written. Its build and run times are given in
-the following table, beside the same builds without coverage where they are
-known.
+    make test TOL_COVERAGE=1 JOBS=4 TOL_BUILD_JOBS=3 TOL_HEAVY_BUILDS=2
+    make coverage TOL_COVERAGE=1 JOBS=4
 
-| Item                            | With coverage | Without coverage  |
-|---------------------------------|---------------|-------------------|
-| `tb_engine` build, 2 jobs       | 1,124 s       | not measured      |
-| `tb_top` build, 2 jobs          | 1,310 s       | 305 s with 4 jobs |
-| `tb_ingest`, `tb_window` builds | 75 to 144 s   | 9 to 27 s         |
-| `test_top` run `nominal_0.25`   | 566 s         | 143 s             |
+on the shared eight-core machine at a load of about 20. The following table
+gives its figures.
 
-The load of the machine is part of every figure, so the table does not give
-the cost of coverage alone. With `TOL_HEAVY_BUILDS=1` the three heavy builds
-(`tb_engine` of both types and `tb_top`) ran one after another, and every
-pytest worker that held a heavy test file waited for them. `conftest.py` now
-starts these builds in the pytest controller when a session starts.
+| Figure             | Measured                                    | Target            |
+|--------------------|---------------------------------------------|-------------------|
+| `make test`        | 4,491 s, 301 passed, 3 failed, 3 skipped    | every test passes |
+| `make coverage`    | 12 s, failed                                | passes            |
+| Lines of `rtl/`    | 3,564 of 3,635 (98.0 %)                     | 90 %              |
+| Branches of `rtl/` | 1,419 of 1,489 (95.3 %)                     | 90 %              |
+| Cover points       | 51 of 57 hit                                | every point       |
 
-A copy of its data taken while it ran, 122 data files from every light test
-file, most engine cases and 12 top-level simulations, gave 3,433 of 3,512
-lines (97.8 %) and 1,374 of 1,451 branches (94.7 %) over the files it
-reached, with 41 of the 54 cover points hit. The lowest branch figures were
-`tol_csr.sv` (79.3 %) and `tol_csr_table.sv` (84.1 %). The following table
-lists the cover points not hit in that copy and what is known of each.
+The three failed tests are the degenerate-pair tests of `test_top_modes`.
+Their seed-1 simulation (cycle watchdog at 90,520 cycles) reached its
+wall-clock limit of 1,810 s at about 30 cycles per second and left no data.
+The late range check of `test_ram` stops on an assertion and left no data,
+as it always does. Both are handled now (section 1). The cover points that
+run missed are listed in the following table.
 
-| Cover point                  | State                                                                          |
-|------------------------------|--------------------------------------------------------------------------------|
-| `c_swap_mid_window`, `c_flush_with_beats`, `c_reset_mid_traffic`, `c_drain_w12_c1_backlog`, `c_record_backpressure`, `c_zero_iterations` | their `test_top` simulations had not yet ended |
-| `c_flooding_writes_dropped`  | its flooding engine cases had not yet all ended                                |
-| `c_llr_sat_high`, `c_llr_sat_low` | cannot be reached (below) |
-| `c_wrap_code_minus`, `c_tag_bit_beyond_gap`, `c_round_overflowed` | hit by the `tol_ingest` tests with the fixed binds (below) |
-| `c_rounds_out_of_order`      | hit by `test_ingest_late_across_skipped_tag` (below), and the hits in this run come from the stale bind |
-| `c_tag_every_beat`           | cannot be reached (below)                                                      |
+| Cover point                                                  | Handling                                                                 |
+|--------------------------------------------------------------|--------------------------------------------------------------------------|
+| `c_llr_sat_high`, `c_llr_sat_low`, `c_tag_every_beat`, `c_flooding_writes_dropped` | no input reaches them, removed with the reason in the plan (section 4)   |
+| `c_zero_iterations`                                          | `test_cover_engine`, a cap of 0                                          |
+| `c_record_backpressure`                                      | `test_cover_top`, 98 % output backpressure                               |
 
-That run was started before two fixes, and its report will show both. The
-binds of `tol_ingest` still named `back`, `free_r`, `overflow_rounds` and
-`entry`, which the pipelined `tol_ingest` no longer has, so Verilator made
-them undriven implicit nets. The points `c_ring_full`, `c_round_overflowed`,
-`c_overflow_entered`, `c_tag_bit_beyond_gap`, `c_resync_restart`,
-`c_resync_jump`, `c_rounds_out_of_order` and `c_tag_every_beat` of that run
-do not count. The ring points are now bound into `tol_ingest_ring`, and
-`` `default_nettype none`` makes a missing name stop the build. A coverage
-run of the 30 `tol_ingest` tests of `test_frontend_unit` and
-`test_ingest_cover` with the fixed binds
+Of the 70 missed branch points, 45 are return arms (section 2). They alone
+keep three files below 90 % of branches: `tol_csr.sv` (79.3 %, all 25 of its
+missed points), `tol_csr_table.sv` (84.5 %, 11 of 13) and `tol_decimate.sv`
+(81.2 %, 3 of 3). The other 25 points are listed in the following table.
 
-    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covingest python3 -m pytest -q -p no:cacheprovider \
-        dv/tests/test_frontend_unit.py dv/tests/test_ingest_cover.py -k ingest
-    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covingest python3 dv/coverage/report.py
+| Points                                                       | Case                                                                     | Handling                     |
+|--------------------------------------------------------------|--------------------------------------------------------------------------|------------------------------|
+| `tol_commit.sv` 122, 462 (both arms), 468                    | a flush while a record's words are collected, records with M_X or M_Z 0  | `test_cover_csr`             |
+| `tol_graph_tables.sv` 395, 398                               | a group table write with one byte strobe                                 | `test_cover_engine`          |
+| `tol_iterctl.sv` 489, 657, 660                               | a saturated iteration count, no credited state, the best state from the priors of an earlier run | `test_cover_engine` |
+| `tol_msgmem_msg.sv` 250                                      | an iteration whose message words fill the whole memory                   | `test_cover_msgmem`          |
+| `tol_window_rounds.sv` 134                                   | a round opened across skipped slots that wrap past the end of the ring   | `test_cover_top`             |
+| `tol_commit.sv` 140, `tol_csr_table.sv` 229, `tol_graph_tables.sv` 186, `tol_iterctl.sv` 327, 432, `tol_ingest.sv` 470, `tol_vnp.sv` 304 | no input reaches them | excluded (section 3) |
+| `tol_csr_table.sv` 367                                       | `default` arm of the read state machine, seen only before reset          | left missed                  |
+| `tol_ingest.sv` 113                                          | CFG_INGEST.CONFIRM written as 0, outside the specified 1 to 15           | left missed                  |
+| `tol_graph_seq.sv` 554, `tol_iterctl.sv` 591                 | an iteration of 65,536 cycles or more, where 16-bit lengths saturate     | left missed                  |
+| `tol_iterctl.sv` 477                                         | a granted iteration cancelled by a decision that stops the run          | left missed                  |
+| `tol_graph_seq.sv` 324                                       | the first row word of a group requested only after it became current     | left missed                  |
+| `tol_graph_hazard.sv` 146                                    | the end of a layer whose group is at or above G_MAX                      | left missed                  |
 
-passed, and the report counted `c_wrap_code_minus` 9 times,
-`c_round_all_clipped` once, `c_tag_bit_beyond_gap` 44 times, `c_ring_full`
-5,397 times, `c_round_overflowed` 157 times and `c_overflow_entered` 163
-times. The seeded runs of `test_top_modes` also ran outside `vsim.run`, so
-their data is in `coverage.dat` files the report rejects.
+### 5.2 Cover tests
 
-A later run of the three directed tests below with the same variables and
-`TOL_BUILD_PREFIX=covcover` passed, and its report counted
-`c_rounds_out_of_order` twice and `c_tag_advance_held` 8 times.
+Each new cover test was run with coverage on its own testbench and reported
+into its own prefix, for example
 
-    python3 -m pytest -q -p no:cacheprovider -n 2 dv/tests/test_ingest_cover.py \
-        dv/tests/test_gkp_llr.py -k "late_across or every_beat or largest_magnitude"
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covcsr python3 -m pytest -q -p no:cacheprovider \
+        dv/tests/test_cover_csr.py
+    TOL_BUILD_PREFIX=covcsr python3 dv/coverage/report.py
 
-`c_llr_sat_high` and `c_llr_sat_low` cannot be reached in `tol_gkp_llr`.
-Because Cq is clamped to 17,872, the even minus odd difference lies between
--17,697 and +17,697 (LLR -277 to +277) over every X and every Cq, far from the
-threshold of 32,736 (LLR 511). Even the largest value of the 15 bits of Cq
-that the datapath reads, 32,767, gives only 32,592. `test_llr_largest_magnitude`
-checks the bound on the model and drives the extreme beats, and every output
-matched the model. The saturation branches of `tol_gkp_llr.sv` were still
-counted (10 and 3 times in that run), so they are taken only in cycles
-without a valid live lane, where `head_r` and the datapath registers, which
-are not reset, hold stale or random values. The saturated LLR is therefore
-also observed where a posterior is written, as `c_posterior_sat_high` and
-`c_posterior_sat_low` of `tol_vnp`. A run of the four `test_msgmem` cases with
-posterior updates (`-k "vnp or one_round"`, `TOL_BUILD_PREFIX=covvnp`) passed
-and counted them 299 and 226 times.
+Such a report fails as a partial run, and only the counts of the points were
+read from it. The following table gives them.
 
-`c_tag_every_beat` cannot be reached either. A round is created only by a
-beat that confirms a held beat of its own tag (rule 6 of section 4.3 of the
-interface specification), and that beat is accepted, not held. The next
-good beat therefore finds no held beat and cannot create a round. A tag that
-advances on every beat is seen instead as held beats that replace each other,
-each dropped as CORRUPT_TAG, which `c_tag_advance_held` records and
-`test_ingest_tag_every_beat` reaches.
+| Test file                                   | Result                     | Points reached (count)                                                                 |
+|---------------------------------------------|----------------------------|----------------------------------------------------------------------------------------|
+| `test_cover_csr.py`                         | 4 passed                   | `tol_commit.sv` 122 (7), 462 if (8), 462 else (9), 468 `cond_else` (6)                  |
+| `test_cover_engine.py`, the three cases     | 2 passed, 1 failed         | `c_zero_iterations` (2), `tol_iterctl.sv` 489 else (255), 657 (2), 660 `cond_else` (3) |
+| `test_cover_engine.py::test_cover_group_strobes` | passed                | `tol_graph_tables.sv` 395 else (1), 398 else (1)                                       |
+| `test_cover_msgmem.py`                      | passed                     | `tol_msgmem_msg.sv` 250 `cond_then` (4)                                                |
+| `test_cover_top.py` (plans run by hand, below) | 5 and 5 records equal to the model | `c_record_backpressure` (4), `tol_window_rounds.sv` 134 else (1)        |
+
+The two plans of `test_cover_top` were simulated on a copy of the `tb_top`
+coverage build of the whole-suite run, which has the same RTL and the bind
+file before the four points were removed, through `topenv.Batch` and the
+model replay of the test, because no slot was free for a `tb_top` coverage
+build of its own.
+
+Without coverage the new files were also run as `make test` runs them:
+`test_cover_csr` 4 passed, `test_cover_engine` 3 passed and 1 expected
+failure, `test_cover_top` 2 passed through its own `tb_top` build, and
+`test_ram` with the flagged run passed.
+
+The failed case, `cover_flooding_prior_best` (flooding, a cap of 1, three
+restarts), is a strict expected failure and a known issue. When the best
+state is the priors state of a run before the last, the design commits the
+first decimated variable of the window with the sign of its fixed prior, and
+one decision per window differs from the model (variables 0, 128 and 138 of
+the three windows, which the model commits as 0 and the design as 1).
+
+Merged with the data of the whole-suite run, the data of these runs gives
+3,574 of 3,631 lines (98.4 %), 1,430 of 1,482 branches (96.5 %) and all 53
+cover points. The whole-suite figure itself comes from the next run
+of `make test TOL_COVERAGE=1` and `make coverage TOL_COVERAGE=1`.
 
 ## 6 Running
 
