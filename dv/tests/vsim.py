@@ -55,7 +55,6 @@ HEAVY_TOPS = {"tb_top", "tb_engine"}
 # Coverage builds, TOL_COVERAGE=1 only
 COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
-COVERAGE_SLOWDOWN = 4
 COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
 
 # A coverage build simulates about four times slower, so its wall-clock limits
@@ -301,10 +300,6 @@ def run(binary, plusargs=None, timeout=900, cwd=None, seed=1, expect_failure=Fal
         timeout *= COVERAGE_SLOWDOWN
         data, record, entry = _coverage_record(binary, cmd, expect_failure)
         cmd.append(f"+verilator+coverage+file+{data}")
-
-        # Coverage builds simulate about three times slower, and the cycle
-        # watchdog, not this limit, is what ends a hung run.
-        timeout *= COVERAGE_SLOWDOWN
     try:
         result = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                 text=True, timeout=timeout, cwd=cwd or binary.parent)
