@@ -674,6 +674,12 @@ module tb_top #(
   //   A d u l        input beat in the first cycle after the next reset
   //   I v            o_irq must be v
   //   B p            output backpressure of p percent from now on
+  //   C r a w b v s  AXI4-Lite read of a after r cycles beside a write of b (data v,
+  //                  strobe s) after w cycles, the read logged as by L
+  //   D t a d s w b v  AXI4 single write of a (data d, strobe s) after t cycles beside
+  //                  an AXI4-Lite write of b = v after w cycles
+  //   H r a w b d s  AXI4 single read of a after r cycles beside an AXI4 single write
+  //                  of b (data d, strobe s) after w cycles
   task automatic flush_burst(input logic [19:0] base);
     logic [1:0] resp;
     if (burst_data.size() == 0) return;
@@ -693,6 +699,9 @@ module tb_top #(
     logic [1:0]  resp;
     logic [19:0] burst_base;
     logic [19:0] burst_next;
+    logic [1:0]  pair_resp;
+    int    pair_first;
+    int    pair_second;
     longint unsigned count;
     int    code;
     fd = $fopen(host_path, "r");
@@ -787,6 +796,50 @@ module tb_top #(
         "Z": begin
           void'($fscanf(fd, "%h\n", a));
           axi_read_single(20'(a), 4'hA, rd64, resp);
+        end
+        "C": begin
+          void'($fscanf(fd, "%d %h %d %h %h %h\n", pair_first, a, pair_second, b, v, m));
+          fork
+            begin
+              repeat (pair_first) next_fall();
+              axil_read(12'(a), rd32, resp);
+              $fwrite(out_fd, "L %0d %03h %08h %0d\n", last_ar_at, 12'(a), rd32, resp);
+            end
+            begin
+              repeat (pair_second) next_fall();
+              axil_write(12'(b), 32'(v), 4'(m), pair_resp);
+            end
+          join
+        end
+        "D": begin
+          void'($fscanf(fd, "%d %h %h %h %d %h %h\n", pair_first, a, v, m, pair_second, b, r));
+          burst_data.push_back(v);
+          burst_strb.push_back(8'(m));
+          fork
+            begin
+              repeat (pair_first) next_fall();
+              axi_write_burst(20'(a), 4'h7, 2'b01, 3'd3, resp);
+            end
+            begin
+              repeat (pair_second) next_fall();
+              axil_write(12'(b), 32'(r), 4'hF, pair_resp);
+            end
+          join
+        end
+        "H": begin
+          void'($fscanf(fd, "%d %h %d %h %h %h\n", pair_first, a, pair_second, b, v, m));
+          burst_data.push_back(v);
+          burst_strb.push_back(8'(m));
+          fork
+            begin
+              repeat (pair_first) next_fall();
+              axi_read_single(20'(a), 4'hB, rd64, resp);
+            end
+            begin
+              repeat (pair_second) next_fall();
+              axi_write_burst(20'(b), 4'hC, 2'b01, 3'd3, pair_resp);
+            end
+          join
         end
         "F": ;
         "W": begin

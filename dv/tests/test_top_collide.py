@@ -1,0 +1,702 @@
+# =============================================================================
+# test_top_collide.py : requests that meet on one register, table or round
+# =============================================================================
+"""Top-level tests of requests that meet in one cycle or one cycle apart.
+
+Each case places its requests from the host script and the beat list, then
+takes the cycles in which they really met from the port log, so a case whose
+requests did not meet as planned fails rather than passing on another timing.
+Expected outcomes come from sections 4.2, 5.3, 8.3, 9.3, 9.5, 11.2 and 11.3 of
+the interface specification and, where records are compared, from the block
+model.
+"""
+
+import functools
+import sys
+
+import pytest
+
+import topenv as te
+from topenv import CTRL_ENABLE, CTRL_FLUSH, CTRL_DRAIN, CTRL_SWAP, OKAY, SLVERR
+from tolmodel import bitexact as bx
+from tolmodel import image, stim
+
+
+def counter(name):
+    return bx.REG_COUNTER0 + 4 * bx.FAULT[name]
+
+
+FLUSHED = counter("FLUSHED")
+FLUSHED_BIT = 1 << bx.FAULT["FLUSHED"]
+ACTIVE_COPY = 1 << 19
+INGEST_NO_IDLE = 8 | (3 << 4)
+STATUS_TABLES_VALID = 1 << 0
+STATUS_SWAP_PENDING = 1 << 1
+STATUS_SWAP_REFUSED = 1 << 2
+STATUS_NOISE_PENDING = 1 << 21
+STATUS_REFUSAL = 7 << 3
+STATUS_SWAP_FIELDS = (STATUS_TABLES_VALID | STATUS_SWAP_PENDING | STATUS_SWAP_REFUSED
+                      | STATUS_REFUSAL | STATUS_NOISE_PENDING)
+SWAP_DONE_BIT = 1 << bx.IRQ_SWAP_DONE
+
+CODE = "toric8"
+CODE_W, CODE_C = 4, 2
+
+
+# =============================================================================
+# Host commands of two requests at once
+# =============================================================================
+
+class PairScript(te.Script):
+    """Script with the paired commands C, D and H of tb_top."""
+
+    def read_beside_write(self, read_after, read_addr, write_after, write_addr, value,
+                          strobe=0xF):
+        return self.add(f"C {read_after} {read_addr:03x} {write_after} {write_addr:03x} "
+                        f"{value & 0xFFFFFFFF:08x} {strobe:x}", 12 + max(read_after, write_after))
+
+    def table_beside_write(self, table_after, table_addr, data, strobe, write_after,
+                           write_addr, value):
+        return self.add(f"D {table_after} {table_addr:05x} {data:016x} {strobe:02x} "
+                        f"{write_after} {write_addr:03x} {value & 0xFFFFFFFF:08x}",
+                        16 + max(table_after, write_after))
+
+    def table_read_beside_write(self, read_after, read_addr, write_after, write_addr, data,
+                                strobe=0xFF):
+        return self.add(f"H {read_after} {read_addr:05x} {write_after} {write_addr:05x} "
+                        f"{data:016x} {strobe:02x}", 16 + max(read_after, write_after))
+
+    def table_write_any(self, addr, data, strobe=0xFF):
+        """Table write whose response the test checks from the log."""
+        return self.table_read_beside_write(0, addr, 0, addr, data, strobe)
+
+
+# =============================================================================
+# Fixtures and log helpers
+# =============================================================================
+
+@pytest.fixture(scope="module")
+def sims(request):
+    """Build tb_top once and start the simulations of the selected tests."""
+    binary = te.build_top()
+    module = sys.modules[__name__]
+    plans = []
+    for item in request.session.items:
+        if item.module is not module:
+            continue
+        planner = getattr(module, "plan_" + item.originalname[len("test_"):], None)
+        if planner is None:
+            continue
+        params = item.callspec.params if hasattr(item, "callspec") else {}
+        plans.append(planner(**params))
+    batch = te.Batch(binary, plans)
+    yield batch
+    batch.close()
+
+
+def simulated(sims, plan):
+    """(outcome, log) of a plan without the model comparison."""
+    log, seconds, problems = sims.submit(plan).result()
+    outcome = te.Outcome(plan.name, log, [])
+    outcome.sim_seconds = seconds
+    for problem in problems:
+        outcome.fail(f"{plan.name}: {problem}")
+    if log.done is None:
+        outcome.fail(f"{plan.name}: the run did not finish")
+    return outcome
+
+
+def check(outcome):
+    te.save_summary(outcome)
+    assert not outcome.failures, outcome.report(60)
+
+
+def in_span(entries, span):
+    return [entry for entry in entries if te.inside(entry[0], span)]
+
+
+def reads_in(log, span, addr):
+    return [entry for entry in log.logged if entry[1] == addr and te.inside(entry[0], span)]
+
+
+def writes_in(log, span, addr):
+    return [entry for entry in log.reg_writes if entry[1] == addr and te.inside(entry[0], span)]
+
+
+def bursts_in(log, span, addr=None):
+    return [burst for burst in log.table_writes if te.inside(burst.cycle, span)
+            and (addr is None or burst.addr == addr)]
+
+
+def case_spans(log, count, outcome):
+    """The last count reset segments, one a case.
+
+    A script that starts with a reset leaves no segment before it, because
+    the testbench's own reset ends in the same cycle.
+    """
+    spans = te.segments(log)
+    if len(spans) < count:
+        outcome.fail(f"{len(spans)} reset segments for {count} cases")
+    return spans[-count:]
+
+
+def malformed_beat(cycle):
+    return stim.Beat(cycle, 0, stim.make_tuser(0, 2, 0), 0)
+
+
+def merge(old, data, strobe):
+    mask = sum(0xFF << (8 * byte) for byte in range(8) if (strobe >> byte) & 1)
+    return (old & ~mask) | (data & mask)
+
+
+def edge(points, what, outcome):
+    """(last x flagged, first x not flagged) when the flags form one step.
+
+    points are (x, flag) pairs. Returns None and records a failure when the
+    flags sorted by x are not one run of set values followed by one run of
+    clear values, each at least one point long.
+    """
+    ordered = sorted(points)
+    flags = [flag for _, flag in ordered]
+    step = next((i for i, flag in enumerate(flags) if not flag), len(flags))
+    if any(flags[step:]) or step == 0 or step == len(flags):
+        outcome.fail(f"{what}: flags over the sweep {ordered} are not set up to one "
+                     f"point and clear after it")
+        return None
+    return ordered[step - 1][0], ordered[step][0]
+
+
+# =============================================================================
+# Register read beside a write of the same register (sections 8.1, 8.3, 11.3)
+# =============================================================================
+
+# name, address, setup writes, value before, value written, value after
+REGISTER_CASES = [
+    ("CRC_EXPECT", bx.REG_CRC_EXPECT, [(bx.REG_CRC_EXPECT, 0x12345678)], 0x12345678,
+     0xAAAA5555, 0xAAAA5555),
+    ("IRQ_ENABLE", bx.REG_IRQ_ENABLE, [(bx.REG_IRQ_ENABLE, 0x3)], 0x3, 0x24000, 0x24000),
+    ("CFG_ITER", bx.REG_CFG_ITER, [], 24, 0xFFF30105, 0x30105),
+    ("CFG_INGEST", bx.REG_CFG_INGEST, [], 8 | (3 << 4) | (256 << 8), 0x00020A46, 0x020A46),
+    ("CTRL", bx.REG_CTRL, [], 0, CTRL_ENABLE, CTRL_ENABLE),
+    ("COUNTER_FLUSHED", FLUSHED, [], 1, 0, 0),
+    ("IRQ_STATUS", bx.REG_IRQ_STATUS, [], FLUSHED_BIT, FLUSHED_BIT, 0),
+]
+OFFSETS = (-1, 0, 1)
+SETTLE = 16
+
+
+@functools.lru_cache(maxsize=None)
+def plan_register_read_beside_write():
+    script = PairScript()
+    cases = []
+
+    # both requests offered in the first cycle after reset, which accepts them
+    for name, addr, _, _, value, after in REGISTER_CASES[:3]:
+        reset_value = bx.RW_REGISTERS[addr][1]
+        script.reset(4).read_beside_write(0, addr, 0, addr, value).read(addr)
+        cases.append((f"{name} after reset", addr, reset_value, after, 0))
+
+    for name, addr, setup, before, value, after in REGISTER_CASES:
+        for offset in OFFSETS:
+            # the counter and IRQ_STATUS cases hold one FLUSHED event
+            if addr in (FLUSHED, bx.REG_IRQ_STATUS):
+                script.first_beat(malformed_beat(0))
+            script.reset(4).wait(SETTLE)
+            for setup_addr, setup_value in setup:
+                script.reg(setup_addr, setup_value)
+            script.read_beside_write(max(offset, 0), addr, max(-offset, 0), addr, value)
+            script.read(addr)
+            cases.append((name, addr, before, after, offset))
+    plan = te.Plan("collide_registers", script)
+    plan.extra["cases"] = cases
+    return plan
+
+
+def test_register_read_beside_write(sims):
+    plan = plan_register_read_beside_write()
+    outcome = simulated(sims, plan)
+    log = outcome.log
+    spans = case_spans(log, len(plan.extra["cases"]), outcome)
+    for span, (name, addr, before, after, offset) in zip(spans, plan.extra["cases"]):
+        reads = reads_in(log, span, addr)
+        writes = writes_in(log, span, addr)
+        if len(reads) != 2 or not writes:
+            outcome.fail(f"{name} offset {offset}: {len(reads)} reads and {len(writes)} "
+                         f"writes logged, expected 2 and at least 1")
+            continue
+        write_cycle, _, _, _, resp = writes[-1]
+        read_cycle, _, value, read_resp, _ = reads[0]
+        seen = read_cycle - write_cycle
+        where = f"{name}, read in cycle {read_cycle}, write in cycle {write_cycle}"
+        if seen != offset:
+            outcome.fail(f"{where}: the requests met {seen} cycles apart, planned {offset}")
+            continue
+        if resp != OKAY or read_resp != OKAY:
+            outcome.fail(f"{where}: write answered {resp}, read answered {read_resp}")
+        expected = before if seen <= 0 else after
+        if value != expected:
+            outcome.fail(f"{where}: read {value:08x}, expected {expected:08x} (the value "
+                         f"{'before' if seen <= 0 else 'after'} the write)")
+        if reads[1][2] != after:
+            outcome.fail(f"{where}: read {reads[1][2]:08x} after the write, expected "
+                         f"{after:08x}")
+
+    # the model sees the same transfers and applies a read before a write
+    compared = te.evaluate(plan.name, log)
+    outcome.failures += compared.failures
+    check(outcome)
+
+
+# =============================================================================
+# Counter clear and W1C beside the event (sections 8.3, 11.3)
+# =============================================================================
+# The port log does not show the cycle in which a dropped beat is counted, so
+# it is measured first: reads swept past one FLUSHED beat give the first read
+# cycle that sees the count. A read returns the value before the events of
+# its own cycle, so the event is counted one cycle earlier. A clear in that
+# cycle must keep the event and a clear one cycle later must remove it. If
+# the design let a read see the events of its own cycle, the event would be
+# one cycle later, and that threshold is accepted as well.
+
+EVENT_SLOT = 160
+EVENT_BEAT = 60
+EVENT_SWEEP = range(-4, 14)
+EVENT_SETTLE = 24
+EVENT_KINDS = ("count_read", "status_read", "count_clear", "status_clear")
+
+
+@functools.lru_cache(maxsize=None)
+def plan_clear_beside_event():
+    script = PairScript()
+    beats, slots = [], []
+    script.go()
+    slot = 0
+    for kind in EVENT_KINDS:
+        for step in EVENT_SWEEP:
+            base = 100 + EVENT_SLOT * slot
+            script.until(base).reset(4)
+            beats.append(malformed_beat(base + EVENT_BEAT))
+            script.until(base + EVENT_BEAT + step)
+            if kind == "count_read":
+                script.read(FLUSHED)
+            elif kind == "status_read":
+                script.read(bx.REG_IRQ_STATUS)
+            elif kind == "count_clear":
+                script.reg(FLUSHED, 0).wait(EVENT_SETTLE).read(FLUSHED)
+            else:
+                script.reg(bx.REG_IRQ_STATUS, FLUSHED_BIT).wait(EVENT_SETTLE)
+                script.read(bx.REG_IRQ_STATUS)
+                script.reg(bx.REG_IRQ_ENABLE, FLUSHED_BIT).read(bx.REG_IRQ_STATUS)
+            slots.append(kind)
+            slot += 1
+    script.until(100 + EVENT_SLOT * slot)
+    plan = te.Plan("collide_events", script, beats)
+    plan.extra["slots"] = slots
+    return plan
+
+
+def test_clear_beside_event(sims):
+    plan = plan_clear_beside_event()
+    outcome = simulated(sims, plan)
+    log = outcome.log
+    points = {kind: [] for kind in EVENT_KINDS}
+    spans = [span for span in te.segments(log) if in_span(log.beats, span)]
+    if len(spans) != len(plan.extra["slots"]):
+        outcome.fail(f"{len(spans)} segments with a beat, {len(plan.extra['slots'])} planned")
+    for span, kind in zip(spans, plan.extra["slots"]):
+        beat = in_span(log.beats, span)[0][0]
+        addr = FLUSHED if kind.startswith("count") else bx.REG_IRQ_STATUS
+        reads = reads_in(log, span, addr)
+        if not reads:
+            outcome.fail(f"{kind} slot at beat cycle {beat}: no read logged")
+            continue
+        if kind.endswith("read"):
+            points[kind].append((reads[0][0] - beat, int(reads[0][2] != 0)))
+            continue
+        writes = writes_in(log, span, FLUSHED if kind == "count_clear" else bx.REG_IRQ_STATUS)
+        if not writes:
+            outcome.fail(f"{kind} slot at beat cycle {beat}: no write logged")
+            continue
+        # flag: the event survived the clear
+        points[kind].append((writes[0][0] - beat, int(reads[0][2] != 0)))
+        if kind == "count_clear" and reads[0][2] not in (0, 1):
+            outcome.fail(f"count clear {writes[0][0] - beat} cycles after the beat left "
+                         f"{reads[0][2]}, expected 0 or 1")
+
+    for read_kind, clear_kind, name in (("count_read", "count_clear", "FLUSHED counter"),
+                                        ("status_read", "status_clear", "IRQ_STATUS bit")):
+        # reads are flagged until the first one that sees the event
+        visible = edge([(x, 1 - flag) for x, flag in points[read_kind]],
+                       f"{name} reads after the beat", outcome)
+        kept = edge(points[clear_kind], f"{name} clears after the beat", outcome)
+        if visible is None or kept is None:
+            continue
+        blind, first_seen = visible
+        last_kept, first_removed = kept
+        te.note(f"{name}: reads see the beat from {first_seen} cycles after it (not at "
+                f"{blind}), clears keep it up to {last_kept} cycles after it (not at "
+                f"{first_removed})")
+        if blind != first_seen - 1 or first_removed != last_kept + 1:
+            outcome.fail(f"{name}: the sweep steps over a cycle at the edge (reads {blind} "
+                         f"and {first_seen}, clears {last_kept} and {first_removed})")
+        elif last_kept not in (first_seen - 1, first_seen):
+            outcome.fail(f"{name}: a clear {last_kept} cycles after the beat is the last "
+                         f"that keeps the event, but the first read that sees it is "
+                         f"{first_seen} cycles after the beat, so the event is counted in "
+                         f"cycle {first_seen - 1} after it and a clear in that cycle must "
+                         f"keep it while one a cycle later removes it (section 8.3)")
+        if not any(x < last_kept for x, _ in points[clear_kind]):
+            outcome.fail(f"{name}: the sweep has no clear before {last_kept} cycles after "
+                         f"the beat")
+    te.check_irq_reads(outcome)
+    check(outcome)
+
+
+# =============================================================================
+# ENABLE and FLUSH beside input beats (sections 4.2, 8.3, 11.2)
+# =============================================================================
+# Beats of type 2 are counted MALFORMED inside a stream and FLUSHED outside
+# one, and have no other effect, so the two counters tell on which side of
+# the CTRL write each beat fell.
+
+LEVEL_STEPS = [
+    ("ENABLE rises", CTRL_ENABLE, False),
+    ("FLUSH rises", CTRL_ENABLE | CTRL_FLUSH, True),
+    ("FLUSH falls", CTRL_ENABLE, False),
+    ("ENABLE falls", 0, True),
+]
+LEVEL_AT = 1500
+LEVEL_GAP = 600
+LEVEL_RUN = range(-4, 5)
+
+
+@functools.lru_cache(maxsize=None)
+def plan_levels_beside_beats():
+    img = te.make_image(CODE, CODE_W, CODE_C)
+    script = PairScript().load(img)
+    script.reg(bx.REG_CTRL, 0).go()
+    beats = []
+    for step, (_, ctrl, _) in enumerate(LEVEL_STEPS):
+        at = LEVEL_AT + LEVEL_GAP * step
+        beats += [malformed_beat(at + k) for k in LEVEL_RUN]
+        script.until(at).reg(bx.REG_CTRL, ctrl)
+        script.wait(40)
+        script.read(FLUSHED).read(counter("MALFORMED"))
+        script.reg(FLUSHED, 0).reg(counter("MALFORMED"), 0)
+    script.read(bx.REG_ROUNDS)
+    plan = te.Plan("collide_levels", script, beats)
+    return plan
+
+
+def test_levels_beside_beats(sims):
+    plan = plan_levels_beside_beats()
+    outcome = simulated(sims, plan)
+    log = outcome.log
+    ctrl_writes = [w for w in log.reg_writes if w[1] == bx.REG_CTRL]
+    steps = ctrl_writes[-len(LEVEL_STEPS):]
+    flushed = [entry[2] for entry in log.logged if entry[1] == FLUSHED]
+    malformed = [entry[2] for entry in log.logged if entry[1] == counter("MALFORMED")]
+    if len(steps) != len(LEVEL_STEPS) or len(flushed) != len(LEVEL_STEPS) \
+            or len(malformed) != len(LEVEL_STEPS):
+        outcome.fail(f"{len(steps)} CTRL writes and {len(flushed)} counter reads logged")
+    for index, ((name, _, stream_before), write) in enumerate(zip(LEVEL_STEPS, steps)):
+        at = write[0]
+        group = [beat[0] for beat in log.beats
+                 if abs(beat[0] - at) <= max(LEVEL_RUN) + 8]
+        for needed in (at - 1, at, at + 1):
+            if needed not in group:
+                outcome.fail(f"{name}: no beat in cycle {needed} beside the CTRL write in "
+                             f"cycle {at}")
+        before = sum(1 for cycle in group if cycle <= at)
+        after = len(group) - before
+        want_flushed = after if stream_before else before
+        want_malformed = before if stream_before else after
+        if index < len(flushed) and (flushed[index], malformed[index]) != (
+                want_flushed, want_malformed):
+            outcome.fail(f"{name}: CTRL written in cycle {at}, beats in cycles "
+                         f"{group[0]}..{group[-1]}; FLUSHED {flushed[index]} and MALFORMED "
+                         f"{malformed[index]}, expected {want_flushed} and {want_malformed} "
+                         f"(the write applies from the next cycle)")
+    rounds = [entry[2] for entry in log.logged if entry[1] == bx.REG_ROUNDS]
+    if rounds != [0]:
+        outcome.fail(f"ROUNDS read {rounds}, expected [0]: malformed beats open no round")
+    compared = te.evaluate(plan.name, log)
+    outcome.failures += compared.failures
+    check(outcome)
+
+
+# =============================================================================
+# Table write beside the swap request (sections 9.3, 9.5, 11.3)
+# =============================================================================
+# The first round of a stream is left open with the IDLE timeout off, so an
+# accepted swap stays pending until the round is closed by its last beats.
+# The shadow write lands on an unused row position, which no window reads.
+
+SWAP_SLOT = 5000
+SWAP_OPEN = 1600
+SWAP_CLOSE = 4000
+SWAP_TARGET = image.table_address(0, image.TAB_ROW, 2 * 31)
+SWAP_DATA = 0x0000_0123_4567_83FF
+SWAP_PLAN = [(-1, 0, 2), (0, 0, 1), (1, 0, 0)]
+PROBE_TARGET = image.table_address(0, image.TAB_ROW, 2 * 31 + 1)
+
+
+def swap_round(tag, at):
+    source = te.stream(CODE, 1, stim.SEEDS["small"], start=0)
+    return [stim.Beat(at + i, b.tdata, (b.tuser & ~0xFFFF) | tag, b.tlast)
+            for i, b in enumerate(source.beats)]
+
+
+@functools.lru_cache(maxsize=None)
+def plan_table_write_beside_swap():
+    img = te.make_image(CODE, CODE_W, CODE_C)
+    old_word = dict((a, d) for a, d, _ in img.writes)[SWAP_TARGET]
+    script = PairScript().go()
+    beats = []
+    cases = []
+    for slot, (planned, table_after, write_after) in enumerate(SWAP_PLAN):
+        base = 200 + SWAP_SLOT * slot
+        script.until(base).reset(4)
+        script.load(img)
+        script.reg(bx.REG_CFG_INGEST, INGEST_NO_IDLE).reg(bx.REG_CTRL, CTRL_ENABLE)
+        round_beats = swap_round(0x40 + slot, base + SWAP_OPEN)
+        beats += round_beats[:2]
+        script.until(base + SWAP_OPEN + 20)
+
+        # the whole table set again, with the beat counted in CRC_EXPECT
+        # unless section 11.3 puts it after the request
+        extra = [] if planned > 0 else [(SWAP_TARGET, SWAP_DATA, 0xFF)]
+        crc = image.crc_of(img.writes + extra)
+        staged = PairScript()
+        staged.stage(te.Image(img.code, img.w, img.c, img.sigma, img.writes,
+                              [(a, crc if a == bx.REG_CRC_EXPECT else v)
+                               for a, v in img.registers], crc))
+        script.lines += staged.lines
+        script.cycles += staged.cycles
+        script.table_beside_write(table_after, SWAP_TARGET, SWAP_DATA, 0xFF, write_after,
+                                  bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+        script.wait(8)
+        for addr in (bx.REG_STATUS, bx.REG_CTRL, counter("TABLE_WRITE"), counter("CRC"),
+                     counter("SWAP_REFUSE")):
+            script.read(addr)
+        script.table_read(SWAP_TARGET | ACTIVE_COPY).table_read(SWAP_TARGET)
+        script.table_write_any(PROBE_TARGET, 0x55)
+
+        # the last beats close the round and complete an accepted swap
+        beats += [stim.Beat(base + SWAP_CLOSE + i, b.tdata, b.tuser, b.tlast)
+                  for i, b in enumerate(round_beats[2:])]
+        script.until(base + SWAP_CLOSE + 40)
+        script.poll(bx.REG_CTRL, CTRL_SWAP, 0)
+        script.read(bx.REG_STATUS).read(bx.REG_IRQ_STATUS)
+        script.table_write_any(PROBE_TARGET, 0xAA)
+        cases.append(planned)
+    script.until(200 + SWAP_SLOT * len(SWAP_PLAN))
+    plan = te.Plan("collide_swap", script, beats)
+    plan.extra.update(cases=cases, old_word=old_word)
+    return plan
+
+
+def test_table_write_beside_swap(sims):
+    plan = plan_table_write_beside_swap()
+    outcome = simulated(sims, plan)
+    log = outcome.log
+    old_word = plan.extra["old_word"]
+    spans = case_spans(log, len(plan.extra["cases"]), outcome)
+    seen_offsets = set()
+    for span, planned in zip(spans, plan.extra["cases"]):
+        swaps = [w for w in writes_in(log, span, bx.REG_CTRL) if w[2] & CTRL_SWAP]
+        tested = [b for b in bursts_in(log, span, SWAP_TARGET) if len(b.beats) == 1]
+        probes = bursts_in(log, span, PROBE_TARGET)
+        opened = in_span(log.beats, span)
+        if len(swaps) != 2 or len(tested) != 1 or len(probes) != 2 or len(opened) != 4:
+            outcome.fail(f"segment at {span[0]}: {len(swaps)} swap writes, {len(tested)} "
+                         f"single target beats, {len(probes)} probe writes, {len(opened)} "
+                         f"beats; expected 2, 1, 2 and 4")
+            continue
+        swap_cycle = swaps[1][0]
+        beat_cycle, _, _ = tested[0].beats[0]
+        offset = beat_cycle - swap_cycle
+        seen_offsets.add(offset)
+        where = f"table beat in cycle {beat_cycle}, SWAP write in cycle {swap_cycle}"
+        if offset != planned:
+            outcome.fail(f"{where}: met {offset} cycles apart, planned {planned}")
+            continue
+        if not opened[1][0] < swap_cycle < opened[2][0] or not probes[0].cycle < opened[2][0]:
+            outcome.fail(f"{where}: the round was not open across the requests")
+            continue
+        after_request = (swap_cycle, span[1])
+        status, ctrl, table_write, crc_count, refuse = (
+            reads_in(log, after_request, addr)[0][2] for addr in (
+                bx.REG_STATUS, bx.REG_CTRL, counter("TABLE_WRITE"), counter("CRC"),
+                counter("SWAP_REFUSE")))
+        reads = [r for r in log.table_reads if te.inside(r["cycle"], after_request)]
+        active_word = reads[0]["data"] if reads else None
+        shadow_word = reads[1]["data"] if len(reads) > 1 else None
+        response = tested[0].resp
+        if offset < 0 and response != OKAY:
+            outcome.fail(f"{where}: beat before the request answered {response}, "
+                         f"expected OKAY")
+        if offset > 0 and response != SLVERR:
+            outcome.fail(f"{where}: beat after the request answered {response}, expected "
+                         f"SLVERR while the swap is pending")
+        if response == OKAY:
+            # the beat is in the shadow and the CRC, so the swap is accepted
+            want = dict(status=STATUS_TABLES_VALID | STATUS_SWAP_PENDING
+                        | STATUS_NOISE_PENDING, table_write=0, crc=0, refuse=0,
+                        active=SWAP_DATA, probe=SLVERR)
+        elif offset > 0:
+            # the beat is in neither, CRC_EXPECT left it out
+            want = dict(status=STATUS_TABLES_VALID | STATUS_SWAP_PENDING
+                        | STATUS_NOISE_PENDING, table_write=1, crc=0, refuse=0,
+                        active=old_word, probe=SLVERR)
+        else:
+            # same cycle answered SLVERR: nothing written, CRC_EXPECT misses
+            want = dict(status=STATUS_TABLES_VALID | STATUS_SWAP_REFUSED | (1 << 3),
+                        table_write=1, crc=1, refuse=1, shadow=old_word, probe=OKAY)
+        got = dict(status=status & STATUS_SWAP_FIELDS, table_write=table_write,
+                   crc=crc_count, refuse=refuse, active=active_word, shadow=shadow_word,
+                   probe=probes[0].resp)
+        wrong = {key: (got[key], value) for key, value in want.items() if got[key] != value}
+        if wrong:
+            outcome.fail(f"{where}, beat answered {response}: (seen, expected) "
+                         + ", ".join(f"{key} {seen_value if not isinstance(seen_value, int) else hex(seen_value)}"
+                                     f"/{hex(value)}" for key, (seen_value, value) in wrong.items()))
+        if bool(ctrl & CTRL_SWAP) != bool(want["status"] & STATUS_SWAP_PENDING):
+            outcome.fail(f"{where}: CTRL.SWAP reads {ctrl >> 3 & 1} while STATUS reads "
+                         f"{status:08x}")
+
+        # after the round closed
+        status_after = reads_in(log, span, bx.REG_STATUS)[-1][2]
+        irq_after = reads_in(log, span, bx.REG_IRQ_STATUS)[-1][2]
+        if status_after & (STATUS_SWAP_PENDING | STATUS_NOISE_PENDING):
+            outcome.fail(f"{where}: STATUS {status_after:08x} after the round closed")
+        if want["status"] & STATUS_SWAP_PENDING and not irq_after & SWAP_DONE_BIT:
+            outcome.fail(f"{where}: SWAP_DONE not set after the round closed")
+        if probes[1].resp != OKAY:
+            outcome.fail(f"{where}: shadow write after the swap completed answered "
+                         f"{probes[1].resp}, expected OKAY")
+    for needed in (-1, 0, 1):
+        if needed not in seen_offsets:
+            outcome.fail(f"no case with the table beat {needed} cycles from the SWAP write")
+    check(outcome)
+
+
+# =============================================================================
+# AXI4 read and write of one word (sections 9.3, 11.3)
+# =============================================================================
+
+ORDER_WORD = image.table_address(0, image.TAB_ROW, 4)
+ORDER_OLD = 0x1111_2222_3333_4444
+ORDER_DATA = 0xAAAA_BBBB_CCCC_DDDD
+ORDER_STROBE = 0x3C
+ORDER_PLAN = range(-3, 4)
+
+
+@functools.lru_cache(maxsize=None)
+def plan_table_read_beside_write():
+    script = PairScript()
+    for step in ORDER_PLAN:
+        script.reset(4)
+        script.table_write(ORDER_WORD, ORDER_OLD, 0xFF, OKAY)
+        script.table_read_beside_write(max(step, 0), ORDER_WORD, max(-step, 0), ORDER_WORD,
+                                       ORDER_DATA, ORDER_STROBE)
+        script.table_read(ORDER_WORD)
+    return te.Plan("collide_table_order", script)
+
+
+def test_table_read_beside_write(sims):
+    plan = plan_table_read_beside_write()
+    outcome = simulated(sims, plan)
+    log = outcome.log
+    new = merge(ORDER_OLD, ORDER_DATA, ORDER_STROBE)
+    met = set()
+    for span in case_spans(log, len(ORDER_PLAN), outcome):
+        writes = bursts_in(log, span, ORDER_WORD)
+        reads = [r for r in log.table_reads if te.inside(r["cycle"], span)]
+        if len(writes) != 2 or len(reads) != 2:
+            outcome.fail(f"segment at {span[0]}: {len(writes)} writes and {len(reads)} "
+                         f"reads, expected 2 and 2")
+            continue
+        beat_cycle = writes[1].beats[0][0]
+        offset = reads[0]["cycle"] - beat_cycle
+        met.add(offset)
+        if writes[1].resp != OKAY or reads[0]["resp"] != OKAY:
+            outcome.fail(f"read {offset} cycles from the write beat: responses "
+                         f"{writes[1].resp} and {reads[0]['resp']}")
+        if reads[0]["data"] not in (ORDER_OLD, new):
+            outcome.fail(f"read {offset} cycles from the write beat returned "
+                         f"{reads[0]['data']:016x}, neither {ORDER_OLD:016x} nor {new:016x}")
+        if reads[1]["data"] != new:
+            outcome.fail(f"read after both returned {reads[1]['data']:016x}, expected "
+                         f"{new:016x}")
+        te.note(f"AXI4 read {offset} cycles from the write beat of its word returned the "
+                f"{'new' if reads[0]['data'] == new else 'old'} value")
+    for needed in (-1, 0, 1):
+        if needed not in met:
+            outcome.fail(f"no read {needed} cycles from the write beat of its word")
+    check(outcome)
+
+
+# =============================================================================
+# Drain beside the beat that opens a round (sections 4.3, 5.3, 11.3)
+# =============================================================================
+# The second beat of a round confirms its tag and creates the round. A beat
+# accepted in the cycle of the CTRL write is not after the request, so from
+# that cycle on the new round is the drain point, the drain closes it and its
+# last two beats arrive late. One cycle earlier only the held beat precedes
+# the request, and the round opens after the drain point with every beat.
+
+DRAIN_ROUND = 6
+DRAIN_ROUNDS = 12
+
+
+@functools.lru_cache(maxsize=None)
+def plan_drain_beside_round(offset):
+    img = te.make_image(CODE, CODE_W, CODE_C)
+    source = te.stream(CODE, DRAIN_ROUNDS, stim.SEEDS["nominal"], 0.30)
+    confirm = source.beats[4 * DRAIN_ROUND + 1].cycle
+    script = PairScript().start(img)
+    script.until(confirm + offset).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+    script.finish()
+    plan = te.Plan(f"collide_drain_{offset + 1}", script, source.beats)
+    plan.extra.update(confirm=confirm, offset=offset)
+    return plan
+
+
+@pytest.mark.parametrize("offset", [-1, 0, 1])
+def test_drain_beside_round(sims, offset):
+    plan = plan_drain_beside_round(offset)
+    outcome = sims.run(plan, timed=True)
+    log = outcome.log
+    drains = [w for w in log.reg_writes if w[1] == bx.REG_CTRL and w[2] & CTRL_DRAIN]
+    round_beats = [b for b in log.beats if b[2] & 0xFFFF == DRAIN_ROUND]
+    if len(drains) < 1 or len(round_beats) != 4:
+        outcome.fail(f"{len(drains)} drain writes and {len(round_beats)} beats of round "
+                     f"{DRAIN_ROUND} logged")
+        check(outcome)
+        return
+    request = drains[0][0]
+    confirm = round_beats[1][0]
+    seen = request - confirm
+    if seen != offset:
+        outcome.fail(f"drain written in cycle {request}, confirming beat in cycle {confirm}: "
+                     f"{seen} cycles apart, planned {offset}")
+    created_before = confirm <= request
+    finals = [te.header(r.beats) for r in te.records_in(log, te.segments(log)[0])
+              if r.complete]
+    finals = [h for h in finals if h["final"]]
+    if not finals:
+        outcome.fail("no final window record")
+    else:
+        last_tag = finals[0]["tag"] + finals[0]["length"] - 1
+        want = DRAIN_ROUND if created_before else DRAIN_ROUND - 1
+        if last_tag != want:
+            outcome.fail(f"drain in cycle {request}, round {DRAIN_ROUND} confirmed in cycle "
+                         f"{confirm}: the final window ends at tag {last_tag}, expected "
+                         f"{want}")
+    late = outcome.last_read(counter("LATE"))
+    want_late = 2 if created_before else 0
+    if late != want_late:
+        outcome.fail(f"LATE reads {late}, expected {want_late}: the drain closes round "
+                     f"{DRAIN_ROUND} only when it was created before the request")
+    check(outcome)
