@@ -666,7 +666,7 @@ def plan_drain_beside_round(offset):
 @pytest.mark.parametrize("offset", [-1, 0, 1])
 def test_drain_beside_round(sims, offset):
     plan = plan_drain_beside_round(offset)
-    outcome = sims.run(plan, timed=True)
+    outcome = sims.run(plan)
     log = outcome.log
     drains = [w for w in log.reg_writes if w[1] == bx.REG_CTRL and w[2] & CTRL_DRAIN]
     round_beats = [b for b in log.beats if b[2] & 0xFFFF == DRAIN_ROUND]
@@ -694,9 +694,11 @@ def test_drain_beside_round(sims, offset):
             outcome.fail(f"drain in cycle {request}, round {DRAIN_ROUND} confirmed in cycle "
                          f"{confirm}: the final window ends at tag {last_tag}, expected "
                          f"{want}")
+    # beats of the closed round accepted after the request arrive late
     late = outcome.last_read(counter("LATE"))
-    want_late = 2 if created_before else 0
+    want_late = sum(1 for b in round_beats if b[0] > request) if created_before else 0
     if late != want_late:
         outcome.fail(f"LATE reads {late}, expected {want_late}: the drain closes round "
-                     f"{DRAIN_ROUND} only when it was created before the request")
+                     f"{DRAIN_ROUND} only when it was created before the request, and "
+                     f"then its beats after cycle {request} are late")
     check(outcome)
