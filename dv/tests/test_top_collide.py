@@ -702,3 +702,278 @@ def test_drain_beside_round(sims, offset):
                      f"{DRAIN_ROUND} only when it was created before the request, and "
                      f"then its beats after cycle {request} are late")
     check(outcome)
+
+
+# =============================================================================
+# CRC_CLEAR beside a table beat (sections 8.2, 9.4)
+# =============================================================================
+# Section 9.4 counts every OKAY beat since the last CRC_CLEAR, but no section
+# says whether a beat of the clear's own cycle is counted, so that case may
+# give either value, though never one that still holds the earlier beat.
+
+CRC_FIRST = image.table_address(0, image.TAB_ROW, 8)
+CRC_BEAT = image.table_address(0, image.TAB_ROW, 9)
+CRC_PLAN = [(-1, 0, 2), (0, 0, 1), (1, 0, 0)]
+
+
+@functools.lru_cache(maxsize=None)
+def plan_crc_clear_beside_table_write():
+    script = PairScript()
+    for _, table_after, write_after in CRC_PLAN:
+        script.reset(4)
+        script.table_write(CRC_FIRST, 0x0F0F_0F0F_0F0F_0F0F, 0xFF, OKAY)
+        script.table_beside_write(table_after, CRC_BEAT, 0x1234_5678_9ABC_DEF0, 0xFF,
+                                  write_after, bx.REG_CTRL, te.CTRL_CRC_CLEAR)
+        script.wait(8).read(bx.REG_CRC_VALUE)
+    return te.Plan("collide_crc_clear", script)
+
+
+def test_crc_clear_beside_table_write(sims):
+    plan = plan_crc_clear_beside_table_write()
+    outcome = simulated(sims, plan)
+    log = outcome.log
+    beat = [(CRC_BEAT, 0x1234_5678_9ABC_DEF0, 0xFF)]
+    first = [(CRC_FIRST, 0x0F0F_0F0F_0F0F_0F0F, 0xFF)]
+    met = set()
+    for span, (planned, _, _) in zip(case_spans(log, len(CRC_PLAN), outcome), CRC_PLAN):
+        tested = bursts_in(log, span, CRC_BEAT)
+        clears = writes_in(log, span, bx.REG_CTRL)
+        values = reads_in(log, span, bx.REG_CRC_VALUE)
+        if len(tested) != 1 or len(clears) != 1 or len(values) != 1:
+            outcome.fail(f"segment at {span[0]}: {len(tested)} beats, {len(clears)} clears "
+                         f"and {len(values)} CRC reads logged, expected one each")
+            continue
+        offset = tested[0].beats[0][0] - clears[0][0]
+        met.add(offset)
+        value = values[0][2]
+        where = f"table beat {offset} cycles from the CRC_CLEAR write"
+        if offset != planned:
+            outcome.fail(f"{where}, planned {planned}")
+        if tested[0].resp != OKAY:
+            outcome.fail(f"{where}: answered {tested[0].resp}, expected OKAY")
+        allowed = {-1: [image.crc_of([])], 1: [image.crc_of(beat)]}.get(
+            offset, [image.crc_of([]), image.crc_of(beat)])
+        if value not in allowed:
+            outcome.fail(f"{where}: CRC_VALUE {value:08x}, expected "
+                         + " or ".join(f"{a:08x}" for a in allowed)
+                         + f" (both beats give {image.crc_of(first + beat):08x})")
+        if offset == 0:
+            te.note(f"CRC_CLEAR and a table beat in one cycle: the beat is "
+                    f"{'kept' if value == image.crc_of(beat) else 'cleared'}")
+    for needed in (-1, 0, 1):
+        if needed not in met:
+            outcome.fail(f"no table beat {needed} cycles from the CRC_CLEAR write")
+    check(outcome)
+
+
+# =============================================================================
+# Swap request beside the start of a window (sections 5.2, 9.5, 11.3)
+# =============================================================================
+# The staged configuration differs from the active one only in C, which each
+# record carries. A request accepted before the last round of a window has
+# closed must reach that window, and one accepted after the window's record
+# has started to leave must not. Between the two the start decides, and the
+# model is then held back to the design's side of it.
+
+SWAP_OLD_C, SWAP_NEW_C = 2, 1
+START_PERIOD = 320
+START_OPEN = 1800
+START_SLOT = 4800
+START_ROUNDS = 6
+START_CAP = 4
+START_OFFSETS = [[-3, -2, -1, 0, 1, 2], [3, 4, 6, 8, 12, 16], [24, 32, 64, 128, 256, 560]]
+
+
+class HeldWindowModel(te.TopModel):
+    """Block model that holds chosen windows until enough swaps were accepted.
+
+    hold maps (stream, window) to the number of accepted swaps since reset
+    that must precede the window's start.
+    """
+
+    def __init__(self, hold, **options):
+        self.hold = hold
+        super().__init__(**options)
+
+    def _next_window(self):
+        stream = self.stream
+        needed = self.hold.get((stream.number, stream.window))
+        if needed is not None and self.table_epoch < needed:
+            return None
+        return super()._next_window()
+
+
+def held_replay(holds):
+    """replay() for te.evaluate() with the holds of each segment by its start."""
+    def replay(log, span, timed=False, **hooks):
+        model = HeldWindowModel(holds.get(span[0], {}), timed=timed, **hooks)
+        model.run(te.transactions(log, span))
+        end = span[1] if span[1] is not None else log.done["cycle"]
+        model.finish(max(model.now, end - 1))
+        return model, {}
+    return replay
+
+
+@functools.lru_cache(maxsize=None)
+def plan_swap_beside_window_start(part):
+    # a low cap keeps every record inside its slot
+    old = te.make_image(CODE, CODE_W, SWAP_OLD_C, extra=[(bx.REG_CFG_ITER, START_CAP)])
+    new = te.make_image(CODE, CODE_W, SWAP_NEW_C, extra=[(bx.REG_CFG_ITER, START_CAP)])
+    script = PairScript().go()
+    beats = []
+    for slot, offset in enumerate(START_OFFSETS[part]):
+        base = 200 + START_SLOT * slot
+        script.until(base).reset(4)
+        script.load(old).stage(new).reg(bx.REG_CTRL, CTRL_ENABLE)
+        source = te.stream(CODE, START_ROUNDS, stim.SEEDS["timing"] + slot, 0.30,
+                           start=base + START_OPEN, round_period=START_PERIOD)
+        beats += source.beats
+        close = source.beats[4 * (CODE_W - 1) + 3].cycle
+        script.until(close + offset).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+        script.until(base + START_SLOT - 100)
+        for addr in (bx.REG_CTRL, bx.REG_STATUS, bx.REG_WINDOWS):
+            script.read(addr)
+    script.until(200 + START_SLOT * len(START_OFFSETS[part]))
+    plan = te.Plan(f"collide_swap_start_{part}", script, beats)
+    plan.extra["offsets"] = START_OFFSETS[part]
+    return plan
+
+
+@pytest.mark.parametrize("part", range(len(START_OFFSETS)))
+def test_swap_beside_window_start(sims, part):
+    plan = plan_swap_beside_window_start(part)
+    outcome = simulated(sims, plan)
+    log = outcome.log
+    holds = {}
+    chosen = []
+    spans = case_spans(log, len(plan.extra["offsets"]), outcome)
+    for span, planned in zip(spans, plan.extra["offsets"]):
+        swaps = [w for w in writes_in(log, span, bx.REG_CTRL) if w[2] & CTRL_SWAP]
+        stream_beats = in_span(log.beats, span)
+        records = [r for r in te.records_in(log, span) if r.complete]
+        if len(swaps) != 2 or len(stream_beats) != 4 * START_ROUNDS or len(records) < 2:
+            outcome.fail(f"segment at {span[0]}: {len(swaps)} swap writes, "
+                         f"{len(stream_beats)} beats and {len(records)} records, expected 2, "
+                         f"{4 * START_ROUNDS} and at least 2")
+            continue
+        request = swaps[1][0]
+        closes = {b[2] & 0xFFFF: b[0] for b in stream_beats if b[3]}
+        offset = request - closes[CODE_W - 1]
+        if offset != planned:
+            outcome.fail(f"segment at {span[0]}: request {offset} cycles from the close of "
+                         f"window 0, planned {planned}")
+        uses_new = []
+        for number, record in enumerate(records):
+            h = te.header(record.beats)
+            commit = h["commit"]
+            if commit not in (SWAP_OLD_C, SWAP_NEW_C):
+                outcome.fail(f"offset {offset}: window {number} commits {commit}")
+                continue
+            new = commit == SWAP_NEW_C
+            uses_new.append(new)
+            last_close = closes.get(h["tag"] + h["length"] - 1)
+            where = (f"SWAP written {offset} cycles after the close of window 0 (cycle "
+                     f"{request}): window {number} (tags {h['tag']}.."
+                     f"{h['tag'] + h['length'] - 1}, record from cycle {record.first})")
+            if last_close is not None and request < last_close and not new:
+                outcome.fail(f"{where} used the old C, but its last round closed in cycle "
+                             f"{last_close}, after the request")
+            if request >= record.first and new:
+                outcome.fail(f"{where} used the new C, but its record had started to leave")
+        if uses_new != sorted(uses_new):
+            outcome.fail(f"offset {offset}: windows use the new C as {uses_new}, which "
+                         f"returns to the old one")
+        if uses_new and uses_new[0]:
+            holds[span[0]] = {(0, 0): 2}
+        chosen.append((offset, bool(uses_new and uses_new[0])))
+    te.note(f"{plan.name}: window 0 takes the new C at offsets "
+            f"{[o for o, new in chosen if new]}, the old at {[o for o, new in chosen if not new]}")
+
+    compared = te.evaluate(plan.name, log, replay=held_replay(holds))
+    outcome.failures += compared.failures
+    check(outcome)
+
+
+# =============================================================================
+# Drain and flush (sections 8.2, 11.2, 11.3)
+# =============================================================================
+# Two writes of CTRL cannot be accepted one cycle apart by this host, so the
+# drain meets the flush in one write, and a flush follows a pending drain.
+
+FLUSH_ROUNDS = 32
+FLUSH_CAP = 8
+
+
+@functools.lru_cache(maxsize=None)
+def plan_drain_and_flush():
+    img = te.make_image(CODE, CODE_W, CODE_C, extra=[(bx.REG_CFG_ITER, FLUSH_CAP)])
+    source = te.stream(CODE, FLUSH_ROUNDS, stim.SEEDS["faults"], 0.30)
+
+    def close(number):
+        return source.beats[4 * number + 3].cycle
+
+    script = PairScript().start(img)
+
+    # a flush while the final window of a drain decodes
+    script.until(close(6) + 100).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+    script.until(close(6) + 150).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
+    script.read(bx.REG_CTRL)
+    script.until(close(9) + 100).reg(bx.REG_CTRL, CTRL_ENABLE)
+
+    # drain and flush in one write, then a drain during the flush
+    script.until(close(19) + 100).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH | CTRL_DRAIN)
+    script.read(bx.REG_CTRL)
+    script.until(close(20) + 100).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH | CTRL_DRAIN)
+    script.read(bx.REG_CTRL)
+    script.until(close(22) + 100).reg(bx.REG_CTRL, CTRL_ENABLE)
+    script.finish()
+    return te.Plan("collide_drain_flush", script, source.beats)
+
+
+class ObservedModel(te.TopModel):
+    """Block model whose windows hold the engines until the design's record.
+
+    A window keeps the engines from its start to the first beat of the
+    design's record with the same first tag, so a flush abandons in the
+    model exactly the windows that left no record.
+    """
+
+    def __init__(self, record_starts, **options):
+        self.record_starts = record_starts
+        super().__init__(**options)
+
+    def _cycles(self, stream_number, window):
+        view = self.in_flight[1]
+        first = self.record_starts.get(view.tags[0] if view.tags else None)
+        return max(first - self.now, 0) if first is not None else 1 << 30
+
+
+def observed_replay(log, span, timed=False, **hooks):
+    starts = {te.header(r.beats)["tag"]: r.first for r in te.records_in(log, span)}
+    model = ObservedModel(starts, **hooks)
+    model.run(te.transactions(log, span))
+    end = span[1] if span[1] is not None else log.done["cycle"]
+    model.finish(max(model.now, end - 1))
+    return model, {}
+
+
+def test_drain_and_flush(sims):
+    plan = plan_drain_and_flush()
+    log, seconds, problems = sims.submit(plan).result()
+    outcome = te.evaluate(plan.name, log, replay=observed_replay)
+    outcome.sim_seconds = seconds
+    outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
+    te.note(outcome.summary())
+    ctrl = [entry[2] for entry in outcome.reads(bx.REG_CTRL)][:3]
+    if ctrl != [CTRL_ENABLE | CTRL_FLUSH] * 3:
+        outcome.fail(f"CTRL read {[hex(v) for v in ctrl]} after the flushes, expected "
+                     f"ENABLE and FLUSH without DRAIN each time")
+    finals = [te.header(r.beats) for r in te.records_in(log, te.segments(log)[0])
+              if r.complete and te.header(r.beats)["final"]]
+    if len(finals) != 1:
+        outcome.fail(f"{len(finals)} final window records, expected only that of the last "
+                     f"drain")
+    streams = sorted({view.stream for _, _, _, view, _ in outcome.matched})
+    if streams != [0, 1, 2]:
+        outcome.fail(f"records came from streams {streams}, expected 0, 1 and 2")
+    check(outcome)
