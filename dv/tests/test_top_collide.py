@@ -977,3 +977,128 @@ def test_drain_and_flush(sims):
     if streams != [0, 1, 2]:
         outcome.fail(f"records came from streams {streams}, expected 0, 1 and 2")
     check(outcome)
+
+
+# =============================================================================
+# Table writes and reads while windows decode (sections 9.1, 9.3)
+# =============================================================================
+# The engines read the active copy, so a whole shadow image written while a
+# window decodes changes no record until a swap, and the active copy takes no
+# write at all.
+
+STAGE_DURING_MIN = 16
+
+
+@functools.lru_cache(maxsize=None)
+def plan_tables_beside_windows():
+    img = te.make_image(CODE, CODE_W, CODE_C)
+    other = te.make_image(CODE, CODE_W, CODE_C, sigma=0.22)
+    source = te.stream(CODE, 12, stim.SEEDS["stats"], 0.30)
+    script = PairScript().start(img)
+    for number in (3, 7):
+        script.until(source.beats[4 * number + 3].cycle + 20)
+        for address, data, strobe in other.writes:
+            script.table(address, data ^ 0x5A5A, strobe)
+        script.table_write(image.table_address(0, image.TAB_ROW, 0, copy=1), 0x1234, 0xFF,
+                           SLVERR)
+        script.table_write(image.table_address(1, image.TAB_NOISE, 1, copy=1), 0x1000, 0xFF,
+                           SLVERR)
+        for select in (image.TAB_ROW, image.TAB_GROUP, image.TAB_LAYER):
+            script.table_read(image.table_address(number % 2, select, 0, copy=1))
+    script.finish()
+    return te.Plan("collide_tables_windows", script, source.beats)
+
+
+def test_tables_beside_windows(sims):
+    plan = plan_tables_beside_windows()
+    outcome = sims.run(plan)
+    log = outcome.log
+    closes = {b[2] & 0xFFFF: b[0] for b in log.beats if b[3]}
+    spans = []
+    for record in te.records_in(log, te.segments(log)[0]):
+        h = te.header(record.beats)
+        last = closes.get(h["tag"] + h["length"] - 1)
+        if last is not None and not h["final"]:
+            spans.append((last, record.first))
+    shadow = [cycle for burst in log.table_writes if not burst.addr & ACTIVE_COPY
+              for cycle, _, _ in burst.beats]
+    during = [cycle for cycle in shadow if any(a < cycle < b for a, b in spans)]
+    te.note(f"{len(during)} of {len(shadow)} shadow beats accepted between the close of a "
+            f"window's last round and its record")
+    if len(during) < 2 * STAGE_DURING_MIN:
+        outcome.fail(f"only {len(during)} shadow beats met a decoding window")
+    check(outcome)
+
+
+# =============================================================================
+# Flush beside a record at the output (sections 7, 11.2)
+# =============================================================================
+# A first run without the flush gives the cycle in which the first beat of
+# one record is accepted, and runs that differ only in a later flush place it
+# around that beat. The runs agree up to the flush, because the testbench's
+# backpressure does not depend on the host. From the cycle of the first beat
+# the record is being sent and must complete. One cycle earlier the record may
+# already be offered, so it leaves whole or not at all.
+
+RECORD_BP = 50
+RECORD_INDEX = 2
+RECORD_FLUSH = (-1, 0, 1, 3)
+
+
+def record_plan(flush_at=None, name="collide_record_base"):
+    img = te.make_image(CODE, CODE_W, CODE_C)
+    source = te.stream(CODE, 10, stim.SEEDS["small"], 0.30)
+    script = PairScript().start(img)
+    if flush_at is not None:
+        script.until(flush_at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
+    script.end_stream().wait(te.BOUND)
+    return te.Plan(name, script, source.beats, bp=RECORD_BP)
+
+
+@functools.lru_cache(maxsize=None)
+def plan_flush_beside_record():
+    return record_plan()
+
+
+def test_flush_beside_record(sims):
+    base = sims.run(plan_flush_beside_record())
+    log = base.log
+    records = te.records_in(log, te.segments(log)[0])
+    if len(records) <= RECORD_INDEX or not all(r.complete for r in records):
+        base.fail(f"the run without a flush left {len(records)} records")
+        check(base)
+    target = records[RECORD_INDEX]
+    first = target.first - log.go
+
+    # one run a flush cycle, all at once
+    plans = {offset: record_plan(first + offset, f"collide_record_flush_{offset + 1}")
+             for offset in RECORD_FLUSH}
+    for plan in plans.values():
+        sims.submit(plan)
+    outcome = base
+    for offset, plan in plans.items():
+        run = simulated(sims, plan)
+        outcome.failures += run.failures
+        flushes = [w for w in run.log.reg_writes if w[1] == bx.REG_CTRL and w[2] & CTRL_FLUSH]
+        if not flushes:
+            outcome.fail(f"{plan.name}: no flush logged")
+            continue
+        seen = flushes[0][0] - target.first
+        got = te.records_in(run.log, te.segments(run.log)[0])
+        where = (f"{plan.name}: FLUSH written {seen} cycles from the first beat of record "
+                 f"{RECORD_INDEX} (cycle {target.first})")
+        if seen != offset:
+            outcome.fail(f"{where}, planned {offset}")
+        if [r.beats for r in got[:RECORD_INDEX]] != [r.beats for r in records[:RECORD_INDEX]]:
+            outcome.fail(f"{where}: the records before it differ from the run without a flush")
+        if any(not r.complete for r in got):
+            outcome.fail(f"{where}: a record left without its last beat")
+        kept = len(got) > RECORD_INDEX
+        if kept and got[RECORD_INDEX].beats != target.beats:
+            outcome.fail(f"{where}: the record differs from the run without a flush")
+        if seen >= 0 and not kept:
+            outcome.fail(f"{where}: the record being sent was dropped")
+        if len(got) > RECORD_INDEX + 1:
+            outcome.fail(f"{where}: {len(got) - RECORD_INDEX - 1} records after it")
+        te.note(f"{where}: record {'completed' if kept else 'abandoned'}")
+    check(outcome)
