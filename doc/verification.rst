@@ -99,6 +99,14 @@ that runs them.
        worst-case latency run, each against the model, the latency bound and
        GF(2)
      - ``make test``
+   * - ``test_top_collide``
+     - requests that meet in one cycle and one cycle apart on each side: a
+       register read and write, a counter clear or W1C and its event, ENABLE
+       and FLUSH beside beats, a table beat beside SWAP and beside CRC_CLEAR,
+       an AXI4 read and write of one word, a drain beside the beat that opens
+       a round, a swap beside a window start, drain and flush in one write, a
+       flush beside a record, shadow writes while windows decode
+     - ``make test``
    * - proofs
      - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,
        every lane served once per slot, bounded waits; round order through
