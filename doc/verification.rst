@@ -105,7 +105,8 @@ that runs them.
        and FLUSH beside beats, a table beat beside SWAP and beside CRC_CLEAR,
        an AXI4 read and write of one word, a drain beside the beat that opens
        a round, a swap beside a window start, drain and flush in one write, a
-       flush beside a record, shadow writes while windows decode
+       flush beside a record, shadow writes while windows decode, a round
+       token beside the beat that needs it
      - ``make test``
    * - proofs
      - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,

@@ -1102,3 +1102,70 @@ def test_flush_beside_record(sims):
             outcome.fail(f"{where}: {len(got) - RECORD_INDEX - 1} records after it")
         te.note(f"{where}: record {'completed' if kept else 'abandoned'}")
     check(outcome)
+
+
+# =============================================================================
+# Round token beside the beat that needs it (sections 4.2, 4.3)
+# =============================================================================
+# With a bucket of one token the first round empties it, and the next round
+# can open only from the token gained at s + INTERVAL, s being the first
+# cycle of the stream, which is the cycle after the ENABLE write. A refused
+# advance drops both beats as CORRUPT_TAG and leaves the first round open.
+
+TOKEN_INTERVAL = 64
+TOKEN_SLOT = 2400
+TOKEN_OPEN = 1500
+TOKEN_OFFSETS = (-1, 0, 1)
+
+
+@functools.lru_cache(maxsize=None)
+def plan_token_beside_beat():
+    img = te.make_image(CODE, CODE_W, CODE_C)
+    source = te.stream(CODE, 2, stim.SEEDS["small"], 0.30)
+    script = PairScript().go()
+    beats = []
+    for slot, offset in enumerate(TOKEN_OFFSETS):
+        base = 200 + TOKEN_SLOT * slot
+        script.until(base).reset(4)
+        script.load(img).reg(bx.REG_CFG_RATE, TOKEN_INTERVAL | (1 << 16))
+        script.until(base + TOKEN_OPEN).reg(bx.REG_CTRL, CTRL_ENABLE)
+        start = base + TOKEN_OPEN + 1
+        when = [start + 2, start + 3, start + TOKEN_INTERVAL - 3,
+                start + TOKEN_INTERVAL + offset]
+        for at, beat in zip(when, [b for b in source.beats if b.tuser >> 16 & 3 == 0]):
+            beats.append(stim.Beat(at, beat.tdata, beat.tuser, 0))
+        script.until(start + TOKEN_INTERVAL + 40)
+        script.read(counter("CORRUPT_TAG")).read(bx.REG_ROUNDS).read(bx.REG_STATUS)
+    script.until(200 + TOKEN_SLOT * len(TOKEN_OFFSETS))
+    return te.Plan("collide_token", script, beats)
+
+
+def test_token_beside_beat(sims):
+    plan = plan_token_beside_beat()
+    outcome = simulated(sims, plan)
+    log = outcome.log
+    met = set()
+    for span, planned in zip(case_spans(log, len(TOKEN_OFFSETS), outcome), TOKEN_OFFSETS):
+        enables = [w for w in writes_in(log, span, bx.REG_CTRL) if w[2] == CTRL_ENABLE]
+        stream_beats = in_span(log.beats, span)
+        corrupt = reads_in(log, span, counter("CORRUPT_TAG"))
+        if len(enables) != 1 or len(stream_beats) != 4 or not corrupt:
+            outcome.fail(f"segment at {span[0]}: {len(enables)} ENABLE writes, "
+                         f"{len(stream_beats)} beats, {len(corrupt)} counter reads")
+            continue
+        start = enables[0][0] + 1
+        offset = stream_beats[3][0] - (start + TOKEN_INTERVAL)
+        met.add(offset)
+        where = (f"stream from cycle {start}, round 1 confirmed in cycle "
+                 f"{stream_beats[3][0]} ({offset} from the token at s + INTERVAL)")
+        if offset != planned:
+            outcome.fail(f"{where}, planned {planned}")
+        want = 2 if offset < 0 else 0
+        if corrupt[0][2] != want:
+            outcome.fail(f"{where}: CORRUPT_TAG {corrupt[0][2]}, expected {want}")
+    for needed in TOKEN_OFFSETS:
+        if needed not in met:
+            outcome.fail(f"no case with round 1 confirmed {needed} cycles from the token")
+    compared = te.evaluate(plan.name, log)
+    outcome.failures += compared.failures
+    check(outcome)
