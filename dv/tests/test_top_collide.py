@@ -1169,3 +1169,65 @@ def test_token_beside_beat(sims):
     compared = te.evaluate(plan.name, log)
     outcome.failures += compared.failures
     check(outcome)
+
+
+# =============================================================================
+# IDLE timeout beside a beat (section 4.4)
+# =============================================================================
+# The open round closes at the end of cycle c + IDLE for the last beat
+# accepted in cycle c, so a beat of that round in cycle c + IDLE is still
+# accepted and one a cycle later is late.
+
+IDLE_CYCLES = 50
+IDLE_SLOT = 2000
+IDLE_OPEN = 1500
+IDLE_OFFSETS = (-1, 0, 1)
+
+
+@functools.lru_cache(maxsize=None)
+def plan_idle_beside_beat():
+    img = te.make_image(CODE, CODE_W, CODE_C)
+    source = te.stream(CODE, 1, stim.SEEDS["small"], 0.30)
+    script = PairScript().go()
+    beats = []
+    for slot, offset in enumerate(IDLE_OFFSETS):
+        base = 200 + IDLE_SLOT * slot
+        script.until(base).reset(4)
+        script.load(img).reg(bx.REG_CFG_INGEST, 8 | (3 << 4) | (IDLE_CYCLES << 8))
+        script.reg(bx.REG_CTRL, CTRL_ENABLE)
+        last = base + IDLE_OPEN + 1
+        when = [last - 1, last, last + IDLE_CYCLES + offset]
+        beats += [stim.Beat(at, b.tdata, b.tuser, 0) for at, b in zip(when, source.beats)]
+        script.until(last + IDLE_CYCLES + 40)
+        script.read(counter("LATE")).read(bx.REG_ROUNDS)
+    script.until(200 + IDLE_SLOT * len(IDLE_OFFSETS))
+    return te.Plan("collide_idle", script, beats)
+
+
+def test_idle_beside_beat(sims):
+    plan = plan_idle_beside_beat()
+    outcome = simulated(sims, plan)
+    log = outcome.log
+    met = set()
+    for span, planned in zip(case_spans(log, len(IDLE_OFFSETS), outcome), IDLE_OFFSETS):
+        stream_beats = in_span(log.beats, span)
+        late = reads_in(log, span, counter("LATE"))
+        if len(stream_beats) != 3 or not late:
+            outcome.fail(f"segment at {span[0]}: {len(stream_beats)} beats and {len(late)} "
+                         f"LATE reads, expected 3 and 1")
+            continue
+        offset = stream_beats[2][0] - (stream_beats[1][0] + IDLE_CYCLES)
+        met.add(offset)
+        where = (f"beat in cycle {stream_beats[2][0]}, {offset} cycles from the end of the "
+                 f"IDLE count after the beat in cycle {stream_beats[1][0]}")
+        if offset != planned:
+            outcome.fail(f"{where}, planned {planned}")
+        want = 1 if offset > 0 else 0
+        if late[0][2] != want:
+            outcome.fail(f"{where}: LATE {late[0][2]}, expected {want}")
+    for needed in IDLE_OFFSETS:
+        if needed not in met:
+            outcome.fail(f"no beat {needed} cycles from the end of the IDLE count")
+    compared = te.evaluate(plan.name, log)
+    outcome.failures += compared.failures
+    check(outcome)
