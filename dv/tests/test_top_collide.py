@@ -1231,3 +1231,86 @@ def test_idle_beside_beat(sims):
     compared = te.evaluate(plan.name, log)
     outcome.failures += compared.failures
     check(outcome)
+
+
+# =============================================================================
+# Swap while a drain is pending (sections 5.3, 9.5, 11.3)
+# =============================================================================
+# Rounds arrive faster than the windows decode, so several windows are left
+# when the drain is requested. The swap requested next must fall between two
+# windows of the drain, and every round must still be committed exactly once.
+
+PENDING_PERIOD = 100
+PENDING_ROUNDS = 12
+PENDING_RATE = 64 | (15 << 16)
+PENDING_OLD = (CODE_C, 8)
+PENDING_NEW = (1, 2)
+
+
+@functools.lru_cache(maxsize=None)
+def plan_swap_while_draining():
+    old_c, old_cap = PENDING_OLD
+    new_c, new_cap = PENDING_NEW
+    old = te.make_image(CODE, CODE_W, old_c, extra=[(bx.REG_CFG_ITER, old_cap)])
+    new = te.make_image(CODE, CODE_W, new_c, extra=[(bx.REG_CFG_ITER, new_cap)])
+    source = te.stream(CODE, PENDING_ROUNDS, stim.SEEDS["nominal"], 0.30,
+                       round_period=PENDING_PERIOD)
+    script = PairScript().load(old).stage(new)
+    script.reg(bx.REG_CFG_RATE, PENDING_RATE).reg(bx.REG_CTRL, CTRL_ENABLE).go()
+    last = source.beats[-1].cycle
+    script.until(last + 5).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+    script.until(last + 40).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.read(bx.REG_CTRL)
+    script.poll(bx.REG_CTRL, CTRL_DRAIN | CTRL_SWAP, 0)
+    script.finish()
+    return te.Plan("collide_swap_draining", script, source.beats)
+
+
+def test_swap_while_draining(sims):
+    plan = plan_swap_while_draining()
+    log, seconds, problems = sims.submit(plan).result()
+    outcome = te.evaluate(plan.name, log, replay=observed_replay)
+    outcome.sim_seconds = seconds
+    outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
+    te.note(outcome.summary())
+    writes = [w for w in log.reg_writes if w[1] == bx.REG_CTRL]
+    drain = next((w[0] for w in writes if w[2] & CTRL_DRAIN), None)
+    swap = [w[0] for w in writes if w[2] & CTRL_SWAP][-1]
+    records = [r for r in te.records_in(log, te.segments(log)[0]) if r.complete]
+    heads = [te.header(r.beats) for r in records]
+    pending = [entry[2] for entry in outcome.reads(bx.REG_CTRL)][:1]
+    if pending != [CTRL_ENABLE | CTRL_DRAIN | CTRL_SWAP]:
+        outcome.fail(f"CTRL read {pending} after the swap request, expected the drain and "
+                     f"the swap pending")
+
+    # windows of the drain: those whose record leaves after the request
+    draining = [(r, h) for r, h in zip(records, heads) if r.last > drain]
+    ordinary = [(r, h) for r, h in draining if not h["final"]]
+    if len(ordinary) < 2:
+        outcome.fail(f"{len(ordinary)} ordinary windows left at the drain request, the case "
+                     f"needs two")
+    uses_new = []
+    for record, h in draining:
+        new = h["iter_x"] <= PENDING_NEW[1] and h["iter_z"] <= PENDING_NEW[1] and (
+            h["final"] or h["commit"] == PENDING_NEW[0])
+        old = h["final"] or h["commit"] == PENDING_OLD[0]
+        if record.first <= swap and not old:
+            outcome.fail(f"window {h['window']} left from cycle {record.first}, before the "
+                         f"swap request in cycle {swap}, but commits {h['commit']}")
+        uses_new.append(new and not (record.first <= swap))
+    if True not in uses_new:
+        outcome.fail("no window of the drain ran with the swapped configuration")
+    elif uses_new != sorted(uses_new):
+        outcome.fail(f"windows of the drain use the new configuration as {uses_new}")
+
+    # every round up to the drain point committed once, in order
+    first_tag = 0
+    for h in heads:
+        if h["tag"] != first_tag:
+            outcome.fail(f"window {h['window']} starts at tag {h['tag']}, expected {first_tag}")
+        first_tag = h["tag"] + h["commit"]
+    if first_tag != PENDING_ROUNDS or not heads or not heads[-1]["final"]:
+        outcome.fail(f"the windows commit up to tag {first_tag} and end "
+                     f"{'with' if heads and heads[-1]['final'] else 'without'} a final window, "
+                     f"expected every one of the {PENDING_ROUNDS} rounds and a final window")
+    check(outcome)
