@@ -106,7 +106,8 @@ that runs them.
        an AXI4 read and write of one word, a drain beside the beat that opens
        a round, a swap beside a window start, drain and flush in one write, a
        flush beside a record, shadow writes while windows decode, a round
-       token beside the beat that needs it
+       token and the IDLE timeout beside a beat, a swap while a drain is
+       pending
      - ``make test``
    * - proofs
      - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,

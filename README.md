@@ -176,4 +176,5 @@ CI runs both and reports them.
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
+| Outcomes where requests meet | Section 11.3 leaves some outcomes open, so `test_top_collide` checks only that each is consistent and reports the design's choice. These are a table beat in the cycle of the SWAP write (accepted), a table beat in the cycle of a CRC_CLEAR write (cleared), DRAIN and FLUSH in one write (whether the DRAIN bit is set), a swap requested between the close of a window's last round and its start (taken by the window up to 16 cycles after the close, not from 24), and a flush just before a record's first beat (the record completes). The cycle in which a dropped beat is counted is not given, so the counter and IRQ_STATUS tests take it from register reads. A LATENCY_MAX write beside a latency update has no rule and no test. |
 | Not run to the end | `make soak` stopped at its former 30-minute wall-clock limit at about cycle 245,000 of 1,561,209 (51 windows, all equal to the model, latency 3,777 to 3,780). The limit now grows with the cycle watchdog, and a full soak takes about 3.5 hours on a loaded machine. The RTL match of `make quality` covered 550 of its 1,000 engine windows. |
