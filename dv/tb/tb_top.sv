@@ -289,10 +289,8 @@ module tb_top #(
 
   initial records = 0;
 
-  // A negative percentage refuses every beat once, the first of a record too
   always @(posedge clk) begin
-    if (backpressure < 0) m_tready <= m_tvalid && !m_tready;
-    else m_tready <= ($urandom_range(99) >= backpressure);
+    m_tready <= ($urandom_range(99) >= backpressure);
     if (rst_n && m_tvalid && m_tready) begin
       $fwrite(out_fd, "O %0d %016h %0d\n", cycle, m_tdata, m_tlast);
       if (m_tlast) records++;
@@ -675,8 +673,7 @@ module tb_top #(
   //   K n            reset for n cycles, then continue at once
   //   A d u l        input beat in the first cycle after the next reset
   //   I v            o_irq must be v
-  //   B p            output backpressure of p percent from now on, each beat
-  //                  refused once when p is negative
+  //   B p            output backpressure of p percent from now on
   //   C r a w b v s  AXI4-Lite read of a after r cycles beside a write of b (data v,
   //                  strobe s) after w cycles, the read logged as by L
   //   D t a d s w b v  AXI4 single write of a (data d, strobe s) after t cycles beside

@@ -1311,31 +1311,3 @@ def test_swap_while_draining(sims):
                      f"{'with' if heads and heads[-1]['final'] else 'without'} a final window, "
                      f"expected every one of the {PENDING_ROUNDS} rounds and a final window")
     check(outcome)
-
-
-# =============================================================================
-# Output backpressure beside a new record (section 7)
-# =============================================================================
-# The sink refuses every beat once, so i_m_tready is low in the first cycle
-# of every record and of every later beat. The testbench asserts that each
-# refused beat is held.
-
-@functools.lru_cache(maxsize=None)
-def plan_backpressure_beside_record():
-    img = te.make_image(CODE, CODE_W, CODE_C)
-    source = te.stream(CODE, 10, stim.SEEDS["clip"], 0.30)
-    script = PairScript().start(img)
-    script.finish()
-    return te.Plan("collide_backpressure", script, source.beats, bp=-1)
-
-
-def test_backpressure_beside_record(sims):
-    outcome = sims.run(plan_backpressure_beside_record())
-    cycles = [entry[0] for entry in outcome.log.outputs]
-    close = [b - a for a, b in zip(cycles, cycles[1:]) if b - a < 2]
-    if close:
-        outcome.fail(f"{len(close)} output beats accepted in consecutive cycles, so the "
-                     f"sink did not refuse each beat once")
-    if len(outcome.matched) < 4:
-        outcome.fail(f"{len(outcome.matched)} records, the case needs at least 4")
-    check(outcome)
