@@ -81,19 +81,20 @@ tracking) are not.
 
 ## Use
 
-The test command is `make lint elab formal test mutants`, which `.ci/run`
-runs after installing NumPy, SciPy, galois, numba, pytest and pytest-xdist
-with pip. `make formal` runs beside the other targets, every target runs even
-after a failure, and the time and exit status of each are kept in
-`build/ci_times.txt`. Verilator, slang, Yosys and SymbiYosys come with the
-machine. `JOBS`, `TOL_BUILD_JOBS` and `TOL_HEAVY_BUILDS` set the parallel
-tests, the compile jobs of one Verilator build and the large builds at once.
-Each testbench is built once per source digest and shared by the tests.
+The test command is `make lint elab formal test coverage mutants
+TOL_COVERAGE=1`, which `.ci/run` runs after installing NumPy, SciPy, galois,
+numba, pytest and pytest-xdist with pip. The suite runs once with coverage
+builds, and `make coverage` reports the data of that run. `make formal` runs
+beside the other targets, every target runs even after a failure, and the
+time and exit status of each are kept in `build/ci_times.txt`. Verilator,
+slang, Yosys and SymbiYosys come with the machine. `JOBS`, `TOL_BUILD_JOBS`
+and `TOL_HEAVY_BUILDS` set the parallel tests, the compile jobs of one
+Verilator build and the large builds at once. Each testbench is built once per
+source digest and shared by the tests.
 
-The following targets run outside CI: `make coverage` (`TOL_COVERAGE=1` for
-`make test` collects the data), `make model` (Murphi models, Debian package
-`rumur`), `make quality`, `make soak` (the 2,000-round throughput run),
-`make synth` (Yosys, OpenROAD and OpenSTA with the ASAP7 platform of the
+The following targets run outside CI: `make model` (Murphi models, Debian
+package `rumur`), `make quality`, `make soak` (the 2,000-round throughput
+run), `make synth` (Yosys, OpenROAD and OpenSTA with the ASAP7 platform of the
 OpenROAD flow in `$FLOW_HOME`), `make pnr` (the OpenROAD flow, unit by unit)
 and `make gate` (the gate-level run of `tol_top` in Icarus).
 
