@@ -11,6 +11,10 @@ with the same digest, from any test file, prefix or pytest worker, takes the
 binary already there, and concurrent requests for one digest wait on a lock
 while the first one builds. The binary is then linked into
 build/<prefix>/<build_name>, where the tests have always found it.
+
+The C++ of every build is compiled through ccache, with its cache in
+build/ccache, when ccache is on the path (TOL_CCACHE=0 turns it off). A build
+without it says so in its log.
 """
 
 import contextlib
@@ -33,10 +37,14 @@ PREFIX = os.environ.get("TOL_BUILD_PREFIX", "")
 
 # The generated code is compiled at -O1, not Verilator's -Os: -Os takes five
 # times as long on the multi-megabyte functions of tb_engine and tb_top.
+# Every generated file is compiled on its own (--output-groups 0), because
+# Verilator's default joins them into one file per build job. The joined files
+# change with the job count and with any change to the design, so ccache could
+# reuse none of them, and the largest one held up the whole build.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall",
     "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-    "-O2", "--threads", "1", "-MAKEFLAGS", "OPT_FAST=-O1",
+    "-O2", "--threads", "1", "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 
 # Options that change how a build runs, not what it builds
@@ -56,6 +64,10 @@ HEAVY_TOPS = {"tb_top", "tb_engine"}
 COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
+
+# Compiler cache, shared by every build of this build folder
+CCACHE_DIR = BUILD / "ccache"
+CCACHE_SIZE = "20G"
 
 
 def out_dir(build_name):
@@ -145,13 +157,13 @@ def _build_key(options, sources):
     return digest.hexdigest()[:20]
 
 
-def _read_files(entry, top, sources):
+def _read_files(obj, top, sources):
     """Files Verilator read beyond the listed sources, found in the include folders."""
     listed = {Path(s).resolve() for s in sources}
-    depend = entry / "obj" / f"V{top}__ver.d"
+    depend = obj / f"V{top}__ver.d"
     found = {}
     for word in depend.read_text().split():
-        path = Path(word.rstrip(":")).resolve() if word.rstrip(":") else None
+        path = (obj / word.rstrip(":")).resolve() if word.rstrip(":") else None
         if path is None or path in listed or not path.is_file():
             continue
         if any(folder.resolve() == path.parent for folder in INCLUDE_DIRS):
@@ -189,6 +201,70 @@ def _heavy_slot(top):
                 handle.close()
             return
         time.sleep(2)
+
+
+def _ccache_used():
+    return os.environ.get("TOL_CCACHE", "1") != "0" and shutil.which("ccache") is not None
+
+
+def _cached_marker(top):
+    return CACHE / f"{top}-{'coverage' if COVERAGE else 'plain'}.cached"
+
+
+@contextlib.contextmanager
+def _first_build(top):
+    """Hold other builds of top back until one of them is in the compiler cache.
+
+    Builds of one testbench with other parameters or from a mutant's copy share
+    most of their generated files, and two cold builds at once would both
+    compile all of them.
+    """
+    if not _ccache_used() or _cached_marker(top).is_file():
+        yield
+        return
+    with open(_cached_marker(top).with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if _cached_marker(top).is_file():
+            fcntl.flock(lock, fcntl.LOCK_UN)
+        yield
+
+
+def _link_sources(obj, sources):
+    """Link rtl and tb into obj; return the sources named through the links.
+
+    Verilator runs in obj, so its code names rtl/tol_x.sv for every copy of
+    rtl/. The assertion messages of the generated C++ hold these names, and
+    with absolute paths no file of a mutant's build would match the cache.
+    """
+    links = {"rtl": RTL, "tb": TB.resolve()}
+    for name, folder in links.items():
+        (obj / name).symlink_to(folder, target_is_directory=True)
+    named = []
+    for source in sources:
+        path = Path(os.path.abspath(source))
+        for name, folder in links.items():
+            if folder in path.parents:
+                named.append(f"{name}/{path.relative_to(folder).as_posix()}")
+                break
+        else:
+            named.append(str(path))
+    return named
+
+
+def _compile_env(log):
+    """Environment of the C++ compile: ccache when found, otherwise a note in the log."""
+    env = {**os.environ}
+    if _ccache_used():
+        env.pop("CCACHE_DISABLE", None)
+        env.update({"OBJCACHE": "ccache", "CCACHE_DIR": str(CCACHE_DIR),
+                    "CCACHE_MAXSIZE": CCACHE_SIZE})
+        log.write(f"compiling through ccache, cache {CCACHE_DIR}\n")
+    else:
+        env.update({"OBJCACHE": "", "CCACHE_DISABLE": "1"})
+        reason = "off (TOL_CCACHE=0)" if shutil.which("ccache") else "not found"
+        log.write(f"ccache {reason}, compiling without it\n")
+    log.flush()
+    return env
 
 
 def _install(binary, target):
@@ -230,14 +306,20 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
         if not done.is_file() or not _current(json.loads(done.read_text())["read"]):
             if entry.exists():
                 shutil.rmtree(entry)
-            entry.mkdir(parents=True)
-            cmd = ["verilator", *options, "-Mdir", str(entry / "obj"),
-                   "-o", str(entry / top), f"-I{RTL}", f"-I{TB}", *sources]
+            obj = entry / "obj"
+            obj.mkdir(parents=True)
+
+            # coverage points name their file, so a coverage build keeps its paths
+            if COVERAGE:
+                named = [*sources, f"-I{RTL}", f"-I{TB}"]
+            else:
+                named = [*_link_sources(obj, sources), "-Irtl", "-Itb"]
+            cmd = ["verilator", *options, "-Mdir", ".", "-o", str(entry / top), *named]
             log = entry / "build.log"
-            with _heavy_slot(top), open(log, "w") as handle:
+            with _first_build(top), _heavy_slot(top), open(log, "w") as handle:
+                env = _compile_env(handle)
                 result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT,
-                                        cwd=entry,
-                                        env={**os.environ, "CCACHE_DISABLE": "1"})
+                                        cwd=obj, env=env)
             if result.returncode != 0:
                 text = log.read_text()
                 failed = entry.with_name(entry.name + ".failed.log")
@@ -246,8 +328,9 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
                 raise RuntimeError(f"verilator build of {top} failed, see {failed}:\n"
                                    + text[-4000:])
             # the objects are not needed again, the binary and its log are kept
-            read = _read_files(entry, top, sources)
-            shutil.rmtree(entry / "obj")
+            read = _read_files(obj, top, sources)
+            shutil.rmtree(obj)
+            _cached_marker(top).touch()
             done.write_text(json.dumps({"top": top, "build_name": build_name, "cmd": cmd,
                                         "read": read}, indent=1))
 
