@@ -14,6 +14,9 @@ build needs about a gigabyte, and a free worker meanwhile takes the next
 light row. Testbenches are
 built through dv/tests/vsim.py, so a testbench whose sources the mutant does
 not touch is built once and shared by every mutant and by a plain make test.
+The rows of one test file wait for the first of them to finish, which
+compiles its testbenches into the compiler cache, so the later builds
+compile only the files that their mutant changed.
 A mutant is killed when its test fails. A mutant whose file does not
 elaborate in slang, or whose copy does not build, or whose line is no longer
 in the file, is reported as such and is no kill; such a row leaves the table.
@@ -107,6 +110,11 @@ def heavy(row):
     return any(name.startswith(HEAVY_TESTS) for name in row["test"].split("+"))
 
 
+def group(row):
+    """The test files of a row, whose builds share the compiler cache."""
+    return frozenset(name.split("::")[0] for name in row["test"].split("+"))
+
+
 def weight(row):
     """Whole test files and several cases run longest, so they start first."""
     tests = row["test"].split("+")
@@ -155,15 +163,33 @@ def main():
     condition = threading.Condition()
     running = [0]
 
+    # The first row of each group leads and starts ahead of the others,
+    # which wait until it ends.
+    leaders = {}
+    for row in heavy_rows + light_rows:
+        leaders.setdefault(group(row), row["id"])
+    pending = set(leaders.values())
+
+    def ready_row(rows):
+        ready = [index for index, row in enumerate(rows)
+                 if row["id"] in pending or leaders[group(row)] not in pending]
+        if not ready:
+            return None
+        first = [index for index in ready if rows[index]["id"] in pending]
+        return rows.pop((first or ready)[0])
+
     def next_row():
         with condition:
             while True:
                 if heavy_rows and running[0] < heavy_limit:
-                    running[0] += 1
-                    return heavy_rows.pop(0), True
-                if light_rows:
-                    return light_rows.pop(0), False
-                if not heavy_rows:
+                    row = ready_row(heavy_rows)
+                    if row is not None:
+                        running[0] += 1
+                        return row, True
+                row = ready_row(light_rows)
+                if row is not None:
+                    return row, False
+                if not heavy_rows and not light_rows:
                     return None, False
                 condition.wait()
 
@@ -177,10 +203,11 @@ def main():
             except Exception as error:  # a crash of the runner is no kill
                 outcomes[row["id"]] = (f"runner error: {error}", 0.0)
             finally:
-                if is_heavy:
-                    with condition:
+                with condition:
+                    if is_heavy:
                         running[0] -= 1
-                        condition.notify_all()
+                    pending.discard(row["id"])
+                    condition.notify_all()
 
     threads = [threading.Thread(target=worker) for _ in range(max(1, args.jobs))]
     for thread in threads:
