@@ -519,6 +519,19 @@ free worker meanwhile takes the longest light row, so the light rows fill the
 cores the heavy builds leave. A mutant shares every testbench whose sources
 it leaves unchanged, and it is killed only when pytest reports a failed test.
 
+The C++ of every build is compiled through ccache, with its cache in
+``build/ccache``. ``.ci/run`` installs ccache when it is missing and says so
+when it cannot, and a build without it notes that in its log. Verilator runs
+in the build's object folder, where ``rtl`` and ``tb`` are links to the source
+folders, so the generated code names its sources alike for every copy of
+``rtl/``. A coverage build keeps absolute paths, because its points name their
+files. Every generated file is compiled on its own (``--output-groups 0``), so
+a mutant's build compiles only the files that its changed line alters, and
+``tb_engine`` with ``TYPE`` 1 reuses most of the build with ``TYPE`` 0. The
+first build of each testbench runs alone until its files are in the cache, and
+in ``make mutants`` the first row of each test file runs before the other rows
+of that file start.
+
 The parallel jobs are set by make variables, as the following table shows.
 
 .. list-table::

@@ -71,6 +71,9 @@ after a failure, and the time and exit status of each are kept in
 machine. `JOBS`, `TOL_BUILD_JOBS` and `TOL_HEAVY_BUILDS` set the parallel
 tests, the compile jobs of one Verilator build and the large builds at once.
 Each testbench is built once per source digest and shared by the tests.
+Its C++ is compiled through ccache, with the cache in `build/ccache`, and
+`.ci/run` installs ccache when it is missing (`TOL_CCACHE=0` builds
+without it).
 
 The following targets run outside CI: `make coverage` (`TOL_COVERAGE=1` for
 `make test` collects the data), `make model` (Murphi models, Debian package
