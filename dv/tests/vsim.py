@@ -234,7 +234,8 @@ def _link_sources(obj, sources):
 
     Verilator runs in obj, so its code names rtl/tol_x.sv for every copy of
     rtl/. The assertion messages of the generated C++ hold these names, and
-    with absolute paths no file of a mutant's build would match the cache.
+    with absolute paths about half the files of tb_top differ from one copy of
+    rtl/ to the next, so a mutant's build would miss the cache on them.
     """
     links = {"rtl": RTL, "tb": TB.resolve()}
     for name, folder in links.items():
