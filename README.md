@@ -91,6 +91,9 @@ slang, Yosys and SymbiYosys come with the machine. `JOBS`, `TOL_BUILD_JOBS`
 and `TOL_HEAVY_BUILDS` set the parallel tests, the compile jobs of one
 Verilator build and the large builds at once. Each testbench is built once per
 source digest and shared by the tests.
+Its C++ is compiled through ccache, with the cache in `build/ccache`, and
+`.ci/run` installs ccache when it is missing (`TOL_CCACHE=0` builds
+without it).
 
 The following targets run outside CI: `make model` (Murphi models, Debian
 package `rumur`), `make quality`, `make soak` (the 2,000-round throughput
