@@ -767,6 +767,40 @@ with the ASAP7 RVT cell models, ``empty.v`` and the project's models of the
 RAM macros, every flop starting at X. The testbench ``dv/tb/tb_gate.sv``
 reads the host scripts and writes the port log of ``tb_top``, so
 ``dv/tb/gate_run.py`` runs the registers-after-reset plan of ``test_top`` on
+the netlist and replays the log on the model at the lint size. The plan reads
+every register after reset, writes and reads back registers over AXI4-Lite
+with strobes and error responses, raises and clears the interrupt from beats
+dropped without a stream, and exercises the table port responses and CRC.
+
+From the first cycle out of reset the testbench requires every control
+output (stream ready and valid, ``o_m_tlast``, the AXI4-Lite and AXI4 ready,
+valid, response and last outputs, ``o_irq``) to be known in every cycle, and
+data and IDs to be known while their valid is asserted. No transfer may be
+offered in reset.
+
+The following table gives the result of ``make gate`` on the design after
+``o_axi_rresp`` was driven OKAY while RVALID is low. Before that change the
+run failed, because the response came from the unreset data of the table read
+FIFO in ``tol_csr_table``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Result
+   * - Netlist
+     - 325,977 cells, 14 ``fakeregfile_64x64`` macros
+   * - Simulated cycles, compile and run time
+     - 330 cycles, 56 s and 99 s
+   * - Comparison with the model
+     - 81 register reads, 11 register writes, 9 table writes and 2 table
+       reads, no mismatch
+   * - Control outputs unknown after reset
+     - none in the 321 cycles after reset
+
+10 Synthesis and timing
+=======================
 
 10.1 Method
 -----------
@@ -859,42 +893,3 @@ table:
 4. a combinational loop,
 5. negative setup slack at the slow corner or negative hold slack at the fast
    corner after repair, in any unit or in the stitched ``tol_top``.
-=======
-the netlist and replays the log on the model at the lint size. The plan reads
-every register after reset, writes and reads back registers over AXI4-Lite
-with strobes and error responses, raises and clears the interrupt from beats
-dropped without a stream, and exercises the table port responses and CRC.
-
-From the first cycle out of reset the testbench requires every control
-output (stream ready and valid, ``o_m_tlast``, the AXI4-Lite and AXI4 ready,
-valid, response and last outputs, ``o_irq``) to be known in every cycle, and
-data and IDs to be known while their valid is asserted. No transfer may be
-offered in reset.
-
-The following table gives the result of the gate-level run. The two steps of
-``make gate`` were run by hand, the flow's synthesis of ``tol_top`` with the
-lint-size parameters given on the command line and then ``gate_run.py`` on
-its netlist. The run fails, because ``o_axi_rresp`` comes from the unreset data of the
-table read FIFO in ``tol_csr_table`` and is unknown whenever the head of that
-FIFO has not yet been written.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 50
-
-   * - Figure
-     - Result
-   * - Netlist
-     - 320,977 cells, 14 ``fakeregfile_64x64`` macros
-   * - Simulated cycles, compile and run time
-     - 330 cycles, 56 s and 99 s
-   * - Comparison with the model
-     - 81 register reads, 11 register writes, 9 table writes and 2 table
-       reads, no mismatch
-   * - Control outputs unknown after reset
-     - ``o_axi_rresp`` in 320 of 321 cycles, every other control output
-       known
-
-
-10 Synthesis and timing
-================
