@@ -21,14 +21,7 @@ from tolmodel import stim
 def sims(request):
     """Build tb_top once and start the simulations of the selected tests."""
     binary = te.build_top()
-    module = sys.modules[__name__]
-    plans = []
-    for item in request.session.items:
-        if item.module is not module:
-            continue
-        planner = getattr(module, "plan_" + item.originalname[len("test_"):], None)
-        if planner is not None:
-            plans.append(planner())
+    plans = te.selected_plans(request, sys.modules[__name__])
     batch = te.Batch(binary, plans)
     yield batch
     batch.close()

@@ -36,16 +36,7 @@ F = stim.Fault
 def sims(request):
     """Build tb_top once and start the simulations of the selected tests."""
     binary = te.build_top()
-    module = sys.modules[__name__]
-    plans = []
-    for item in request.session.items:
-        if item.module is not module:
-            continue
-        planner = getattr(module, "plan_" + item.originalname[len("test_"):], None)
-        if planner is None or item.get_closest_marker("skipif") is not None and not LONG:
-            continue
-        params = item.callspec.params if hasattr(item, "callspec") else {}
-        plans.append(planner(**params))
+    plans = te.selected_plans(request, sys.modules[__name__], LONG)
     batch = te.Batch(binary, plans)
     yield batch
     batch.close()

@@ -79,16 +79,7 @@ class PairScript(te.Script):
 def sims(request):
     """Build tb_top once and start the simulations of the selected tests."""
     binary = te.build_top()
-    module = sys.modules[__name__]
-    plans = []
-    for item in request.session.items:
-        if item.module is not module:
-            continue
-        planner = getattr(module, "plan_" + item.originalname[len("test_"):], None)
-        if planner is None:
-            continue
-        params = item.callspec.params if hasattr(item, "callspec") else {}
-        plans.append(planner(**params))
+    plans = te.selected_plans(request, sys.modules[__name__])
     batch = te.Batch(binary, plans)
     yield batch
     batch.close()

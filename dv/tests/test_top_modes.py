@@ -46,16 +46,8 @@ def iter_config(cap=24, restarts=0, osc=0):
 def sims(request):
     """Build tb_top once and start the simulations of the selected tests."""
     binary = te.build_top_shared(BUILD)
-    module = sys.modules[__name__]
-    plans = []
-    for item in request.session.items:
-        if item.module is not module:
-            continue
-        planner = getattr(module, "plan_" + item.originalname[len("test_"):], None)
-        if planner is None or item.get_closest_marker("skipif") is not None and not LONG:
-            continue
-        params = item.callspec.params if hasattr(item, "callspec") else {}
-        plans += planner(**params)
+    plans = [plan for group in te.selected_plans(request, sys.modules[__name__], LONG)
+             for plan in group]
     batch = te.RestartBatch(binary, plans,
                            jobs=int(os.environ.get("TOL_SIM_JOBS", "2")))
     yield batch

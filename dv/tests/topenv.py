@@ -732,6 +732,23 @@ class Plan:
     max_cycles: int = None
 
 
+def selected_plans(request, module, long_runs=True):
+    """Return plan_<name>(**params) for every test of module this session runs.
+
+    A test with a skipif mark is planned only when long_runs is true.
+    """
+    plans = []
+    for item in request.session.items:
+        if item.module is not module:
+            continue
+        planner = getattr(module, "plan_" + item.originalname[len("test_"):], None)
+        if planner is None or item.get_closest_marker("skipif") is not None and not long_runs:
+            continue
+        params = item.callspec.params if hasattr(item, "callspec") else {}
+        plans.append(planner(**params))
+    return plans
+
+
 class Batch:
     """Simulations of the selected tests, run in parallel on first use.
 
