@@ -124,6 +124,7 @@ module tol_bp_engine #(
   logic                                                             fix_valid;
   tol_pkg::cand_t                                                   fix_cand;
   tol_pkg::state_src_e                                              fix_copy;
+  logic                                                             fix_keep;
   logic                                                             fix_done;
   tol_pkg::state_src_e                                              rd_source;
   logic                                                             cand_done;
@@ -244,6 +245,7 @@ module tol_bp_engine #(
       .i_fix_valid     (fix_valid),
       .i_fix_cand      (fix_cand),
       .i_fix_copy      (fix_copy),
+      .i_fix_keep      (fix_keep),
       .o_fix_done      (fix_done)
   );
 
@@ -268,6 +270,8 @@ module tol_bp_engine #(
       .i_rd_lane        (rd_lane),
       .i_rd_info        (rd_info),
       .i_rd_subset_last (rd_subset_last),
+      .i_keep_valid     (fix_keep),
+      .i_keep_cand      (fix_cand),
       .o_cnp_valid      (cnp_valid),
       .o_cnp_q          (cnp_q),
       .o_cnp_hd         (cnp_hd),
@@ -382,6 +386,7 @@ module tol_bp_engine #(
       .o_fix_valid     (fix_valid),
       .o_fix_cand      (fix_cand),
       .o_fix_copy      (fix_copy),
+      .o_fix_keep      (fix_keep),
       .i_fix_done      (fix_done)
   );
 

@@ -59,6 +59,7 @@ module tol_iterctl #(
     output logic                                         o_fix_valid,
     output tol_pkg::cand_t                               o_fix_cand,
     output tol_pkg::state_src_e                          o_fix_copy,
+    output logic                                         o_fix_keep,
     input  logic                                         i_fix_done
 );
 
@@ -272,6 +273,7 @@ module tol_iterctl #(
   tol_pkg::cand_t                      fix_cand_r;
   logic                                fix_copy_r;
   logic                                fix_valid_r;
+  logic                                fix_keep_r;
   tol_pkg::state_src_e                 source_r;
   result_t                             result_r             [2];
   logic                                done_r;
@@ -600,7 +602,9 @@ module tol_iterctl #(
   // ===========================================================================
   // State i stays in copy i mod 2 until an iteration of the same parity
   // begins. The priors state of a flooding run stays in the priors until
-  // the next restart fixes one of them.
+  // the next restart fixes one of them. When that fix comes before the
+  // priors are copied, the fixed word takes its old prior sign as its best
+  // bit and the copy passes over it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_start) begin
       best_valid_r    <= 1'b0;
@@ -612,7 +616,12 @@ module tol_iterctl #(
       prior_intact_r  <= 1'b1;
       capture_r       <= 1'b0;
       capture_src_r   <= tol_pkg::SRC_PRIOR;
+      fix_keep_r      <= 1'b0;
     end else begin
+      if ((state_r == ST_DRAIN) && !pend_r && i_pipe_idle && restart_r) begin
+        fix_keep_r <= capture_r && (capture_src_r == tol_pkg::SRC_PRIOR);
+      end
+
       if (grant) begin
         capture_r <= 1'b0;
       end else if (cancel && pend_capture_r) begin
@@ -637,6 +646,7 @@ module tol_iterctl #(
         best_captured_r <= 1'b0;
         prior_intact_r  <= 1'b1;
         capture_r       <= 1'b1;
+        fix_keep_r      <= 1'b0;
         if (dec_prior_state) begin
           capture_src_r <= tol_pkg::SRC_PRIOR;
         end else begin
@@ -721,6 +731,7 @@ module tol_iterctl #(
   assign o_fix_valid      = fix_valid_r;
   assign o_fix_cand       = fix_cand_r;
   assign o_fix_copy       = fix_copy_r ? tol_pkg::SRC_COPY1 : tol_pkg::SRC_COPY0;
+  assign o_fix_keep       = fix_keep_r;
 
   // ===========================================================================
   // Assertions

@@ -75,6 +75,7 @@ module tol_msgmem #(
     input  tol_pkg::cand_t      i_fix_cand,
     /* verilator lint_on UNUSEDSIGNAL */
     input  tol_pkg::state_src_e i_fix_copy,
+    input  logic                i_fix_keep,
     output logic                o_fix_done
 );
 
@@ -121,6 +122,7 @@ module tol_msgmem #(
   logic                                   fix_pending_r;
   tol_msgmem_pkg::bank_addr_t             fix_cand_r;
   tol_pkg::state_src_e                    fix_copy_r;
+  logic                                   fix_keep_r;
   logic                                   fix_take;
 
   assign op_valid     = i_slot_valid || port_valid || fix_pending_r;
@@ -161,6 +163,7 @@ module tol_msgmem #(
       fix_cand_r.bank <= i_fix_cand.bank;
       fix_cand_r.addr <= i_fix_cand.addr;
       fix_copy_r <= i_fix_copy;
+      fix_keep_r <= i_fix_keep;
     end
   end
 
@@ -362,10 +365,15 @@ module tol_msgmem #(
   assign fix_value  = (stage_source[STAGES] == tol_pkg::SRC_COPY1) ? bank_word[0].copy1
                                                                    : bank_word[0].copy0;
 
+  // A best state still held in the priors keeps the old prior sign here,
+  // because the fixed prior no longer shows it.
   always_comb begin
     fix_word = bank_word[0];
     fix_word.prior = fix_value[tol_pkg::LLR_W-1] ? tol_pkg::llr_t'(tol_pkg::LLR_MAX)
                                                  : tol_pkg::llr_t'(-tol_pkg::LLR_MAX);
+    if (fix_keep_r) begin
+      fix_word.best = bank_word[0].prior[tol_pkg::LLR_W-1];
+    end
   end
 
   always_comb begin

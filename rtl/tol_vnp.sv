@@ -24,6 +24,13 @@ module tol_vnp #(
     input tol_pkg::slot_info_t             i_rd_info,
     input logic                            i_rd_subset_last,
 
+    // word whose best bit was set by the last restart fix
+    input logic           i_keep_valid,
+    // the magnitude and variable of the candidate are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tol_pkg::cand_t i_keep_cand,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // to tol_cnp
     output logic                [NLANE-1:0]      o_cnp_valid,
     output tol_pkg::msg_t       [NLANE-1:0]      o_cnp_q,
@@ -113,6 +120,7 @@ module tol_vnp #(
       logic                at_cur;
       logic                at_prev;
       logic                best_sign;
+      logic                best_copy;
 
       word      = i_rd_word[l];
       copy_cur  = rd_epoch[0] ? word.copy1 : word.copy0;
@@ -142,10 +150,13 @@ module tol_vnp #(
         tol_pkg::SRC_BEST:  best_sign = word.best;
       endcase
 
+      best_copy = i_rd_info.copy_best && !(i_keep_valid && (i_rd_lane[l].bank == i_keep_cand.bank)
+          && (i_rd_lane[l].addr == i_keep_cand.addr));
+
       rd_entry[l].prior = word.prior;
       rd_entry[l].other = copy_prev;
       rd_entry[l].det   = word.det;
-      rd_entry[l].best  = (!at_cur && i_rd_info.copy_best) ? best_sign : word.best;
+      rd_entry[l].best  = (!at_cur && best_copy) ? best_sign : word.best;
       rd_entry[l].base  = i_cfg.flooding ? acc : rd_q[l];
       rd_entry[l].r_old = r_old;
       rd_entry[l].hd    = rd_l[l][tol_pkg::LLR_W-1];

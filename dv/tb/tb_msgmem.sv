@@ -135,6 +135,7 @@ module tb_msgmem;
       .i_fix_valid     (fix_valid),
       .i_fix_cand      (fix_cand),
       .i_fix_copy      (fix_copy),
+      .i_fix_keep      (1'b0),
       .o_fix_done      (fix_done)
   );
 

@@ -27,11 +27,7 @@ CASES = [
 ]
 
 # Listed known issues: the case stays in and is reported, but does not fail CI.
-KNOWN_ISSUES = {
-    "cover_flooding_prior_best": "the first decimated variable is committed with its fixed "
-    "sign when the best state is the priors state of an earlier run, one decision per window "
-    "differs from the model",
-}
+KNOWN_ISSUES = {}
 
 
 def marked(case):

@@ -63,6 +63,7 @@ module tol_iterctl_formal #(
   logic                     fix_valid;
   tol_pkg::cand_t           fix_cand;
   tol_pkg::state_src_e      fix_copy;
+  logic                     fix_keep;
 
   logic                     pend_r;
   logic [ ITER_W-1:0]       pend_iter_r;
@@ -208,6 +209,7 @@ module tol_iterctl_formal #(
       .o_fix_valid     (fix_valid),
       .o_fix_cand      (fix_cand),
       .o_fix_copy      (fix_copy),
+      .o_fix_keep      (fix_keep),
       .i_fix_done      (fix_done)
   );
 
