@@ -223,8 +223,11 @@ g is
 Because every variable with an edge is written in every iteration, state i
 stays in copy i mod 2 until iteration i+2 overwrites it. When a state becomes
 the best, the first write of every word in the next iteration copies the sign
-of the copy that holds it (or of the prior) into the best-decision bit. The
-readout takes the sign of the prior, of a copy, or the best-decision bit, as
+of the copy that holds it (or of the prior) into the best-decision bit. In
+the flooding schedule a run that ends at the decision of its first iteration
+is followed by a restart fix before that copy. The fix then writes the old
+prior sign of the fixed word into its best-decision bit, and the next
+iteration leaves that word's bit as it is. The readout takes the sign of the prior, of a copy, or the best-decision bit, as
 ``tol_iterctl`` selects (``state_src_e``).
 
 3.3 Message memory

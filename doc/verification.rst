@@ -91,8 +91,8 @@ that runs them.
      - ``make test``
    * - ``test_cover_engine``
      - engine windows with a cap of 0, with 510 iterations (the iteration
-       count saturates at 255), flooding with a cap of 1 and restarts (a
-       known issue, the best state), and group table writes with one byte
+       count saturates at 255), flooding with a cap of 1 and restarts (the
+       best state is the priors state of an earlier run), and group table writes with one byte
        strobe, each against the model
      - ``make test``
    * - ``test_cover_msgmem``

@@ -819,6 +819,10 @@ module tol_iterctl #(
   property p_fix_once;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) fix_valid_r |=> !fix_valid_r;
   endproperty
+  property p_keep_prior;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      fix_keep_r |-> (best_prior_r && (capture_src_r == tol_pkg::SRC_PRIOR));
+  endproperty
   property p_lag;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       i_iter_begin |-> (outstanding <= ITER_W'(1'b1));
@@ -883,6 +887,8 @@ module tol_iterctl #(
   assert property (p_lag);
   a_fix_once :
   assert property (p_fix_once);
+  a_keep_prior :
+  assert property (p_keep_prior);
   a_restart_drain :
   assert property (p_restart_drain);
 `endif

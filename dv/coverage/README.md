@@ -236,11 +236,14 @@ failure, `test_cover_top` 2 passed through its own `tb_top` build, and
 `test_ram` with the flagged run passed.
 
 The failed case, `cover_flooding_prior_best` (flooding, a cap of 1, three
-restarts), is a strict expected failure and a known issue. When the best
-state is the priors state of a run before the last, the design commits the
-first decimated variable of the window with the sign of its fixed prior, and
-one decision per window differs from the model (variables 0, 128 and 138 of
-the three windows, which the model commits as 0 and the design as 1).
+restarts), failed on the design of those runs. When the best state was the
+priors state of a run before the last, the restart fix changed the first
+decimated prior before the priors were copied into the best-decision bits, so
+one decision per window differed from the model (variables 0, 128 and 138 of
+the three windows, which the model commits as 0). The fix now keeps the old
+prior sign in that word's best-decision bit, and the case passes without
+coverage (`python3 -m pytest -q -p no:cacheprovider dv/tests/test_cover_engine.py`).
+Its coverage counts above were not measured again.
 
 Merged with the data of the whole-suite run, the data of these runs gives
 3,574 of 3,631 lines (98.4 %), 1,430 of 1,482 branches (96.5 %) and all 53
