@@ -12,7 +12,7 @@ cd "$(dirname "$0")/.."
 root=$(pwd)
 out=$(realpath -m "${1:-build/formal}")
 jobs=${FORMAL_JOBS:-2}
-limit=${FORMAL_TIMEOUT:-240}
+limit=${FORMAL_TIMEOUT:-900}
 export TMPDIR=/tmp
 
 # -----------------------------------------------------------------------------

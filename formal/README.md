@@ -34,7 +34,8 @@ parameters of that testbench, and are checked by `make lint`.
 `formal/faults.tsv`. It prints one line per task, with its result, the proof
 kind and the time, and exits non-zero when a proof does not end in PASS, a
 fault does not end in FAIL, a tool is missing or a task errs or times out
-(240 s per task). Two tasks run in parallel (`FORMAL_JOBS`). A task listed
+(900 s per task, because the two bounded `tol_ingest` tasks took 223 s and
+more than 240 s on a machine loaded by the rest of CI). Two tasks run in parallel (`FORMAL_JOBS`). A task listed
 in `formal/known_failures.tsv` with its assertion and reason is a proof that
 fails on a known design problem (section 7): it must end in FAIL on that
 assertion, and the run is bad when it passes or fails on another. A task named
@@ -250,7 +251,7 @@ macro, and reads no `rtl/fakeregfile_*.sv`. Its output holds after a cycle
 without a read, which the wrapper never uses. A beat leaves as an item six
 cycles after it enters the port. The counterexamples below end at step 13,
 so depth 14 holds them. Depth 15 of `ingest.rounds` did not finish within the
-task limit of 240 s, so the task stops at 14.
+task limit of 240 s that applied then, so the task stops at 14.
 
 The `ingest.rounds` counterexample had no swap, a drain request at step 2
 whose DRAIN item leaves at step 6 ahead of every round, and GAP 1, CONFIRM 1,
