@@ -190,6 +190,7 @@ def check_corners(check, reports, corners, period):
     clocks = []
     nets = None
     routed = None
+    macros = None
     for number, line in enumerate(text.splitlines(), 1):
         match = CORNER_LINE.match(line)
         if match:
@@ -211,6 +212,10 @@ def check_corners(check, reports, corners, period):
         match = re.match(r"^instances (\d+)$", line)
         if match:
             check.figure("instances after layout", int(match.group(1)))
+            continue
+        match = re.match(r"^macros (\d+)$", line)
+        if match:
+            macros = int(match.group(1))
             continue
         check.fail(f"unparsed line {number} in 6_corners.rpt: {line}")
 
@@ -239,6 +244,10 @@ def check_corners(check, reports, corners, period):
         check.figure("unrouted nets", nets[1])
         if nets[1]:
             check.fail(f"{nets[1]} unrouted nets")
+    if macros is None:
+        check.fail("no macro count in 6_corners.rpt")
+    else:
+        check.figure("macros after layout", macros)
     if routed is None:
         check.fail("no design_is_routed line in 6_corners.rpt")
     elif not routed:

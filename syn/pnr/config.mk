@@ -86,4 +86,4 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 
 # The machine is shared with other builds
-export NUM_CORES = 2
+export NUM_CORES = 3

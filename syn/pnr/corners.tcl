@@ -51,4 +51,12 @@ foreach net [[ord::get_db_block] getNets] {
 puts $summary "nets signal $signal_nets unrouted $unrouted"
 puts $summary "design_is_routed [design_is_routed]"
 puts $summary "instances [llength [get_cells *]]"
+
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    incr macros
+  }
+}
+puts $summary "macros $macros"
 close $summary
