@@ -608,9 +608,9 @@ synthesizes it to 320,977 cells, 59,728 of them flops, in 18 minutes and
 
 Two hooks of the flow feed the check. ``syn/pnr/arrays.tcl`` prints the shape
 of every elaborated array into the synthesis log, and ``syn/pnr/corners.tcl``
-writes the worst setup and hold slack of each corner, the clock period and the
-number of unrouted signal nets after the final report. ``syn/pnr/check.py``
-then fails the run on any of the following:
+writes the worst setup and hold slack of each corner, the clock period, the
+number of unrouted signal nets and the instance and macro counts after the
+final report. ``syn/pnr/check.py`` then fails the run on any of the following:
 
 1. a missing report or report section, or a line of the corner or DRC report
    that it cannot parse,
@@ -621,49 +621,106 @@ then fails the run on any of the following:
 5. an unrouted signal net or a violation left by the detailed router,
 6. negative setup or hold slack at WC or BC.
 
-The units of ``PNR_UNITS`` are ``tol_crc32``, ``tol_iterctl`` and
-``tol_ingest``, smallest first. Only ``tol_crc32`` has been laid out to the
-end. The following table gives its figures from ``make pnr``, as printed by
-the check.
+Every unit is laid out from the same settings. The core is sized for 40 %
+utilization with a placement density of 0.55, and the flow runs with three
+threads.
+
+The units of ``PNR_UNITS`` are the ones that pass, smallest first. The
+following table gives their figures from ``make pnr``, as printed by the check.
+The machine was shared with simulations and syntheses during the runs, so the
+run times are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 20 20 20
 
    * - Figure
      - ``tol_crc32``
+     - ``tol_iterctl``
+     - ``tol_decimate``
    * - Cells after synthesis
      - 1,649
-   * - Instances after layout (with tap and fill cells)
+     - 6,600
+     - 12,126
+   * - Instances after layout (with buffers, tap and fill cells)
      - 4,577
+     - 18,448
+     - 31,256
+   * - Macros
+     - 0
+     - 0
+     - 0
    * - Design area, utilization
      - 248 um2, 42 %
+     - 1,037 um2, 46 %
+     - 1,526 um2, 45 %
    * - Setup WNS and TNS at WC
      - +1,411.1 ps, 0
+     - +257.0 ps, 0
+     - +290.6 ps, 0
    * - Hold WNS and TNS at WC
      - +50.1 ps, 0
+     - +22.1 ps, 0
+     - +16.6 ps, 0
    * - Setup WNS and TNS at BC
      - +1,636.5 ps, 0
+     - +691.0 ps, 0
+     - +1,150.0 ps, 0
    * - Hold WNS and TNS at BC
      - +41.4 ps, 0
+     - +20.9 ps, 0
+     - +16.3 ps, 0
    * - Router DRC violations
+     - 0
+     - 0
      - 0
    * - Unrouted signal nets
      - 0 of 1,821
+     - 0 of 8,041
+     - 0 of 15,335
    * - Run time of the flow steps
-     - 9.1 min
+     - 12.0 min
+     - 31.3 min
+     - 42.5 min
    * - Peak memory of a step
-     - 1.35 GB
+     - 1.62 GB
+     - 2.94 GB
+     - 4.09 GB
    * - Check
      - pass
+     - pass
+     - pass
 
-``tol_iterctl`` (6,600 cells after synthesis) was stopped in the second
-iteration of detailed routing, after the first had left 951 violations. At
-global routing its setup slack was +206.7 ps and its hold slack +12.1 ps in
-the flow's metrics, and the steps until then took 11.1 minutes.
-``tol_ingest`` was not started. The layout waited an hour for a
-free slot of the machine's build limiter, and the remaining time did not
-cover them. The other units, and ``tol_top`` as a whole, have no layout.
+``tol_ingest`` does not pass. Its hold repair after clock tree synthesis stops
+at the flow's buffer limit (``RSZ-0060``) with 2,626 buffers inserted and
+-86.9 ps of hold slack left, so the flow ends before routing. A second run
+with the core sized for 55 % did not help (756 endpoints below zero, 2,567
+buffers, the same stop), so the setting was not kept. The cause is given in
+the next section. ``tol_csr`` was in detailed routing when the work stopped
+(1,431 violations at 80 % of the second pass). The other units, and
+``tol_top`` as a whole, have no layout.
+
+9.1.1 Hold repair of registered ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port delays of the SDC are taken from the ideal clock edge, while the
+unit's own flops see the propagated clock after the insertion delay of its
+tree. An input that goes straight to a flop therefore misses hold by about
+that delay, and the flow repairs it with delay buffers on the port. In
+``tol_ingest`` the insertion delay is 288 ps at WC and 195 ps at BC, its
+worst hold slack after clock tree synthesis is -242 ps at WC, and 599
+endpoints are below zero. The same repair inserted 973 buffers in
+``tol_iterctl`` and 1,010 in ``tol_decimate``, which pass with them. In
+``tol_top`` the flops that drive and receive these ports hang on the same
+balanced tree, so the buffers would not be needed there.
+
+A port delay taken from the clock at one of the unit's flops
+(``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``) follows
+the tree at each corner. Applied to the placed ``tol_ingest`` before clock
+tree synthesis, it left 174 endpoints below zero, which the flow repaired with
+203 buffers. A whole run of ``tol_ingest`` with it was started and had not
+finished routing when the work stopped. The SDC does not use it yet, because
+every unit would have to be laid out again with it.
 
 9.2 Gate level
 --------------
