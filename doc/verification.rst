@@ -696,9 +696,9 @@ at the flow's buffer limit (``RSZ-0060``) with 2,626 buffers inserted and
 -86.9 ps of hold slack left, so the flow ends before routing. A second run
 with the core sized for 55 % did not help (756 endpoints below zero, 2,567
 buffers, the same stop), so the setting was not kept. The cause is given in
-the next section. ``tol_csr`` was in detailed routing when the work stopped
-(1,431 violations at 80 % of the second pass). The other units, and
-``tol_top`` as a whole, have no layout.
+the next section. ``tol_csr`` was still in detailed routing when the work
+stopped, with 26 violations left after the fourth pass (3,863 after the
+first). The other units, and ``tol_top`` as a whole, have no layout.
 
 9.1.1 Hold repair of registered ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -718,9 +718,10 @@ A port delay taken from the clock at one of the unit's flops
 (``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``) follows
 the tree at each corner. Applied to the placed ``tol_ingest`` before clock
 tree synthesis, it left 174 endpoints below zero, which the flow repaired with
-203 buffers. A whole run of ``tol_ingest`` with it was started and had not
-finished routing when the work stopped. The SDC does not use it yet, because
-every unit would have to be laid out again with it.
+203 buffers. A whole run of ``tol_ingest`` with it passed global routing with
+no setup or hold violation, and had 2,699 violations left after the first pass
+of detailed routing when the work stopped. The SDC does not use it yet,
+because every unit would have to be laid out again with it.
 
 9.2 Gate level
 --------------

@@ -170,7 +170,7 @@ CI runs both and reports them.
 | Full-size timing of `tol_top` | `make synth` does not finish. ABC ran out of memory on `tol_msgmem` (12.3 GB, both copies), whose bank crossbars are one flat block, and `tol_msgmem_bank` alone did not finish ABC in 25 minutes. So `tol_msgmem`, `tol_bp_engine` and the stitched `tol_top` have no timing.  |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 320,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl` and `tol_decimate` pass. `tol_ingest` stops after clock tree synthesis, because its hold repair reaches the flow's buffer limit (section 9.1 of `doc/verification.rst`). `tol_csr` was still in detailed routing when the runs stopped. The other units were not run. |
+| Layout | `tol_top` is 320,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl` and `tol_decimate` pass. `tol_ingest` stops after clock tree synthesis, because its hold repair reaches the flow's buffer limit (section 9.1 of `doc/verification.rst`). `tol_csr` was still in detailed routing when the runs stopped (26 violations after the fourth pass). The other units were not run. |
 | Hold buffers on registered ports | The SDC takes port delays from the ideal clock edge, so every port that meets a flop directly misses hold by the insertion delay of the unit's clock tree after clock tree synthesis. The flow pads these ports with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate`), which the assembled `tol_top` would not need. Port delays taken from the clock at a flop of the unit (`-reference_pin`) remove most of them but are not yet in the SDC. |
 | Coverage | No coverage run over the whole suite has finished, so coverage is not part of CI and there is no whole-suite figure (`make coverage`). With coverage, `tb_top` took 1,310 s and `tb_engine` 1,124 s to build with two compile jobs on a loaded machine. Part of one run gave 97.8 % of lines and 94.7 % of branches of the files it reached, and 41 of 54 cover points. `c_llr_sat_high`, `c_llr_sat_low` (`tol_gkp_llr` never saturates, because Cq is clamped, `test_llr_largest_magnitude`) and `c_tag_every_beat` (rule 6 of section 4.3) cannot be hit, and replacement points are written beside them (`dv/coverage/README.md`). |
 | CI time | CI took 42 minutes (above) against about 30. Coverage would add its slower builds and simulations to `make test`. |
