@@ -632,21 +632,25 @@ run times are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 28 18 18 18 18
 
    * - Figure
      - ``tol_crc32``
      - ``tol_iterctl``
      - ``tol_decimate``
+     - ``tol_csr``
    * - Cells after synthesis
      - 1,649
      - 6,600
      - 12,126
+     - 14,918
    * - Instances after layout (with buffers, tap and fill cells)
      - 4,577
      - 18,448
      - 31,256
+     - 42,483
    * - Macros
+     - 0
      - 0
      - 0
      - 0
@@ -654,23 +658,29 @@ run times are those of a loaded machine.
      - 248 um2, 42 %
      - 1,037 um2, 46 %
      - 1,526 um2, 45 %
+     - 2,303 um2, 46 %
    * - Setup WNS and TNS at WC
      - +1,411.1 ps, 0
      - +257.0 ps, 0
      - +290.6 ps, 0
+     - +479.0 ps, 0
    * - Hold WNS and TNS at WC
      - +50.1 ps, 0
      - +22.1 ps, 0
      - +16.6 ps, 0
+     - +21.7 ps, 0
    * - Setup WNS and TNS at BC
      - +1,636.5 ps, 0
      - +691.0 ps, 0
      - +1,150.0 ps, 0
+     - +766.3 ps, 0
    * - Hold WNS and TNS at BC
      - +41.4 ps, 0
      - +20.9 ps, 0
      - +16.3 ps, 0
+     - +13.7 ps, 0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -678,15 +688,19 @@ run times are those of a loaded machine.
      - 0 of 1,821
      - 0 of 8,041
      - 0 of 15,335
+     - 0 of 18,071
    * - Run time of the flow steps
      - 12.0 min
      - 31.3 min
      - 42.5 min
+     - 74.0 min
    * - Peak memory of a step
      - 1.62 GB
      - 2.94 GB
      - 4.09 GB
+     - 5.63 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -696,9 +710,7 @@ at the flow's buffer limit (``RSZ-0060``) with 2,626 buffers inserted and
 -86.9 ps of hold slack left, so the flow ends before routing. A second run
 with the core sized for 55 % did not help (756 endpoints below zero, 2,567
 buffers, the same stop), so the setting was not kept. The cause is given in
-the next section. ``tol_csr`` was still in detailed routing when the work
-stopped, with 26 violations left after the fourth pass (3,863 after the
-first). The other units, and ``tol_top`` as a whole, have no layout.
+the next section. The other units, and ``tol_top`` as a whole, have no layout.
 
 9.1.1 Hold repair of registered ports
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
