@@ -218,9 +218,9 @@ The following table lists every finding.
        restart's drain, the design refuses the new run's first iteration,
        which the model always runs.
      - medium
-     - None yet, listed in the known issues. The window still commits on
-       time with its best state.
-     - none, no test reaches the case
+     - The design follows section 6.6. The model now asks the budget before
+       the first iteration of a restarted run too, and the restart counts.
+     - ``test_top_budget.py``, ``test_model.py::test_restart_with_first_iteration_refused``
    * - C-05
      - A host read of the noise copy in use waited as long as beats kept
        reading it, which is unbounded at one beat per cycle.
@@ -284,8 +284,11 @@ The following table lists every finding.
        out of memory on it (12.3 GB), so ``tol_msgmem``, ``tol_bp_engine``
        and the stitched ``tol_top`` have no timing.
      - high
-     - None yet, listed in the known issues.
-     - ``make synth`` (no result)
+     - One registered mux module per crossbar output (read address of a
+       bank, write of a bank, returned word of a lane), each synthesized once.
+       ``tol_msgmem`` now meets 2,604 ps with +538 ps. The stitched
+       ``tol_top`` is still not timed (known issues).
+     - ``make synth``, ``test_msgmem.py``
    * - C-13
      - With 50 % output backpressure the worst-case run reached 4,590 cycles
        at the ports and LATENCY_MAX 4,610, above 4,608.
@@ -307,3 +310,20 @@ The following table lists every finding.
      - medium
      - Port-cycle figures for the split (interface section 5.3).
      - ``test_top.py::test_drain_split_edges``
+   * - C-16
+     - In flooding mode, when the best state is the priors' state of an
+       earlier run and the restart fix reaches the decimated word before the
+       best state is copied, that word is committed with the sign of its
+       fixed prior.
+     - high
+     - ``tol_iterctl`` flags a fix that precedes the copy of a priors best
+       state, the fix write of ``tol_msgmem`` stores the old prior sign as
+       the word's best bit, and the copy in ``tol_vnp`` passes over that word.
+     - ``test_cover_engine.py::test_cover_engine[cover_flooding_prior_best]``
+   * - C-17
+     - The joined netlist of each engine has a combinational path from
+       ``i_backlog`` to ``o_tab_ready`` through ``tol_iterctl`` and
+       ``tol_graph`` (36 levels, -186.1 ps against the SDC's port budgets).
+     - medium
+     - None yet, listed in the known issues.
+     - OpenSTA on the joined engine netlists of ``make synth``, by hand

@@ -121,7 +121,7 @@ it and the make target that measured each.
 | Proofs and deliberate proof faults | all as expected | 52 proof and cover tasks pass, 25 of 25 faults caught | `formal` |
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 30 killed, 2 waived, of 32 | `mutants` |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
-| Engine RTL against the bit-exact model, windows of the sweep at sigma 0.29 | every record equal | 550 of 1,000 engine windows run, all equal (run stopped) | `quality` (`--part rtl`) |
+| Engine RTL against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29 | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--part rtl`) |
 | Bit-exact vs float64 model failure rate, 20,000 windows at sigma 0.29 | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--part sweep`) |
 | Layout of `tol_crc32` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,411 ps WC and +1,637 ps BC, hold +50.1 ps WC and +41.4 ps BC, 248 um2 at 42 % | `pnr` |
 | Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 8,041 nets unrouted, 0 DRC, setup +257 ps WC and +691 ps BC, hold +22.1 ps WC and +20.9 ps BC, 1,037 um2 at 46 % | `pnr` |
@@ -158,11 +158,15 @@ with the figure before repair in brackets.
 | `tol_cnp`, own logic | 2 | 16,466 | 2,805 | 40 | 163,840 | +1,383 ps (+87) | +29.2 ps (+26.9) |
 | `tol_vnp` | 2 | 134,646 | 17,614 | 41 | 167,936 | +307 ps (+48) | +25.5 ps (+19.4) |
 | `tol_msgmem_arb` | 2 | 126,620 | 7,238 | 0 | 0 | +88 ps (+186) | +40.6 ps (+26.9) |
-| `tol_msgmem`, own logic | 2 | no result | | | | | |
+| `tol_msgmem_read_mux` | 128 | 2,045 | 9 | 0 | 0 | +1,497 ps (+1,543) | +40.6 ps (+26.9) |
+| `tol_msgmem_write_mux` | 128 | 5,934 | 44 | 0 | 0 | +1,593 ps (+1,609) | +40.6 ps (+26.9) |
+| `tol_msgmem_return_mux` | 128 | 6,900 | 34 | 0 | 0 | +1,463 ps (+1,522) | +40.6 ps (+26.9) |
+| `tol_msgmem_bank`, own logic | 2 | 69,349 | 6,400 | 256 | 2,097,152 | +1,490 ps (+1,422) | +25.2 ps (+7.3) |
+| `tol_msgmem`, own logic | 2 | 128,673 | 26,495 | 35 | 880,640 | +538 ps (+592) | +25.7 ps (+26.9) |
 | `tol_graph` | 2 | 87,198 | 10,757 | 77 | 585,728 | +250 ps (-1,045) | +26.4 ps (+21.5) |
 | `tol_iterctl` | 2 | 7,339 | 1,000 | 0 | 0 | +395 ps (+501) | +36.7 ps (+26.9) |
 | `tol_decimate` | 2 | 13,754 | 497 | 0 | 0 | +593 ps (+730) | +36.7 ps (+26.9) |
-| `tol_bp_engine`, own logic | 2 | no result | | | | | |
+| `tol_bp_engine`, own logic | 2 | 1,430 | 0 | 0 | 0 | no register path | no register path |
 | `tol_csr` | 1 | 17,381 | 1,885 | 0 | 0 | +651 ps (+737) | +40.6 ps (+26.9) |
 | `tol_ingest` | 1 | 14,165 | 2,191 | 6 | 24,576 | +907 ps (+987) | +11.4 ps (-2.3) |
 | `tol_gkp_llr` | 1 | 79,847 | 8,725 | 16 | 131,072 | +481 ps (+537) | +36.7 ps (+26.9) |
@@ -172,13 +176,26 @@ with the figure before repair in brackets.
 | `tol_top`, stitched | 1 | no result | | | | | |
 
 The rows were measured by the flow of `make synth`, run on a few units at a
-time (`syn/synth.py OUT UNIT...`) on the RTL as committed, except
-`tol_cnp_row`, `tol_cnp`, `tol_msgmem_arb`, `tol_iterctl`, `tol_decimate`,
-`tol_ingest` and the glue of `tol_top`, which were measured in an earlier run
-on RTL that has not changed since, apart from one added port connection in
-`tol_top`. Cells include the buffers of the repair step.
-`tol_msgmem` has no result, because ABC ran out of memory on it, so
-`tol_bp_engine` and the stitched `tol_top` have none either (known issues).
+time (`syn/synth.py OUT UNIT...`). `tol_cnp_row`, `tol_cnp`, `tol_vnp`,
+`tol_msgmem_arb`, `tol_graph`, `tol_iterctl`, `tol_decimate`, the crossbar
+muxes, `tol_msgmem_bank` and `tol_msgmem` come from one run on the RTL with the
+split bank crossbars, which reproduced the earlier figures of the units it
+shared with them. The other rows come from earlier runs on RTL that has not
+changed since, apart from one added port connection in `tol_top`. The fix of
+the committed best state after a restart in flooding mode
+(`test_cover_engine`) came after these runs. It adds one flop and its logic to `tol_iterctl`,
+a sign mux on the fix write of `tol_msgmem` and a lane compare on registered
+inputs in `tol_vnp`, and those three units were not synthesized again. Cells
+include the buffers of the repair step, about 360,000 of them at the ports of
+the crossbar muxes in each engine.
+
+The joined netlists of each engine, timed by hand with OpenSTA against the
+SDC's port budgets (not a make target), gave a worst register path of +313 ps
+and hold +12.1 ps, and one failing path of -186.1 ps from the port
+`i_backlog` to `o_tab_ready`, 36 levels through `tol_iterctl` and
+`tol_graph` with no register. The stitched `tol_top` was not timed, because
+one engine took 8.2 GB in OpenSTA (known issues). `tol_bp_engine`'s own logic
+is glue without a register, which `make synth` reports as a failed unit.
 
 ## Known issues
 
@@ -190,16 +207,18 @@ CI runs both and reports them.
 
 | Item | Reason |
 |---|---|
-| Full-size timing of `tol_top` | `make synth` does not finish. ABC ran out of memory on `tol_msgmem` (12.3 GB, both copies), whose bank crossbars are one flat block, and `tol_msgmem_bank` alone did not finish ABC in 25 minutes. So `tol_msgmem`, `tol_bp_engine` and the stitched `tol_top` have no timing.  |
+| Full-size timing of `tol_top` | `make synth` times every unit alone with no negative slack except that `tol_bp_engine`'s own glue has no register path, which the flow reports as a failure. The stitched `tol_top` was not timed, because one engine's joined netlist took 8.2 GB in OpenSTA and the whole design would need about 18 GB beside the other work of the machine. Timed by hand, each engine's netlist has one failing path of -186.1 ps, combinational from `i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`, against the SDC's port budgets. In `tol_top` both ends of that path are inside the block, so whether it fails there is not known. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 320,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` pass. `tol_ingest` stops after clock tree synthesis, because its hold repair reaches the flow's buffer limit (section 9.1 of `doc/verification.rst`). The other units were not run. |
+| Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` pass. `tol_ingest` stops after clock tree synthesis, because its hold repair reaches the flow's buffer limit (section 9.1 of `doc/verification.rst`). The other units were not run. |
 | Hold buffers on registered ports | The SDC takes port delays from the ideal clock edge, so every port that meets a flop directly misses hold by the insertion delay of the unit's clock tree after clock tree synthesis. The flow pads these ports with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate`), which the assembled `tol_top` would not need. Port delays taken from the clock at a flop of the unit (`-reference_pin`) remove most of them but are not yet in the SDC. |
-| Coverage | No coverage run over the whole suite has finished, so coverage is not part of CI and there is no whole-suite figure (`make coverage`). With coverage, `tb_top` took 1,310 s and `tb_engine` 1,124 s to build with two compile jobs on a loaded machine. Part of one run gave 97.8 % of lines and 94.7 % of branches of the files it reached, and 41 of 54 cover points. `c_llr_sat_high`, `c_llr_sat_low` (`tol_gkp_llr` never saturates, because Cq is clamped, `test_llr_largest_magnitude`) and `c_tag_every_beat` (rule 6 of section 4.3) cannot be hit, and replacement points are written beside them (`dv/coverage/README.md`). |
-| CI time | CI took 42 minutes (above) against about 30. Coverage would add its slower builds and simulations to `make test`. |
+| Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
+| CI time | CI took CI_MINUTES minutes (above) against about 30, with the suite run on coverage builds. The testbench builds compile through ccache, which cut a mutant's `tb_engine` build from 557 s to 83 s, but the suite's coverage builds are compiled cold once in every CI run. |
+| `CFG_INGEST.CONFIRM` of 0 | The specification defines CONFIRM from 1 to 15. The design takes 0 as 1 and the model as 0, and no test writes 0. |
+| Unused write-kill input of `tol_vnp` | `tol_bp_engine` ties `tol_vnp`'s write-kill input to 0, because no flooding iteration is in flight at a flooding convergence, so that arm of `tol_vnp` is unused logic. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
-| Outcomes where requests meet | Section 11.3 leaves some outcomes open, so `test_top_collide` checks only that each is consistent and reports the design's choice. These are a table beat in the cycle of the SWAP write (accepted), a table beat in the cycle of a CRC_CLEAR write (cleared), DRAIN and FLUSH in one write (whether the DRAIN bit is set), a swap requested between the close of a window's last round and its start (taken by the window up to 16 cycles after the close, not from 24), and a flush just before a record's first beat (the record completes). The cycle in which a dropped beat is counted is not given, so the counter and IRQ_STATUS tests take it from register reads. A LATENCY_MAX write beside a latency update has no rule and no test. |
+| Outcomes where requests meet | `test_top_collide` was written against the specification before sections 8.1 to 8.3 gave the outcome of a table beat in the cycle of the SWAP write (kept), a table beat in the cycle of a CRC_CLEAR write (written, not in the CRC), the read delay of an event's count (four cycles) and a LATENCY_MAX clear beside a latency, so for these it checks only that the outcome is consistent, and the design's outcome agrees with the new text. Still not specified: whether DRAIN and FLUSH in one write set the DRAIN interrupt bit, a swap requested between the close of a window's last round and the window's start (the design gives it to that window up to 16 cycles after the close), and whether a flush one cycle before a record's first accepted beat lets the record complete (the design completes it). |
 | Not run to the end | `make soak` stopped at its former 30-minute wall-clock limit at about cycle 245,000 of 1,561,209 (51 windows, all equal to the model, latency 3,777 to 3,780). The limit now grows with the cycle watchdog, and a full soak takes about 3.5 hours on a loaded machine. The RTL match of `make quality` covered 550 of its 1,000 engine windows. |
