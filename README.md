@@ -25,6 +25,11 @@ The specification is `doc/interface.rst`. The architecture, the design review
 table and the verification plan are in `doc/`. The register header for
 software is `sw/tol_regs.h`.
 
+This is release 1.0 (the VERSION register reads 0x0001_0000). It is released
+with the misses of the known issues below, of which the largest are that the
+stitched full-size `tol_top` has not been timed and that only four units have
+been laid out.
+
 
 ## Features
 
@@ -117,8 +122,10 @@ it and the make target that measured each.
 | Governor at one round per 384 cycles, sigma 0.36 | no overflow | BACKLOG up to 7, iterations 24 down to 14, no overflow, latency up to 3,756 | `test` (`test_top_modes::test_governor_rate`) |
 | Drain split at the edges of section 5.3 (Q - C = 1, 34, 2, 33) | final at C + 1, ordinary at C + 34 | final at C + 1, ordinary at C + 34, no failure | `test` (`test_top::test_drain_split_edges`) |
 | Noise table read wait, beats at one per cycle, both types and one type only | 216 cycles (section 9.3) | 216 at most, items at most 2 cycles late | `test` (`test_noise_read`) |
+| Soak: 2,000 rounds at one round per 768 cycles, sigma 0.30, default table | no input overflow, every window within 4,608 cycles | 333 records, all equal to the model, no overflow, latency 1,237 to 3,781 cycles over 1,542,681 cycles (10,498 s of simulation) | `soak` |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 52 proof and cover tasks pass, 25 of 25 faults caught | `formal` |
+| Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.4 % of lines, 96.5 % of branches, 53 of 53 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 30 killed, 2 waived, of 32 | `mutants` |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
 | Engine RTL against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29 | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--part rtl`) |
@@ -129,17 +136,21 @@ it and the make target that measured each.
 | Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 18,071 nets unrouted, 0 DRC, setup +479 ps WC and +766 ps BC, hold +21.7 ps WC and +13.7 ps BC, 2,303 um2 at 46 % | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 325,977 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-`.ci/run` on a clean clone of the design as committed passed in 42 minutes:
-`make lint` 95 s, `make elab` 8 s, `make formal` 553 s beside the others,
-`make test` 1,381 s (304 passed, 3 skipped: the soak and the two long
-top-level variants, which need `TOL_LONG=1`) and `make mutants` 1,058 s. A
-synthesis and the gate-level run shared the machine during that run. The
-latency figures above are from that run. `make gate` ran on the design as
-committed, `make pnr` on the units of `PNR_UNITS` as committed and `make model` on the
-models as committed. The RTL match of `make quality` ran on the engine before
-its last three changes (the two-entry operation FIFO, the registered damping
-weights and the tree slot sum), which `test_engine` checks against the same
-model.
+`.ci/run` on a clean clone of the design ran in 65 minutes, with
+`make lint` 114 s, `make elab` 9 s, `make test` 2,993 s on coverage builds
+(336 passed, 3 skipped: the soak and the two long top-level variants, which
+need `TOL_LONG=1`), `make coverage` 8 s and `make mutants` 748 s (30 killed, 2 waived, of 32). Two
+layouts, the soak and a second formal run shared the machine. Every target passed except `make formal`, which timed
+out on `ingest.noise` at the former limit of 240 s per task (76 of 77 as
+expected). With the limit now 900 s, `make formal` on the same design passed
+(77 of 77 as expected, `ingest.rounds` 534 s and `ingest.noise` 617 s on the loaded machine), and that is the only change made
+after the CI run apart from documents. The latency figures above are from
+earlier runs of the same tests on the design before the split bank crossbars
+and the best-state fix, and this run checked every window against the same
+bound. `make quality` (RTL part) and `make soak` ran on that earlier design,
+`make pnr` ran on the units as committed except `tol_iterctl`, whose
+best-state flag came later, and `make gate` and `make model` ran before this
+change set.
 
 ## Synthesis
 
@@ -213,7 +224,7 @@ CI runs both and reports them.
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` pass. `tol_ingest` stops after clock tree synthesis, because its hold repair reaches the flow's buffer limit (section 9.1 of `doc/verification.rst`). The other units were not run. |
 | Hold buffers on registered ports | The SDC takes port delays from the ideal clock edge, so every port that meets a flop directly misses hold by the insertion delay of the unit's clock tree after clock tree synthesis. The flow pads these ports with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate`), which the assembled `tol_top` would not need. Port delays taken from the clock at a flop of the unit (`-reference_pin`) remove most of them but are not yet in the SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
-| CI time | CI took CI_MINUTES minutes (above) against about 30, with the suite run on coverage builds. The testbench builds compile through ccache, which cut a mutant's `tb_engine` build from 557 s to 83 s, but the suite's coverage builds are compiled cold once in every CI run. |
+| CI time | CI took 65 minutes (above) against about 30, with the suite run on coverage builds. The testbench builds compile through ccache, which cut a mutant's `tb_engine` build from 557 s to 83 s, but the suite's coverage builds are compiled cold once in every CI run. |
 | `CFG_INGEST.CONFIRM` of 0 | The specification defines CONFIRM from 1 to 15. The design takes 0 as 1 and the model as 0, and no test writes 0. |
 | Unused write-kill input of `tol_vnp` | `tol_bp_engine` ties `tol_vnp`'s write-kill input to 0, because no flooding iteration is in flight at a flooding convergence, so that arm of `tol_vnp` is unused logic. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
@@ -221,4 +232,3 @@ CI runs both and reports them.
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
 | Outcomes where requests meet | `test_top_collide` was written against the specification before sections 8.1 to 8.3 gave the outcome of a table beat in the cycle of the SWAP write (kept), a table beat in the cycle of a CRC_CLEAR write (written, not in the CRC), the read delay of an event's count (four cycles) and a LATENCY_MAX clear beside a latency, so for these it checks only that the outcome is consistent, and the design's outcome agrees with the new text. Still not specified: whether DRAIN and FLUSH in one write set the DRAIN interrupt bit, a swap requested between the close of a window's last round and the window's start (the design gives it to that window up to 16 cycles after the close), and whether a flush one cycle before a record's first accepted beat lets the record complete (the design completes it). |
-| Not run to the end | `make soak` stopped at its former 30-minute wall-clock limit at about cycle 245,000 of 1,561,209 (51 windows, all equal to the model, latency 3,777 to 3,780). The limit now grows with the cycle watchdog, and a full soak takes about 3.5 hours on a loaded machine. The RTL match of `make quality` covered 550 of its 1,000 engine windows. |
