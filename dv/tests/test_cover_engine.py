@@ -30,12 +30,6 @@ CASES = [
 KNOWN_ISSUES = {}
 
 
-def marked(case):
-    if case.name in KNOWN_ISSUES:
-        return pytest.param(case, id=case.name,
-                            marks=pytest.mark.xfail(reason=KNOWN_ISSUES[case.name], strict=True))
-    return pytest.param(case, id=case.name)
-
 
 # cycles per iteration at most, to size the cycle watchdog of the long case
 ITERATION_CYCLES = 200
@@ -73,7 +67,7 @@ def best_from_earlier_priors(result):
     return False
 
 
-@pytest.mark.parametrize("case", [marked(case) for case in CASES])
+@pytest.mark.parametrize("case", [engine.marked(case, KNOWN_ISSUES) for case in CASES])
 def test_cover_engine(case):
     expected = [engine.expected_of(case, engine.table_of(case), prior, det)
                 for prior, det in engine.window_set(case, engine.table_of(case))]

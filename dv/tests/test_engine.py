@@ -400,10 +400,12 @@ def check_case(case):
 KNOWN_ISSUES = {}
 
 
-def marked(case):
-    if case.name in KNOWN_ISSUES:
+def marked(case, known=None):
+    """Parameter of one case, a strict expected failure when known lists it."""
+    known = KNOWN_ISSUES if known is None else known
+    if case.name in known:
         return pytest.param(case, id=case.name,
-                            marks=pytest.mark.xfail(reason=KNOWN_ISSUES[case.name], strict=True))
+                            marks=pytest.mark.xfail(reason=known[case.name], strict=True))
     return pytest.param(case, id=case.name)
 
 
