@@ -363,6 +363,37 @@ package tol_pkg;
   // the layer walk, and tol_iterctl asserts that no restart takes longer.
   localparam int unsigned RESTART_SETTLE = 26;
 
+  // ===========================================================================
+  // Post-processing
+  // ===========================================================================
+  localparam int unsigned OSD_VARS       = 64;
+  localparam int unsigned OSD_CHECKS     = 128;
+  localparam int unsigned COL_CHECKS_MAX = 8;
+  localparam int unsigned OSD_COST       = 800;  // C_osd
+  localparam int unsigned TAB_RD_LATENCY = 2;
+
+  typedef enum logic [1:0] {
+    OSD_FAIL_NONE         = 2'd0,
+    OSD_FAIL_VARS         = 2'd1,
+    OSD_FAIL_CHECKS       = 2'd2,
+    OSD_FAIL_INCONSISTENT = 2'd3
+  } osd_fail_e;
+
+  typedef struct packed {
+    logic      satisfied;
+    logic      corrected;
+    logic      failed;
+    osd_fail_e reason;
+  } osd_result_t;
+
+  // index is q for data and j for measurement, pos is the row position of j
+  typedef struct packed {
+    logic               meas;
+    logic [ROUND_W-1:0] round;
+    logic [QUBIT_W-1:0] index;
+    logic [POS_W-1:0]   pos;
+  } osd_var_t;
+
 
   // ===========================================================================
   // Window to commit

@@ -52,6 +52,11 @@ rtl/tol_cnp.sv
 rtl/tol_iterctl_budget.sv
 rtl/tol_iterctl.sv
 rtl/tol_decimate.sv
+rtl/tol_osd_seeds.sv
+rtl/tol_osd_vars.sv
+rtl/tol_osd_checks.sv
+rtl/tol_osd_elim.sv
+rtl/tol_osd.sv
 rtl/tol_bp_engine.sv
 rtl/tol_commit_mask.sv
 rtl/tol_commit.sv
