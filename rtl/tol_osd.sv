@@ -155,7 +155,7 @@ module tol_osd #(
   logic                              elim_consistent;
   logic                              flip;
   logic                [ CCNT_W-1:0] matrix_r;
-  logic                [ VCNT_W-1:0] flip_r;
+  logic                [ VIDX_W-1:0] write_column;
 
   // ===========================================================================
   // Table pipelines
@@ -475,55 +475,38 @@ module tol_osd #(
       .o_busy       (elim_busy),
       .o_done       (elim_done),
       .o_consistent (elim_consistent),
-      .i_flip_column(VIDX_W'(flip_r)),
+      .i_flip_column(write_column),
       .o_flip       (flip)
   );
 
   // ===========================================================================
-  // Best-bit writes, one flipped column a cycle
+  // Best-bit writes
   // ===========================================================================
-  logic                fetch_r;
-  logic                write_valid_r;
-  tol_pkg::osd_var_t   write_var_r;
-  tol_pkg::post_word_t write_word_r;
-  logic                out_free;
-  logic                fetch;
-  logic                flip_step;
+  logic write_fetch;
+  logic write_done;
 
-  assign out_free = !write_valid_r || i_post_wr_ready;
-  assign flip_step = (state_r == ST_WRITE) && (flip_r < var_count) && (!flip || !fetch_r || out_free);
-  assign fetch = flip_step && flip;
+  tol_osd_write #(
+      .VARS(VARS)
+  ) u_write (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_run          (state_r == ST_WRITE),
+      .i_columns      (var_count),
+      .o_column       (write_column),
+      .i_flip         (flip),
+      .o_fetch        (write_fetch),
+      .i_var          (rank_var),
+      .i_word         (rank_word),
+      .o_post_wr_valid(o_post_wr_valid),
+      .i_post_wr_ready(i_post_wr_ready),
+      .o_post_wr_var  (o_post_wr_var),
+      .o_post_wr_word (o_post_wr_word),
+      .o_done         (write_done)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      flip_r        <= '0;
-      fetch_r       <= 1'b0;
-      write_valid_r <= 1'b0;
-    end else begin
-      flip_r  <= flip_r + VCNT_W'(flip_step);
-      fetch_r <= fetch || (fetch_r && !out_free);
-      if (fetch_r && out_free) begin
-        write_valid_r <= 1'b1;
-      end else if (i_post_wr_ready) begin
-        write_valid_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fetch_r && out_free) begin
-      write_var_r       <= rank_var;
-      write_word_r      <= rank_word;
-      write_word_r.best <= !rank_word.best;
-    end
-  end
-
-  assign o_post_wr_valid = write_valid_r;
-  assign o_post_wr_var   = write_var_r;
-  assign o_post_wr_word  = write_word_r;
-
-  assign rank_en = walk_en || fetch;
-  assign rank    = (state_r == ST_WRITE) ? VIDX_W'(flip_r) : VIDX_W'(walk_r);
+  assign rank_en = walk_en || write_fetch;
+  assign rank    = (state_r == ST_WRITE) ? write_column : VIDX_W'(walk_r);
 
   // ===========================================================================
   // Phases
@@ -546,7 +529,7 @@ module tol_osd #(
       && (requested == returned);
   assign build_quiet = !tables_busy && !vars_busy && !checks_busy;
   assign build_complete = build_quiet && (walk_r == var_count) && (matrix_r == check_count);
-  assign finish_quiet = gather_quiet && !write_valid_r && !fetch_r && i_post_wr_idle;
+  assign finish_quiet = gather_quiet && !o_post_wr_valid && i_post_wr_idle;
   assign elim_start = (state_r == ST_BUILD) && build_complete && !check_overflow;
 
   always_ff @(posedge i_clk) begin
@@ -625,7 +608,7 @@ module tol_osd #(
           end
         end
         ST_WRITE: begin
-          if ((flip_r == var_count) && !fetch_r && !write_valid_r) begin
+          if (write_done) begin
             state_r <= ST_FINISH;
           end
         end
@@ -740,14 +723,6 @@ module tol_osd #(
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
         i_post_ret_valid |-> (i_post_ret_hd == i_post_ret_word.best);
   endproperty
-  property p_write_held;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-        o_post_wr_valid && !i_post_wr_ready |=> o_post_wr_valid && $stable(
-        o_post_wr_var
-    ) && $stable(
-        o_post_wr_word
-    );
-  endproperty
   property p_write_after_decision;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
         o_post_wr_valid |-> (state_r == ST_WRITE) && result_r.corrected && elim_consistent;
@@ -785,8 +760,6 @@ module tol_osd #(
   assert property (p_col_checks);
   a_decision_is_best :
   assert property (p_decision_is_best);
-  a_write_held :
-  assert property (p_write_held);
   a_write_after_decision :
   assert property (p_write_after_decision);
   a_reads_before_build :

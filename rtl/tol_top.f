@@ -56,6 +56,7 @@ rtl/tol_osd_seeds.sv
 rtl/tol_osd_vars.sv
 rtl/tol_osd_checks.sv
 rtl/tol_osd_elim.sv
+rtl/tol_osd_write.sv
 rtl/tol_osd.sv
 rtl/tol_bp_engine.sv
 rtl/tol_commit_mask.sv
