@@ -35,6 +35,22 @@ module tol_osd_checks #(
   localparam int unsigned IDX_W = $clog2(CHECKS);
   localparam int unsigned CNT_W = $clog2(CHECKS + 1);
   localparam int unsigned SUM_W = $clog2(CHECKS + LANES + 1);
+  localparam int unsigned LANE_CNT_W = $clog2(LANES + 1);
+  localparam int unsigned TREE = 1 << $clog2(LANES);
+
+  // adder tree over the lanes
+  function automatic logic [LANE_CNT_W-1:0] count_ones(input logic [LANES-1:0] bits);
+    logic [LANE_CNT_W-1:0] sum[TREE];
+    for (int unsigned l = 0; l < TREE; l++) begin
+      sum[l] = (l < LANES) ? LANE_CNT_W'(bits[l]) : '0;
+    end
+    for (int unsigned width = TREE / 2; width >= 1; width = width / 2) begin
+      for (int unsigned l = 0; l < width; l++) begin
+        sum[l] = sum[2*l] + sum[2*l+1];
+      end
+    end
+    return sum[0];
+  endfunction
 
   typedef struct packed {
     logic [CHECK_W-1:0] check;
@@ -120,14 +136,12 @@ module tol_osd_checks #(
     key2_r <= key;
   end
 
+  // Each slot is the count plus the new lanes before it.
   always_comb begin
-    logic [SUM_W-1:0] offset;
-    offset = SUM_W'(count_r);
     for (int unsigned l = 0; l < LANES; l++) begin
-      slot[l] = offset;
-      offset  = offset + SUM_W'(new2_r[l]);
+      slot[l] = SUM_W'(count_r) + SUM_W'(count_ones(new2_r & LANES'((1 << l) - 1)));
     end
-    count_sum = offset;
+    count_sum = SUM_W'(count_r) + SUM_W'(count_ones(new2_r));
   end
 
   always_ff @(posedge i_clk) begin

@@ -48,13 +48,20 @@ module tol_osd_seeds #(
     $fatal(1, "tol_osd_seeds: COUNT_W %0d or POS_W too small", COUNT_W);
   end
 
+  localparam int unsigned TREE = 1 << $clog2(NCP);
+
+  // adder tree, so the depth grows with the log of NCP
   function automatic logic [POP_W-1:0] popcount(input logic [NCP-1:0] bits);
-    logic [POP_W-1:0] sum;
-    sum = '0;
-    for (int unsigned k = 0; k < NCP; k++) begin
-      sum = sum + POP_W'(bits[k]);
+    logic [POP_W-1:0] sum[TREE];
+    for (int unsigned k = 0; k < TREE; k++) begin
+      sum[k] = (k < NCP) ? POP_W'(bits[k]) : '0;
     end
-    return sum;
+    for (int unsigned width = TREE / 2; width >= 1; width = width / 2) begin
+      for (int unsigned k = 0; k < width; k++) begin
+        sum[k] = sum[2*k] + sum[2*k+1];
+      end
+    end
+    return sum[0];
   endfunction
 
   // ===========================================================================

@@ -58,6 +58,21 @@ module tol_osd_vars #(
   localparam int unsigned REL_W = 9;
   localparam int unsigned WORD_W = $bits(tol_pkg::post_word_t);
   localparam logic [QUBIT_W-1:0] COLUMN_NONE = QUBIT_W'(tol_pkg::COLUMN_NONE);
+  localparam int unsigned TREE = 1 << $clog2(VARS);
+
+  // adder trees, so the depth grows with the log of the width
+  function automatic logic [CNT_W-1:0] count_ones(input logic [VARS-1:0] bits);
+    logic [CNT_W-1:0] sum[TREE];
+    for (int unsigned e = 0; e < TREE; e++) begin
+      sum[e] = (e < VARS) ? CNT_W'(bits[e]) : '0;
+    end
+    for (int unsigned width = TREE / 2; width >= 1; width = width / 2) begin
+      for (int unsigned e = 0; e < width; e++) begin
+        sum[e] = sum[2*e] + sum[2*e+1];
+      end
+    end
+    return sum[0];
+  endfunction
 
   // candidates of a row: data columns, then f(j,t) and f(j,t-1)
   localparam int unsigned CAND_NOW = NCOL;
@@ -206,14 +221,14 @@ module tol_osd_vars #(
     hit2_r          <= entry_hit;
   end
 
+  // Each slot is the count plus the new candidates before it.
   always_comb begin
-    logic [SUM_W-1:0] offset;
-    offset = SUM_W'(count_r);
     for (int unsigned c = 0; c < NCAND; c++) begin
-      slot[c] = offset;
-      offset  = offset + SUM_W'(new2_r[c]);
+      logic [VARS-1:0] earlier;
+      earlier = VARS'(new2_r & NCAND'((1 << c) - 1));
+      slot[c] = SUM_W'(count_r) + SUM_W'(count_ones(earlier));
     end
-    count_sum = offset;
+    count_sum = SUM_W'(count_r) + SUM_W'(count_ones(VARS'(new2_r)));
   end
 
   always_ff @(posedge i_clk) begin
@@ -362,12 +377,7 @@ module tol_osd_vars #(
     less2_r         <= inserted_r & ~greater;
   end
 
-  always_comb begin
-    below = '0;
-    for (int unsigned e = 0; e < VARS; e++) begin
-      below = below + IDX_W'(less2_r[e]);
-    end
-  end
+  assign below = IDX_W'(count_ones(less2_r));
 
   always_ff @(posedge i_clk) begin
     for (int unsigned e = 0; e < VARS; e++) begin
