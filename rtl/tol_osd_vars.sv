@@ -171,8 +171,8 @@ module tol_osd_vars #(
   always_comb begin
     entry_hit = '0;
     for (int unsigned c = 0; c < NCAND; c++) begin
-      in_list[c] = |hit[c];
-      entry_hit  = entry_hit | hit[c];
+      in_list[c] = cand[c].valid && (|hit[c]);
+      entry_hit  = entry_hit | (cand[c].valid ? hit[c] : '0);
     end
   end
 
