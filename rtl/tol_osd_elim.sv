@@ -49,24 +49,26 @@ module tol_osd_elim #(
   // Matrix
   // ===========================================================================
   // Rows turn by one column after every step, so the current column is
-  // always bit 0 and the search needs no column select.
-  logic [  VARS-1:0] bits_r       [CHECKS];
-  logic [CHECKS-1:0] rhs_r;
-  logic [CHECKS-1:0] pivoted_r;
-  logic [  VARS-1:0] col_pivot_r;
-  logic [ ROW_W-1:0] pivot_row_r  [  VARS];
+  // always bit 0 and the search needs no column select. The rows are a
+  // packed array, because every row is read and written in the same cycle
+  // and a memory inferred from them would exceed the flow's size limit.
+  logic [CHECKS-1:0][VARS-1:0] bits_r;
+  logic [CHECKS-1:0]           rhs_r;
+  logic [CHECKS-1:0]           pivoted_r;
+  logic [  VARS-1:0]           col_pivot_r;
+  logic [ ROW_W-1:0]           pivot_row_r  [VARS];
 
   // ===========================================================================
   // Control, a search and an xor step per column
   // ===========================================================================
-  logic              run_r;
-  logic              xor_step_r;
-  logic [ CNT_W-1:0] column_r;
-  logic [ CNT_W-1:0] columns_r;
-  logic              check_r;
-  logic              done_r;
-  logic              consistent_r;
-  logic              last_column;
+  logic                        run_r;
+  logic                        xor_step_r;
+  logic [ CNT_W-1:0]           column_r;
+  logic [ CNT_W-1:0]           columns_r;
+  logic                        check_r;
+  logic                        done_r;
+  logic                        consistent_r;
+  logic                        last_column;
 
   assign last_column = (column_r + 1'b1 == columns_r);
 
@@ -153,9 +155,7 @@ module tol_osd_elim #(
     if (!i_rst_n || i_clear) begin
       rhs_r     <= '0;
       pivoted_r <= '0;
-      for (int unsigned p = 0; p < CHECKS; p++) begin
-        bits_r[p] <= '0;
-      end
+      bits_r    <= '0;
     end else if (xor_step) begin
       for (int unsigned p = 0; p < CHECKS; p++) begin
         logic [VARS-1:0] row;
