@@ -1282,7 +1282,7 @@ def test_crc_value_and_table_responses():
     txns = [bx.TableWrite(i, address, [(data, strobe)])
             for i, (address, data, strobe) in enumerate(okay)]
     txns.append(bx.TableWrite(5, 0x80000, [(1, 0xFF)]))
-    txns.append(bx.TableWrite(6, 0x30000, [(1, 0xFF)]))
+    txns.append(bx.TableWrite(6, 0x38000, [(1, 0xFF)]))
     txns.append(bx.TableWrite(7, 0x10000 | (4095 << 3), [(1, 0xFF)]))
     txns.append(bx.TableWrite(8, 0x00000, [(1, 0xFF), (2, 0xFF)], burst=2))
     txns.append(bx.TableWrite(9, 0x00000, [(1, 0xFF)], size=2))

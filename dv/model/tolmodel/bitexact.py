@@ -45,7 +45,7 @@ Tables are held as 64-bit words exactly as written, and the decoder tables,
 masks and noise entries are decoded from those words at every accepted
 swap, so the model checks the word formats independently of the compiler.
 
-Four quantities depend on decoder timing and are inputs here:
+Five quantities depend on decoder timing and are inputs here:
 
 ``budget``
     Iterations the cycle budget lets a window run. The default None never
@@ -55,6 +55,12 @@ Four quantities depend on decoder timing and are inputs here:
     pair or a per-iteration callable as described in ``decoder``. The model
     cannot tell when the budget binds, so a window flagged budget-limited by
     the design must be replayed with the design's iteration counts.
+``osd_fits``
+    Whether L_osd fits when post-processing is due (OSD enabled, window
+    unconverged). None, the default, always fits. Otherwise a bool, a dict
+    keyed like ``budget`` or a callable ``osd_fits(stream, window, type)``,
+    each value a bool or an (X, Z) pair. A window where it does not fit is
+    flagged budget-limited and keeps its BP decision.
 ``overflow``
     Callable ``overflow(stream, round) -> bool`` naming the rounds that
     overflow the ring. Such a round counts one OVERFLOW, keeps its place in
@@ -89,6 +95,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import decoder as decoder_module
+from . import osd as osd_module
 from .decoder import (CHECK_NONE, COLUMN_NONE, DecodeConfig, EngineTable,
                       WindowGraph)
 from .fixed import clamp_noise, llr_int, signed, wrap13
@@ -104,9 +111,12 @@ RESP_RANK = {OKAY: 0, SLVERR: 1, DECERR: 2}
 FAULTS = ("CLIPPED", "LEAK", "MISSING", "LATE", "DUP_BEAT", "MALFORMED",
           "CORRUPT_TAG", "RESYNC", "OVERFLOW", "CLAMPED", "CRC",
           "SWAP_REFUSE", "UNCONVERGED", "TABLE_WRITE", "FLUSHED")
-FAULT = {name: i for i, name in enumerate(FAULTS)}
 IRQ_WINDOW, IRQ_SWAP_DONE, IRQ_DRAIN = 15, 16, 17
-IRQ_MASK = (1 << 18) - 1
+OSD_EVENTS = ("OSD_CORRECTED", "OSD_FAILED")
+FAULT = {name: i for i, name in enumerate(FAULTS)}
+FAULT.update({name: 18 + i for i, name in enumerate(OSD_EVENTS)})
+IRQ_NUM = 20
+IRQ_MASK = (1 << IRQ_NUM) - 1
 COUNTER_MAX = 0xFFFFFFFF
 CANDIDATE_MAX = 15  # resynchronization candidate count
 
@@ -143,10 +153,10 @@ RW_REGISTERS = {
     REG_IRQ_ENABLE:  (IRQ_MASK, 0),
     REG_CRC_EXPECT:  (0xFFFFFFFF, 0),
     REG_CODE_N:      (0x000007FF, 0),
-    REG_CODE_X:      (0x7F3F03FF, 0),
-    REG_CODE_Z:      (0x7F3F03FF, 0),
+    REG_CODE_X:      (0x7F3FF3FF, 0),
+    REG_CODE_Z:      (0x7F3FF3FF, 0),
     REG_CFG_WINDOW:  (0x00000F0F, 0),
-    REG_CFG_ALGO:    (0x000071F3, 12 << 4),
+    REG_CFG_ALGO:    (0x000071F7, 12 << 4),
     REG_CFG_ITER:    (0x000F0FFF, 24),
     REG_CFG_LATENCY: (0x0000FFFF, 4608),
     REG_CFG_BUDGET:  (0xFFFFFFFF, 144 | (160 << 16)),
@@ -159,10 +169,18 @@ STAGED = (REG_CODE_N, REG_CODE_X, REG_CODE_Z, REG_CFG_WINDOW, REG_CFG_ALGO,
 READ_ONLY = (REG_ID, REG_VERSION, REG_STATUS, REG_CRC_VALUE, REG_WINDOWS,
              REG_ROUNDS, REG_ITER_LEN)
 
-TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_MASK, TAB_NOISE = range(6)
+TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_MASK, TAB_NOISE, TAB_COL = \
+    range(7)
+TAB_COUNT = 7
 INCR = 1
 
-REFUSE_CRC, REFUSE_GEOMETRY, REFUSE_CHANGE = 1, 2, 3
+REFUSE_CRC, REFUSE_GEOMETRY, REFUSE_CHANGE, REFUSE_OSD = 1, 2, 3, 4
+
+# record beat 1, post-processing bits of type p at LSB + p
+HDR1_OSD_CORRECTED_LSB = 34
+HDR1_OSD_FAILED_LSB = 36
+HDR1_OSD_REASON_LSB = 38
+HDR1_SWEEP_SATISFIED_LSB = 42
 
 
 # =============================================================================
@@ -316,6 +334,7 @@ class Sizes:
             TAB_LAYER: -(-(self.G_MAX * self.W_MAX) // 4),
             TAB_MASK: self.K_MAX * self.mask_words,
             TAB_NOISE: -(-(self.N_MAX + self.M_MAX) // 4),
+            TAB_COL: 2 * self.N_MAX,
         }.get(select, 0)
 
 
@@ -335,6 +354,7 @@ class Config:
     budget_tail: int
     cost_iter: int
     cost_zero: int
+    colw: tuple = (0, 0)
 
     @classmethod
     def from_registers(cls, regs):
@@ -354,12 +374,14 @@ class Config:
                                 beta=(algo >> 12) & 0x7,
                                 cap=iters & 0xFF,
                                 restarts=(iters >> 8) & 0xF,
-                                osc=(iters >> 16) & 0xF),
+                                osc=(iters >> 16) & 0xF,
+                                osd=bool(algo & 4)),
             latency_bound=regs[REG_CFG_LATENCY] & 0xFFFF,
             budget_step=regs[REG_CFG_BUDGET] & 0xFFFF,
             budget_tail=(regs[REG_CFG_BUDGET] >> 16) & 0xFFFF,
             cost_iter=regs[REG_CFG_COST] & 0xFFFF,
-            cost_zero=(regs[REG_CFG_COST] >> 16) & 0xFFFF)
+            cost_zero=(regs[REG_CFG_COST] >> 16) & 0xFFFF,
+            colw=tuple((value >> 12) & 0xF for value in code))
 
 
 @dataclass
@@ -371,6 +393,7 @@ class TypeTables:
     noise: np.ndarray
     check_map: list
     problems: list
+    columns: list = None
 
 
 def _entry16(words, index):
@@ -444,7 +467,24 @@ def decode_tables(words, ptype, cfg, sizes):
     engine = EngineTable(n=n, m=m, groups=groups, layers=layers,
                          problems=list(problems))
     return TypeTables(engine=engine, masks=masks, noise=noise,
-                      check_map=check_map, problems=problems)
+                      check_map=check_map, problems=problems,
+                      columns=decode_columns(words[(ptype, TAB_COL)], n))
+
+
+def decode_columns(words, n):
+    """Checks of every data column q < n, in table order, COUNT of them.
+
+    A COUNT above COL_CHECKS_MAX takes every one of the eight entries.
+    """
+    columns = []
+    for q in range(min(n, len(words) // 2)):
+        low, high = words[2 * q], words[2 * q + 1]
+        entries = [(low >> (4 + 10 * i)) & 0x3FF for i in range(6)]
+        entries += [(high >> (10 * i)) & 0x3FF for i in range(2)]
+        count = min(low & 0xF, osd_module.COL_CHECKS_MAX)
+        columns.append(tuple(entries[:count]))
+    columns += [()] * (n - len(columns))
+    return columns
 
 
 # =============================================================================
@@ -552,9 +592,11 @@ class BlockModel:
     """Bit-exact transaction-level model of tol_top (see module notes)."""
 
     def __init__(self, params=None, budget=None, overflow=None,
-                 window_cycles=None, drain_start=None, debug=True):
+                 window_cycles=None, drain_start=None, debug=True,
+                 osd_fits=None):
         self.sizes = Sizes.of(params)
         self.budget = budget
+        self.osd_fits = osd_fits
         self.overflow = overflow
         self.window_cycles = window_cycles
         self.drain_start = drain_start
@@ -569,11 +611,11 @@ class BlockModel:
         self.regs = {addr: reset for addr, (_, reset) in RW_REGISTERS.items()}
         self.enable = False
         self.flush = False
-        self.counters = [0] * len(FAULTS)
-        self.counter_cycle = [-1] * len(FAULTS)
-        self.counter_fresh = [0] * len(FAULTS)
+        self.counters = [0] * IRQ_NUM
+        self.counter_cycle = [-1] * IRQ_NUM
+        self.counter_fresh = [0] * IRQ_NUM
         self.irq_status = 0
-        self.irq_cycle = [-1] * 18
+        self.irq_cycle = [-1] * IRQ_NUM
         self.copies = [self._blank_copy(), self._blank_copy()]
         self.active = 1
         self.tables_valid = False
@@ -605,7 +647,7 @@ class BlockModel:
 
     def _blank_copy(self):
         return {(p, s): [0] * self.sizes.table_words(s)
-                for p in (0, 1) for s in range(6)}
+                for p in (0, 1) for s in range(TAB_COUNT)}
 
     def run(self, transactions):
         """Apply transactions in cycle order and return self."""
@@ -643,7 +685,7 @@ class BlockModel:
 
     @property
     def counter_values(self):
-        return dict(zip(FAULTS, self.counters))
+        return {name: self.counters[i] for name, i in FAULT.items()}
 
     # -------------------------------------------------------------------------
     # Counters and interrupts
@@ -999,6 +1041,18 @@ class BlockModel:
             return value[ptype]
         return value
 
+    def _osd_fits(self, stream_number, window, ptype):
+        value = self.osd_fits
+        if value is None:
+            return True
+        if callable(value):
+            return bool(value(stream_number, window, ptype))
+        if isinstance(value, dict):
+            value = value.get((stream_number, window), value.get(window, True))
+        if isinstance(value, (tuple, list)):
+            return bool(value[ptype])
+        return bool(value)
+
     def _graph(self, ptype, length):
         key = (self.table_epoch, ptype, length)
         if key not in self.graphs:
@@ -1026,6 +1080,10 @@ class BlockModel:
             result = decoder_module.decode(
                 graph, prior, detectors, cfg.decode,
                 budget=self._budget(stream.number, stream.window, p))
+            if cfg.decode.osd:
+                osd_module.post_process(
+                    graph, result, detectors, commit, tables.columns,
+                    fits=self._osd_fits(stream.number, stream.window, p))
             e, f, net, boundary, logical = commit_state(
                 result.state, n, m, length, commit, tables.masks)
             stream.frame[p] ^= net
@@ -1063,6 +1121,12 @@ class BlockModel:
         self.windows_sent += 1
         if not all(t["result"].converged for t in view.types):
             self._count("UNCONVERGED")
+        outcomes = [t["result"].osd for t in view.types
+                    if t["result"].osd is not None]
+        if any(o.corrected for o in outcomes):
+            self._count("OSD_CORRECTED")
+        if any(o.failed for o in outcomes):
+            self._count("OSD_FAILED")
         self._irq(IRQ_WINDOW)
         if final and stream is self.stream:
             self._drain_done(stream)
@@ -1089,6 +1153,14 @@ class BlockModel:
                  | (int(not z.converged) << 31)
                  | (int(x.budget_limited) << 32)
                  | (int(z.budget_limited) << 33))
+        for p, result in enumerate((x, z)):
+            if result.osd is None:
+                continue
+            satisfied, corrected, failed, reason = result.osd.fields
+            head1 |= ((corrected << (HDR1_OSD_CORRECTED_LSB + p))
+                      | (failed << (HDR1_OSD_FAILED_LSB + p))
+                      | (reason << (HDR1_OSD_REASON_LSB + 2 * p))
+                      | (satisfied << (HDR1_SWEEP_SATISFIED_LSB + p)))
         nx = -(-cfg.n // 64)
         beats = [head0, head1]
         beats += pack_bits(results[0]["net"], nx)
@@ -1141,6 +1213,9 @@ class BlockModel:
                 staged.n != self.config.n or staged.m != self.config.m
                 or staged.k != self.config.k):
             reason = REFUSE_CHANGE
+        elif staged.decode.osd and max(staged.colw) > \
+                osd_module.COL_CHECKS_MAX:
+            reason = REFUSE_OSD
         self.crc = 0
         if reason:
             if reason == REFUSE_CRC:
@@ -1181,7 +1256,7 @@ class BlockModel:
         ptype = (addr >> 18) & 1
         select = (addr >> 15) & 7
         index = (addr >> 3) & 0xFFF
-        if select > TAB_NOISE or index >= self.sizes.table_words(select):
+        if select >= TAB_COUNT or index >= self.sizes.table_words(select):
             return None
         return copy, ptype, select, index
 
@@ -1243,8 +1318,9 @@ class BlockModel:
     def mapped(addr):
         if addr % 4:
             return False
-        return addr <= REG_ITER_LEN or REG_COUNTER0 <= addr < \
-            REG_COUNTER0 + 4 * len(FAULTS)
+        return addr <= REG_ITER_LEN or (
+            addr >= REG_COUNTER0
+            and (addr - REG_COUNTER0) // 4 in FAULT.values())
 
     def read(self, addr):
         """(value, response) of a register read; None where not modelled."""
@@ -1315,7 +1391,7 @@ class BlockModel:
         if addr == REG_LATENCY_MAX:
             return
         if addr == REG_IRQ_STATUS:
-            for bit in range(18):
+            for bit in range(IRQ_NUM):
                 if (data >> bit) & 1 and self.irq_cycle[bit] != self.now:
                     self.irq_status &= ~(1 << bit)
             return

@@ -23,6 +23,13 @@ the window commits the best state of its earlier runs. The int form cannot
 express a restart refused while a plain iteration still fits, which the
 restart rule (``restart_room``) makes common, nor a restart made whose first
 iteration is refused.
+
+``source`` and ``newest`` of the result give what post-processing needs
+from the readout: the values that hold the committed state when the readout
+takes its sign from a posterior copy or the prior, None when it takes the
+best-decision bit of an older state, and the newest posterior of every
+variable with the epoch rule applied (the prior of the last run where no
+iteration of that run wrote the variable).
 """
 
 from __future__ import annotations
@@ -68,6 +75,7 @@ class DecodeConfig:
     cap: int = 24
     restarts: int = 0
     osc: int = 0
+    osd: bool = False
 
 
 @dataclass
@@ -81,6 +89,9 @@ class DecodeResult:
     counts: list = field(default_factory=list)
     runs: list = field(default_factory=list)
     decimated: list = field(default_factory=list)
+    newest: np.ndarray | None = None
+    source: np.ndarray | None = None
+    osd: object = None
 
 
 def engine_table_from_compiled(table):
@@ -315,13 +326,37 @@ class WindowGraph:
 RESTART_SETTLE = 26
 
 
-def restart_room(iteration, write=None):
-    """Cycles a restart needs before the limit of section 6.6: its drain,
-    I + P + SETTLE, and the first iteration of the new run. ``write`` is the
-    measured write phase P, I + 44 before one is measured."""
+# fixed part of the post-processing length L_osd
+OSD_COST = 800
+
+
+def osd_length(iteration, write=None):
+    """L_osd = I + P + OSD_COST, P being I + 44 before one is measured."""
     if write is None:
         write = iteration + 44
-    return 2 * iteration + write + RESTART_SETTLE
+    return iteration + write + OSD_COST
+
+
+def iteration_room(iteration, write=None, osd=False):
+    """Cycles an iteration needs before the limit of section 6.6, which
+    with OSD enabled also keeps L_osd free behind it."""
+    return iteration + (osd_length(iteration, write) if osd else 0)
+
+
+def restart_room(iteration, write=None, osd=False):
+    """Cycles a restart needs before the limit of section 6.6: its drain,
+    I + P + SETTLE, and the first iteration of the new run, plus L_osd with
+    OSD enabled. ``write`` is the measured write phase P, I + 44 before one
+    is measured."""
+    room = osd_length(iteration, write) if osd else 0
+    if write is None:
+        write = iteration + 44
+    return 2 * iteration + write + RESTART_SETTLE + room
+
+
+def osd_fits(now, limit, iteration, write=None):
+    """Start test of post-processing decided at cycle ``now``."""
+    return now + osd_length(iteration, write) <= limit
 
 
 def _budget_function(budget):
@@ -593,6 +628,9 @@ def decode(graph, prior, detectors, config, arithmetic=None, budget=None):
     flooding = bool(config.flooding)
     result = DecodeResult(state=prior < 0)
     best = None
+    best_values = None
+    best_event = None
+    events = 0
     fixed = {}
 
     def restart_allowed(candidate):
@@ -622,8 +660,10 @@ def decode(graph, prior, detectors, config, arithmetic=None, budget=None):
                 result.budget_limited = True
                 ended = "budget"
                 break
+            values_before = run.posterior.copy() if flooding else None
             count, changed, candidate, before = _iteration(
                 graph, run, detectors, arithmetic, flooding, run_prior)
+            events += 1
             result.iterations += 1
             run_iterations += 1
             counts.append(count)
@@ -637,6 +677,9 @@ def decode(graph, prior, detectors, config, arithmetic=None, budget=None):
                 credited = None if (count == 0 and changed) else count
             if credited is not None and (best is None or credited < best[0]):
                 best = (credited, state.copy())
+                best_values = values_before if flooding \
+                    else run.posterior.copy()
+                best_event = events
             if converged:
                 result.converged = True
                 ended = "converged"
@@ -665,8 +708,14 @@ def decode(graph, prior, detectors, config, arithmetic=None, budget=None):
         fixed[candidate] = value
         result.decimated.append((candidate, value))
         result.restarts += 1
+        events += 1
 
+    # readout source of the committed state
+    result.newest = run.posterior.copy()
     if best is not None:
         result.best_count = best[0]
         result.state = best[1]
+        result.source = best_values if best_event == events else None
+    else:
+        result.source = prior.copy()
     return result
