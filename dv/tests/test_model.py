@@ -22,7 +22,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 
 from tolmodel import bitexact as bx  # noqa: E402
 from tolmodel import codes, compiler, decoder, fixed, floatmodel  # noqa: E402
-from tolmodel import gf2, image, stim  # noqa: E402
+from tolmodel import gf2, image, osd, stim  # noqa: E402
 
 SMALL = compiler.Params.small()
 FULL = compiler.Params()
@@ -1525,3 +1525,219 @@ def test_failure_sweep_smoke(toric, small_tables):
     for view in model.windows:
         for p in (0, 1):
             assert np.array_equal(view.types[p]["net"], swept[view.number, p])
+
+
+# =============================================================================
+# Post-processing
+# =============================================================================
+
+def _cluster_system(h, variables, checks, seeds):
+    """Matrix and right-hand side of a cluster, built here from H."""
+    rows = []
+    for j, t in checks:
+        row = []
+        for kind, r, index in variables:
+            if kind == osd.DATA:
+                row.append(int(r == t and h[j, index]))
+            else:
+                row.append(int(index == j and r in (t, t - 1)))
+        rows.append(row)
+    rhs = [int(c in seeds) for c in checks]
+    return np.array(rows, dtype=np.uint8), np.array(rhs, dtype=np.uint8)
+
+
+@pytest.mark.parametrize("name", ["toric8", "bb72"])
+def test_osd_core_against_galois(name):
+    import galois
+
+    field2 = galois.GF(2)
+    code = codes.get(name)
+    h = code.h(0)
+    rows, columns = osd.rows_of_h(h), osd.columns_of_h(h)
+    rng = np.random.default_rng(7)
+    seen = {"corrected": 0, "inconsistent": 0, "deficient": 0}
+    for trial in range(150):
+        commit = int(rng.integers(1, 4))
+        count = int(rng.integers(1, 5))
+        pool = [(j, t) for t in range(commit) for j in range(h.shape[0])]
+        picks = rng.choice(len(pool), size=count, replace=False)
+        seeds = [pool[i] for i in picks]
+        weights = {}
+
+        def reliability(variable):
+            return weights.setdefault(variable, int(rng.integers(0, 8)))
+
+        out = osd.osd_core(seeds, reliability, rows, columns, commit,
+                           decisions=lambda v: 0)
+        if out.failed and out.reason != osd.FAIL_INCONSISTENT:
+            continue
+        keys = [osd.sort_key(v, weights[v]) for v in out.variables]
+        assert keys == sorted(keys)
+        assert out.checks[:len(seeds)] == seeds
+        a, b = _cluster_system(h, out.variables, out.checks, set(seeds))
+        ga, gb = field2(a), field2(b[:, None])
+        rank_a = int(np.linalg.matrix_rank(ga))
+        solvable = rank_a == int(np.linalg.matrix_rank(np.hstack([ga, gb])))
+        assert out.corrected == solvable and out.failed == (not solvable)
+        if rank_a < len(out.variables):
+            seen["deficient"] += 1
+        if solvable:
+            seen["corrected"] += 1
+            x = np.array([int(v in out.flips) for v in out.variables],
+                         dtype=np.uint8)
+            assert np.array_equal(np.array(ga @ field2(x)), b)
+            assert [v for v, bit in out.decisions.items() if bit] == \
+                out.flips
+        else:
+            seen["inconsistent"] += 1
+    assert seen["corrected"] and seen["deficient"]
+    if name == "toric8":
+        assert seen["inconsistent"]
+
+
+def test_osd_core_failure_order():
+    h = codes.get("bb72").h(0)
+    rows, columns = osd.rows_of_h(h), osd.columns_of_h(h)
+    flat = lambda v: 0  # noqa: E731
+    seeds = [(j, t) for t in range(4) for j in range(33)]
+    assert osd.osd_core(seeds, flat, rows, columns, 2).fields == \
+        (0, 0, 1, osd.FAIL_CHECKS)
+    seeds = [(j, 0) for j in range(20)]
+    assert osd.osd_core(seeds, flat, rows, columns, 1).fields == \
+        (0, 0, 1, osd.FAIL_VARS)
+    assert osd.osd_core([], flat, rows, columns, 1).fields == (1, 0, 0, 0)
+
+    # weight-8 columns: 34 variables bring in 136 checks
+    heavy = np.zeros((136, 17), dtype=np.uint8)
+    heavy[np.arange(136), np.arange(136) // 8] = 1
+    rows, columns = osd.rows_of_h(heavy), osd.columns_of_h(heavy)
+    out = osd.osd_core([(8 * q, 0) for q in range(17)], flat, rows, columns,
+                       1)
+    assert out.fields == (0, 0, 1, osd.FAIL_CHECKS)
+    assert len(out.variables) == 34 and len(out.checks) == 136
+    out = osd.osd_core([(8 * q, 0) for q in range(16)], flat, rows, columns,
+                       1)
+    assert out.fields == (0, 1, 0, 0) and len(out.checks) == 128
+
+
+def test_osd_reliability_of_older_best_state():
+    # flooding, best state one iteration older than the newest copy
+    result = decoder.DecodeResult(state=np.array([False, True]))
+    result.newest = np.array([-72, 1])
+    result.source = None
+    assert osd.readout_reliability(result).tolist() == [0, 0]
+    result.newest = np.array([40, -3])
+    assert osd.readout_reliability(result).tolist() == [40, 3]
+    result.source = np.array([2, -80])
+    assert osd.readout_reliability(result).tolist() == [2, 80]
+
+
+@pytest.mark.parametrize("flooding", [False, True])
+def test_osd_source_of_decode(small_tables, flooding):
+    graph = decoder.WindowGraph(
+        decoder.engine_table_from_compiled(small_tables[0]), 3)
+    rng = np.random.default_rng(3)
+    config = decoder.DecodeConfig(cap=3, flooding=flooding, restarts=1)
+    checked = older = 0
+    for _ in range(40):
+        prior = rng.integers(-60, 60, size=graph.size)
+        det = rng.integers(0, 2, size=3 * graph.m)
+        result = decoder.decode(graph, prior, det, config)
+        reliability = osd.readout_reliability(result)
+        if result.source is not None:
+            assert np.array_equal(result.source < 0, result.state)
+            checked += 1
+        else:
+            older += 1
+            disagree = (result.newest < 0) != result.state
+            assert not np.any(reliability[disagree])
+    assert checked and older
+
+
+def _osd_regs(word=0):
+    return [(bx.REG_CFG_ALGO, (12 << 4) | 4 | word),
+            (bx.REG_CFG_ITER, 2)]
+
+
+def test_osd_windows_satisfy_committed_detectors(toric, small_tables):
+    model, _ = run_small(toric, small_tables, rounds=24, regs=_osd_regs(),
+                         sigma_x=0.42, sigma_z=0.42)
+    h = [toric.h(p) for p in (0, 1)]
+    outcomes = {"corrected": 0, "satisfied": 0, "failed": 0, "off": 0}
+    for view, record in zip(model.windows, model.records):
+        for p in (0, 1):
+            entry = view.types[p]
+            out = entry["result"].osd
+            bits = (record[1] >> 34) & 0x3FF
+            assert (bits >> p) & 1 == int(out.corrected)
+            assert (bits >> (2 + p)) & 1 == int(out.failed)
+            assert (bits >> (4 + 2 * p)) & 3 == out.reason
+            assert (bits >> (8 + p)) & 1 == int(out.satisfied)
+            if not out.ran:
+                outcomes["off"] += 1
+                assert entry["result"].converged
+                continue
+            assert out.satisfied + out.corrected + out.failed == 1
+            r = view.commit
+            got = gf2.detectors(h[p], entry["e"], entry["f"])[:r]
+            if out.failed:
+                outcomes["failed"] += 1
+                continue
+            outcomes["satisfied" if out.satisfied else "corrected"] += 1
+            assert np.array_equal(got, entry["detectors"][:r])
+    assert outcomes["corrected"] and outcomes["off"]
+    events = counts(model, "OSD_CORRECTED", "OSD_FAILED")
+    corrected = sum(any(t["result"].osd.corrected for t in v.types)
+                    for v in model.windows)
+    failed = sum(any(t["result"].osd.failed for t in v.types)
+                 for v in model.windows)
+    assert events == {"OSD_CORRECTED": corrected, "OSD_FAILED": failed}
+
+
+def test_osd_off_leaves_records(toric, small_tables):
+    plain, _ = run_small(toric, small_tables, rounds=16, sigma_x=0.42,
+                         sigma_z=0.42, regs=[(bx.REG_CFG_ITER, 2)])
+    assert all(t["result"].osd is None for v in plain.windows
+               for t in v.types)
+    assert all(not (r[1] >> 34) for r in plain.records)
+    fits = bx.BlockModel.__init__.__defaults__
+    assert fits[-1] is None
+    late, _ = run_small(toric, small_tables, rounds=16, sigma_x=0.42,
+                        sigma_z=0.42, regs=_osd_regs(),
+                        model_options={"osd_fits": False})
+    for view, record, base in zip(late.windows, late.records, plain.records):
+        for p in (0, 1):
+            result = view.types[p]["result"]
+            assert not result.osd.ran
+            assert result.budget_limited == (not result.converged)
+        assert record[1] >> 34 == 0
+        assert record[2:] == base[2:]
+
+
+def test_osd_column_weight_refusal(toric, small_tables):
+    code_z = dict(image.register_values(*small_tables))[bx.REG_CODE_Z]
+    assert (code_z >> 12) & 0xF == 2
+    heavy = _osd_regs() + [(bx.REG_CODE_Z, (code_z & ~0xF000) | (9 << 12))]
+    txns, cycle = setup(toric, small_tables, SMALL, regs=heavy)
+    txns += [bx.RegRead(cycle, bx.REG_STATUS),
+             bx.RegWrite(cycle + 1, bx.REG_CFG_ALGO, 12 << 4),
+             bx.RegWrite(cycle + 1, bx.REG_CRC_EXPECT, 0),
+             bx.RegWrite(cycle + 2, bx.REG_CTRL, CTRL_SWAP),
+             bx.RegRead(cycle + 5, bx.REG_STATUS)]
+    model = bx.BlockModel(SMALL).run(txns)
+    refused, accepted = model.reads[-2][2], model.reads[-1][2]
+    assert (refused >> 2) & 1 and (refused >> 3) & 7 == bx.REFUSE_OSD
+    assert accepted & 1 and not (accepted >> 2) & 1
+    assert counts(model, "SWAP_REFUSE", "CRC") == \
+        {"SWAP_REFUSE": 1, "CRC": 0}
+    assert model.config.colw == (2, 9) and not model.config.decode.osd
+
+
+def test_osd_counter_map():
+    model = bx.BlockModel(SMALL)
+    for i in range(15, 18):
+        assert not model.mapped(bx.REG_COUNTER0 + 4 * i)
+    assert model.mapped(0x148) and model.mapped(0x14C)
+    assert not model.mapped(0x150)
+    assert bx.FAULT["OSD_CORRECTED"] == 18 and bx.FAULT["OSD_FAILED"] == 19
+    assert bx.IRQ_MASK == (1 << 20) - 1

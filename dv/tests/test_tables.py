@@ -480,7 +480,14 @@ def test_image_decodes(gross, gross_tables):
         for s in range(144 + 72):
             entry = (words[(p, 5, s // 4)] >> (16 * (s % 4))) & 0xFFFF
             assert entry == math.floor(math.pi / (2 * sigma[s] ** 2) * 256 + 0.5)
-    expected = 2 * (3 * 32 * 2 + 18 + 3 + 9 + 12 * 18 + 54)
+        for q in range(144):
+            low, high = words[(p, 6, 2 * q)], words[(p, 6, 2 * q + 1)]
+            checks = [(low >> (4 + 10 * i)) & 0x3FF for i in range(6)]
+            checks += [(high >> (10 * i)) & 0x3FF for i in range(2)]
+            count = low & 0xF
+            assert checks[:count] == np.flatnonzero(table.h[:, q]).tolist()
+            assert not any(checks[count:]) and not high >> 20
+    expected = 2 * (3 * 32 * 2 + 18 + 3 + 9 + 12 * 18 + 54 + 2 * 144)
     assert len(writes) == expected
 
 
@@ -525,8 +532,8 @@ def test_registers_and_file(gross, gross_tables, build_dir):
     crc = image.crc_of(writes)
     registers = dict(image.register_values(*gross_tables, crc=crc))
     assert registers[0x020] == 144
-    assert registers[0x024] == 72 | (3 << 16) | (12 << 24)
-    assert registers[0x028] == 72 | (3 << 16) | (12 << 24)
+    assert registers[0x024] == 72 | (3 << 12) | (3 << 16) | (12 << 24)
+    assert registers[0x028] == 72 | (3 << 12) | (3 << 16) | (12 << 24)
     assert registers[0x02C] == 12 | (6 << 8)
     assert registers[0x040] == 144 | (256 << 16)
     assert registers[0x018] == crc

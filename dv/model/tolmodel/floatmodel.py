@@ -12,6 +12,9 @@ set to +/-FIXED, large enough to dominate every message, and decimation
 candidates are ranked on the full |L| because the 255 cap belongs to the
 integer format.
 
+With OSD enabled both sides run ``osd.post_process`` after an unconverged
+decode, the float side ordering its cluster on float magnitudes.
+
 Logical failure of a window
 ---------------------------
 Both decoders slide over the same ground truth of ``stim.generate``. After
@@ -60,6 +63,7 @@ import numpy as np
 
 from . import bitexact
 from . import decoder as decoder_module
+from . import osd as osd_module
 from .decoder import DecodeConfig, WindowGraph, _extrinsic, _other_min
 from .fixed import llr_int, wrap13
 
@@ -302,7 +306,8 @@ def _loaded_model(code, tables, sigma, params, config_word):
 
 def algo_words(config):
     algo = (int(config.sum_product) | (int(config.flooding) << 1)
-            | (config.alpha << 4) | (config.beta << 12))
+            | (int(config.osd) << 2) | (config.alpha << 4)
+            | (config.beta << 12))
     iters = config.cap | (config.restarts << 8) | (config.osc << 16)
     return algo, iters
 
@@ -495,6 +500,9 @@ def _sweep_stream(stimulus, model, judges, graphs, config, w, c, limit,
                             np.asarray(prior), np.asarray(detectors), out))
                 else:
                     out = decode_float(graphs[key], prior, detectors, config)
+                if config.osd:
+                    osd_module.post_process(graphs[key], out, detectors,
+                                            commit, model.tables[p].columns)
                 unconverged |= not out.converged
                 _, _, net, boundary, _ = bitexact.commit_state(
                     out.state, n, m, length, commit, model.tables[p].masks)
@@ -529,12 +537,13 @@ def main(argv=None):
     parser.add_argument("--flooding", action="store_true")
     parser.add_argument("--restarts", type=int, default=0)
     parser.add_argument("--osc", type=int, default=0)
+    parser.add_argument("--osd", action="store_true")
     parser.add_argument("--seed", type=lambda v: int(v, 0), default=None)
     parser.add_argument("--workers", type=int, default=1)
     args = parser.parse_args(argv)
     config = DecodeConfig(sum_product=args.sum_product,
                           flooding=args.flooding, restarts=args.restarts,
-                          osc=args.osc)
+                          osc=args.osc, osd=args.osd)
 
     def progress(result):
         print(f"{result.windows} windows: int {result.failures['int']} "

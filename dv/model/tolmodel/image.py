@@ -8,8 +8,8 @@ the shadow copy. A write is a tuple ``(byte_address, data64, strobe8)``. The
 byte address holds the copy in bit 19 (0 shadow, 1 active), the type in
 bit 18 (0 X, 1 Z), the table select in bits 17:15, the 64-bit word index in
 bits 14:3 and the byte in bits 2:0. ``build_image`` writes, per type X then Z,
-the row table, check map, group table, layer sequence, logical masks and
-noise table in ascending word order, every strobe set.
+the row table, check map, group table, layer sequence, logical masks, noise
+table and column table in ascending word order, every strobe set.
 
 The word formats follow the table memory map of the shared package.
 
@@ -30,6 +30,11 @@ mask (4)        mask k, qubits 64w .. 64w + 63 at word k MASK_WORDS + w,
                 qubit 64w + b in bit b
 noise (5)       entry s in bits [16(s%4) + 15 : 16(s%4)] of word s/4,
                 c = pi / (2 sigma^2) as unsigned Q8.8, rounded to nearest
+column (6)      data column q at words 2q and 2q + 1. Word 0 holds COUNT
+                in [3:0] and checks 0..5 at [10i + 13 : 10i + 4], word 1
+                checks 6 and 7 at [10(i-6) + 9 : 10(i-6)], every check of
+                the column in ascending j. A column heavier than eight
+                checks holds its first eight and COUNT 8.
 ==============  =========================================================
 
 Every one of the G NCP row entries is written, unused positions included,
@@ -46,7 +51,9 @@ of the byte address (little-endian) followed by the eight data bytes
 Register      Address    Value
 ============  =========  ====================================================
 CODE_N        0x020      [10:0] N
-CODE_X        0x024      [9:0] M, [21:16] G, [30:24] K of the X table
+CODE_X        0x024      [9:0] M, [15:12] COLW, [21:16] G, [30:24] K
+                         of the X table, COLW the largest column weight
+                         (15 for any weight above 15)
 CODE_Z        0x028      the same for the Z table
 CFG_WINDOW    0x02C      [3:0] W, [11:8] C
 CFG_COST      0x040      [15:0] iteration cycles (larger of the two
@@ -97,6 +104,7 @@ TAB_GROUP = 2
 TAB_LAYER = 3
 TAB_MASK = 4
 TAB_NOISE = 5
+TAB_COL = 6
 
 ROW_CHECK_LSB = 0
 ROW_COL_LSB = 16
@@ -107,6 +115,13 @@ GRP_ROWS_LSB = 0
 GRP_SLOTS_LSB = 8
 LAY_ROUND_LSB = 0
 LAY_GROUP_LSB = 8
+COL_COUNT_LSB = 0
+COL_CHECK_LSB = 4
+COL_CHECK_PITCH = 10
+COL_LOW_CHECKS = 6
+COL_CHECKS_MAX = 8
+CODE_COLW_LSB = 12
+COLW_MAX = 15
 
 REG_CRC_EXPECT = 0x018
 REG_CODE_N = 0x020
@@ -194,6 +209,28 @@ def mask_words(table, params=None):
     return words
 
 
+def column_words(table):
+    """Column table words, two per data column q < N."""
+    words = []
+    for q in range(table.n):
+        checks = [int(j) for j in np.flatnonzero(table.h[:, q])]
+        checks = checks[:COL_CHECKS_MAX]
+        low = len(checks) << COL_COUNT_LSB
+        high = 0
+        for i, j in enumerate(checks):
+            if i < COL_LOW_CHECKS:
+                low |= j << (COL_CHECK_LSB + COL_CHECK_PITCH * i)
+            else:
+                high |= j << (COL_CHECK_PITCH * (i - COL_LOW_CHECKS))
+        words += [low, high]
+    return words
+
+
+def column_weight(table):
+    """Largest column weight of H, as CODE_X/Z.COLW gives it."""
+    return min(COLW_MAX, int(np.asarray(table.h).sum(axis=0).max(initial=0)))
+
+
 def noise_codes(sigma) -> np.ndarray:
     """Q8.8 noise coefficients c = pi / (2 sigma^2), rounded to nearest."""
     sigma = np.asarray(sigma, dtype=float)
@@ -223,6 +260,7 @@ def table_writes(table, sigma, params=None, copy=0):
         (TAB_LAYER, layer_words(table)),
         (TAB_MASK, mask_words(table, params)),
         (TAB_NOISE, noise_words(sigma)),
+        (TAB_COL, column_words(table)),
     ]
     writes = []
     for select, words in sections:
@@ -265,8 +303,8 @@ def register_values(tables_x, tables_z, crc=None, zero_cost=None):
         raise ValueError("cost field overflow")
 
     def code(table):
-        return (table.m & 0x3FF) | ((table.g & 0x3F) << 16) \
-            | ((table.k & 0x7F) << 24)
+        return (table.m & 0x3FF) | (column_weight(table) << CODE_COLW_LSB) \
+            | ((table.g & 0x3F) << 16) | ((table.k & 0x7F) << 24)
 
     values = [
         (REG_CODE_N, tables_x.n & 0x7FF),
