@@ -8,8 +8,8 @@ Toliman-BP architecture
 ``tol_top`` holds the front end (``tol_ingest``, ``tol_gkp_llr``,
 ``tol_window``), two engines (``tol_bp_engine``, one per Pauli type),
 ``tol_commit`` and ``tol_csr``. Each engine is a structural wrapper around
-``tol_graph``, ``tol_msgmem``, ``tol_cnp``, ``tol_vnp``, ``tol_iterctl`` and
-``tol_decimate``. Shared primitives are ``tol_lse``, the RAM wrappers
+``tol_graph``, ``tol_msgmem``, ``tol_cnp``, ``tol_vnp``, ``tol_iterctl``,
+``tol_decimate`` and ``tol_osd``. Shared primitives are ``tol_lse``, the RAM wrappers
 ``tol_ram_1p`` and ``tol_ram_1r1w``, ``tol_fifo``, ``tol_rr_arbiter`` and
 ``tol_crc32``. Types, formats and limits are in ``tol_pkg``.
 
@@ -301,6 +301,55 @@ rd_source                             iterctl,   readout source
                                       msgmem
 ====================================  =========  ==================================
 
+3.5 Post-processing
+-------------------
+
+``tol_osd`` sits in ``tol_bp_engine`` beside ``tol_iterctl`` and runs the
+post-processing of interface section 6.7 after the window's last BP run and
+before its readout. While it runs it owns the engine's table ports and the
+OSD posterior port of ``tol_msgmem``, which goes through the same arbiter as
+the readout words, so it never competes with the sequencer or the loader.
+
+The sweep is an iteration issued by ``tol_iterctl`` in check-only mode.
+``tol_vnp`` passes the readout sign as the hard decision and writes it into
+the best-decision bit, and the check processors deliver one unsatisfied flag
+per row. ``tol_osd`` keeps the rows of rounds below R as seeds, then reads
+each cluster variable once through the posterior port. The variable list is
+kept sorted by insertion, one variable per cycle, and the variable and check
+lists are small content-addressed tables (OSD_VARS and OSD_CHECKS entries)
+that map a variable or check to its column or row. One column-table word
+holds every check of a data column, and the check list takes all new checks
+of that word in one cycle, so the list build costs one cycle per variable
+whatever the column weight. The matrix rows are filled from the row table.
+
+The elimination array holds OSD_CHECKS rows of OSD_VARS + 1 bits in flops.
+Each column takes two cycles: the pivot search over the rows, then the xor
+of the pivot row into every other row with a 1 in that column. The flips
+are written back as best-bit toggles through the posterior port, and
+``o_done`` waits until every write has landed. The whole run after the
+sweep is bounded by OSD_COST (800 cycles), and an assertion checks that no
+run exceeds L_osd.
+
+The following table lists the ports of ``tol_osd`` beyond clock and reset.
+
+==============================  ======  ===================================
+Port                            Width   Meaning
+==============================  ======  ===================================
+i_flush                         1       abort, lists cleared
+i_start, i_commit, i_n          1,4,11  start before the sweep, R, N
+i_sweep_done                    1       every sweep row delivered, writes
+                                        landed
+o_done, o_result                1, -    pulse, osd_result_t
+i_row_valid, i_row_unsat,       -       sweep rows from ``tol_cnp``
+i_row_info
+o_row_rd_*, i_row_*             -       row table, data TAB_RD_LATENCY
+                                        (2) cycles after the request
+o_cmap_rd_*, i_cmap_*           -       check map
+o_col_rd_*, i_col_*             -       column table, count and 8 checks
+o_post_rd_*, i_post_ret_*       -       posterior reads, returned in order
+o_post_wr_*, i_post_wr_idle     -       best-bit writes
+==============================  ======  ===================================
+
 4 Commit and output
 ===================
 
@@ -345,7 +394,7 @@ Port                           Width     Meaning
 =============================  ========  ===========================================
 i_run, i_cycle                 1, 32     stream enabled, cycle counter
 i_cfg, i_active_copy           -, 1      dec_cfg_t, physical copy of active tables
-i_tab_valid, i_tab             1, -      table bus (row, cmap, group, layer tables)
+i_tab_valid, i_tab             1, -      table bus (row, cmap, group, layer, column)
 o_tab_ready, o_tab_rvalid,     1, 1, 64  table bus answer
 o_tab_rdata
 i_shadow_g                     6         staged group count of this type
@@ -357,11 +406,13 @@ i_ld_prior, i_ld_det,          -         [NLANE] priors, detector bits, lane val
 i_ld_lane
 o_idle                         1         ready to load a window
 i_start, i_length              1, 4      decode the loaded window of i_length rounds
+i_commit                       4         committed rounds R of the window
 i_deadline, i_queue_limit      32,32     budget inputs
 i_backlog                      5         STATUS.BACKLOG
 o_done                         1         pulse, decoding finished
 o_converged, o_budget_limited  1, 1      results, valid from o_done to i_release
 o_iterations, o_restarts       8, 4
+o_osd                          -         osd_result_t, valid with o_done
 i_rd_valid, o_rd_ready         1, 1      readout request
 i_rd_meas, i_rd_round,         1, 4, 11  kind, round, first qubit or check
 i_rd_base

@@ -8,7 +8,8 @@ Toliman-BP design review findings
 The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on one state, full queues, errors and resets
 in mid-operation, and the cycle budgets. A second pass over the plan and the
-requirements added the R2 rows. The C rows are faults of the built design
+requirements added the R2 rows, and rows DR-13 to DR-17 cover
+post-processing. The C rows are faults of the built design
 found while closing it, by tests, synthesis and the gate-level run. Each row
 gives the failing case, its severity, the fix now in the specification, the
 architecture or the RTL, and the test or run that covers it. Tests are named
@@ -135,6 +136,71 @@ The following table lists every finding.
      - medium
      - While FLUSH is set every beat is dropped and counted.
      - ``test_top.py::test_flush_and_size_change``
+   * - DR-13
+     - The post-processing cost left out the check-list build. With column
+       weight 8, 64 data variables give 512 check numbers at one per cycle,
+       so a run takes about 900 cycles against 550 and delays every queued
+       window, and a cost raised to cover it cuts every default window to 22
+       iterations. A weight-8 refusal also broke release 1.0 codes with OSD
+       off.
+     - high
+     - One column-table word holds every check of a column, and the check
+       list takes all of them in one cycle. C_osd (800 cycles) covers seed
+       collection and the check-list build and does not depend on the
+       table. A column weight above 8 is refused only with OSD set
+       (interface sections 6.7 and 9.5).
+     - ``test_osd.py::test_full_size_cost``, ``test_weight8_columns``,
+       ``test_limits`` and the tol_osd assertion that no run exceeds
+       L_osd, ``test_model.py::test_osd_column_weight_refusal``.
+       ``test_top_osd.py`` (planned) for the top-level limits, the
+       worst-case latency run and the weight-9 swap with OSD on and off
+   * - DR-14
+     - Reliability was taken from the newest posterior while the decision
+       came from an older best state. Flooding, stop after iteration 24:
+       variable a is +0.5 in state 23 and -18 in state 24, b is -20 then
+       +0.25, so the doubtful a was kept and the confident b flipped.
+     - medium
+     - Reliability is the magnitude of the value that supplied the
+       decision, or for an older best bit the newest magnitude when its
+       sign agrees and 0 when it does not, in the design and both models
+       (interface section 6.7).
+     - ``test_model.py::test_osd_reliability_of_older_best_state``,
+       ``test_osd_source_of_decode``. The engine and top-level cases with
+       an older best state in both schedules and after a restart are
+       planned in ``test_top_osd.py``
+   * - DR-15
+     - One system for the whole window let residuals of uncommitted rounds
+       cancel a committed fix. W 12, C 6: a solvable data error in round 2
+       (22 variables) beside two single errors in round 10 (44 variables)
+       exceeds OSD_VARS, so round 2's error was committed. A time-like chain
+       in rounds 8 to 11 made the system inconsistent the same way.
+     - medium
+     - Seeds and cluster checks come only from rounds 0 to R-1 (R = C, or
+       the length of a drain's final window), and later unsatisfied checks
+       never make OSD fail.
+     - ``test_osd.py::test_first_and_last_round``,
+       ``test_model.py::test_osd_windows_satisfy_committed_detectors``.
+       The top-level case with unsolvable residuals in uncommitted rounds
+       is planned in ``test_top_osd.py``
+   * - DR-16
+     - Flipping the sign of a value does nothing to 0. Every data posterior
+       of an erased round stays +0, so a fix there left detectors odd while
+       the record said OSD-corrected, and toggling the sign bit wrote
+       -128.0.
+     - medium
+     - The sweep writes the readout sign into every word's best-decision
+       bit, the readout then takes that bit, and OSD toggles only the bit.
+     - ``test_model.py::test_osd_windows_satisfy_committed_detectors``
+       (model only). The erased-round cases, layered and zero-iteration,
+       are planned in ``test_top_osd.py``
+   * - DR-17
+     - The cluster rule used W, so a drain's final window of 8 rounds added
+       check (j,8), which does not exist, and blocked the flip of f(j,7).
+     - low
+     - The rule uses the decoded window's own length and commit depth
+       (L and R).
+     - ``test_osd.py::test_first_and_last_round`` (seed in round R-1).
+       The drain case is planned in ``test_top_osd.py``
    * - R2-1
      - Layered: v goes +2, -2 (check A), +2 (check B), every check is seen
        satisfied and the end copies agree, so the window is called

@@ -654,6 +654,13 @@ they are measured, and ``tol_iterctl`` asserts in simulation that no restart
 takes longer than I + P + SETTLE from its decision to the next begin, so a
 longer settle shows up as an assertion failure, not as a late window.
 
+With CFG_ALGO.OSD set, both tests keep room for post-processing (section
+6.7) behind the work they admit. An iteration then starts only when
+``now + I <= limit - L_osd`` and a restart is made only when
+``now + 2 I + P + SETTLE <= limit - L_osd``, where limit is the right side
+above and L_osd is given in section 6.7. ZERO does not include
+post-processing. With OSD clear both tests are exactly as above.
+
 The iteration length is fixed for a configuration because the schedule does
 not depend on data. An iteration whose slot count is odd takes one idle cycle
 more (section 9.6).
@@ -661,6 +668,106 @@ more (section 9.6).
 With the default table, W = 12, C = 6, an iteration cap of 24, the default
 CFG_COST and CFG_BUDGET values and a gap limit and burst of at most 15, every
 window's record leaves within 4,608 cycles of its deadline start.
+
+6.7 Post-processing
+-------------------
+
+With CFG_ALGO.OSD set, each engine can follow its BP runs with
+ordered-statistics decoding of order 0 (OSD) on the neighbourhood of the
+committed checks that BP left unsatisfied. Let L be the length of the
+window and R its committed rounds (C, or L for the final window of a
+drain). Only checks (j,t) with t < R are used, because a check of a later
+round holds variables that the next window decodes again.
+
+OSD runs for a type when the window stops unconverged (a zero-iteration
+window included), CFG_ALGO.OSD is set, and ``now + L_osd <= limit`` at the
+cycle ``now`` of the decision to stop, with limit the right side of the fit
+test of section 6.6. L_osd is
+
+::
+
+    L_osd = I + P + C_osd,    C_osd = 800 cycles (OSD_COST in tol_pkg)
+
+with I and P as in section 6.6. C_osd covers every step after the sweep's
+write-back at its worst case and does not depend on the tables. No OSD run
+takes longer than L_osd from the decision to its last best-bit write. When
+OSD is due but L_osd does not fit, the type is flagged budget-limited, OSD
+does not run and the BP decision is committed.
+
+The steps are the following.
+
+1. Sweep. One iteration of the layer sequence (layers of rounds below L)
+   is issued in a check-only mode. For every word read, the sign that the
+   readout of section 6.5 would take (best state, posterior copy or prior)
+   is the hard decision of the check, and the same sign is written into the
+   word's best-decision bit. Nothing else in the word changes, and from then
+   on the readout takes the best-decision bit. The sweep is not counted as
+   an iteration, so the iteration and restart counts of the record do not
+   change.
+2. Seeds. The seeds are the checks (j,t) with t < R that are unsatisfied in
+   the sweep, in sweep order (layer sequence order, then row position k).
+   With no seed, OSD ends with no change and the type is flagged
+   SWEEP_SATISFIED.
+3. Cluster variables. For every seed (j,t) the variables of the check are
+   taken: e(q,t) for every column q of row j, f(j,t), and f(j,t-1) when
+   t > 0. The decision of each is its best-decision bit after the sweep.
+4. Reliability. The reliability of a variable is the magnitude (0 to 511)
+   of the value that supplied its sign in the sweep, which is the posterior
+   copy or the prior that holds the committed state. When the committed
+   state is older than the window's last iteration (or a restart followed
+   it), the sign comes from the best-decision bit, and the reliability is
+   then the magnitude of the newest posterior if its sign agrees with that
+   bit and 0 if it does not. The newest posterior follows the epoch rule, so
+   it is the prior of the last run for a word that no iteration of that run
+   has written.
+5. Order. The variables are sorted by ascending reliability. Ties go data
+   before measurement, then ascending round, then ascending q or j.
+6. Cluster checks. The list starts with the seeds in seed order. Then, for
+   every variable in sorted order, its checks are appended in the order
+   below, each only when its round is below R and it is not yet listed:
+   for e(q,t) the checks of column q in round t in column-table order, for
+   f(j,t) first (j,t) and then (j,t+1).
+7. Matrix. Row r is cluster check r and column c is variable c in sorted
+   order. An entry is 1 when the variable belongs to the check (section
+   5.1). The right-hand side is 1 for the seeds and 0 for every other row.
+8. Elimination. Gauss-Jordan elimination over GF(2) treats the columns in
+   sorted order. The pivot of a column is the first row, in row order, that
+   has a 1 there and is not yet a pivot row. It is xored into every other
+   row with a 1 in that column, right-hand side included. A column without
+   such a row is skipped.
+9. Result. The system is consistent when every row that is not a pivot row
+   has a right-hand side of 0. Every pivot column whose pivot row has a
+   right-hand side of 1 then has its variable's best-decision bit toggled,
+   nothing else changes, and the type is flagged OSD_CORRECTED. Every
+   detector of rounds 0 to R-1 is then satisfied by the committed state.
+
+The row order changes only the order of work, not the result, so a
+testbench can compare the flips alone. A window fails OSD, keeps its BP
+decision and is flagged OSD_FAILED with the first reason of the following
+list that holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Reason
+     - Condition
+   * - 2
+     - more than OSD_CHECKS (128) seeds
+   * - 1
+     - more than OSD_VARS (64) cluster variables
+   * - 2
+     - more than OSD_CHECKS cluster checks, seeds included
+   * - 3
+     - inconsistent system
+
+Unsatisfied checks of rounds R and later never make OSD fail. OSD_VARS,
+OSD_CHECKS and COL_CHECKS_MAX (8) are parameters of ``tol_pkg``.
+
+A flush during OSD abandons the window without a record, as during BP. A
+swap request during OSD is performed after the window (section 9.5). The
+final window of a drain runs OSD with R = L, so (j,L) is never a cluster
+check.
 
 7 Output record
 ===============
@@ -683,7 +790,10 @@ MX = ceil(M_X/64) and MZ = ceil(M_Z/64).
      - [7:0] iterations X, [15:8] iterations Z (every run, saturating at
        255), [19:16] restarts X, [23:20] restarts Z, [27:24] erased rounds in
        the window (inserted for skipped tags or overflowed), [28] converged X, [29] converged Z, [30] unconverged X,
-       [31] unconverged Z, [32] budget-limited X, [33] budget-limited Z
+       [31] unconverged Z, [32] budget-limited X, [33] budget-limited Z,
+       [34] OSD_CORRECTED X, [35] OSD_CORRECTED Z, [36] OSD_FAILED X,
+       [37] OSD_FAILED Z, [39:38] OSD_REASON X, [41:40] OSD_REASON Z,
+       [42] SWEEP_SATISFIED X, [43] SWEEP_SATISFIED Z
    * - 2 .. 1+NX
      - X net correction, qubit 64b+i at bit i of beat 2+b
    * - next NX
@@ -700,6 +810,12 @@ MX = ceil(M_X/64) and MZ = ceil(M_Z/64).
      - X logical frame
    * - last 1
      - Z logical frame, with ``o_m_tlast``
+
+The OSD bits of a type (section 6.7) are all 0 when OSD did not run for it,
+so with CFG_ALGO.OSD clear every record is the same as without
+post-processing. OSD_REASON is 0 unless OSD_FAILED is set. Converged and
+unconverged keep their meaning for BP, so a type can be unconverged and
+OSD_CORRECTED.
 
 The net correction of a type is the xor over the committed rounds t < C of the
 committed e(q,t). The logical flip k is the parity of the net correction and
@@ -754,7 +870,7 @@ while RVALID is high. The following table lists the registers.
    * - 0x010
      - IRQ_STATUS
      - W1C
-     - one bit per fault class (section 10), [15] WINDOW, [16] SWAP_DONE,
+     - one bit per event class (section 10), [15] WINDOW, [16] SWAP_DONE,
        [17] DRAIN
    * - 0x014
      - IRQ_ENABLE
@@ -775,7 +891,7 @@ while RVALID is high. The following table lists the registers.
    * - 0x024
      - CODE_X
      - RW, S
-     - [9:0] M, [21:16] G, [30:24] K of type X
+     - [9:0] M, [15:12] COLW, [21:16] G, [30:24] K of type X
    * - 0x028
      - CODE_Z
      - RW, S
@@ -787,7 +903,8 @@ while RVALID is high. The following table lists the registers.
    * - 0x030
      - CFG_ALGO
      - RW, S
-     - [0] SP, [1] FLOODING, [8:4] ALPHA (1 to 16, reset 12), [14:12] BETA
+     - [0] SP, [1] FLOODING, [2] OSD, [8:4] ALPHA (1 to 16, reset 12),
+       [14:12] BETA
    * - 0x034
      - CFG_ITER
      - RW, S
@@ -831,13 +948,16 @@ while RVALID is high. The following table lists the registers.
    * - 0x100 + 4i
      - COUNTER_i
      - RW
-     - saturating count of fault class i
+     - saturating count of event class i (section 10)
 
 Every field not listed reads 0. Registers marked S are staged: a write changes
 the value read back at once, but the engines use the value latched by the last
 accepted swap (section 9.5). CFG_INGEST and CFG_RATE apply at once. Reset
 values not given are 0. ALPHA outside 1 to 16 and CAP 0 are not supported, and
-the decoding that results from them is not specified.
+the decoding that results from them is not specified. COLW is the largest
+column weight of the type's parity-check matrix (0 to 15), and OSD enables
+post-processing (section 6.7). COLW and the column table are used only
+with OSD set.
 
 A write takes effect in the cycle in which the later of its address and data
 is accepted, and the units see the new value from the next cycle. A read
@@ -850,8 +970,8 @@ the window loaded last (from round 0 before the first window loads), and
 reads 0 while no stream runs. NOISE_PENDING is 1 from an accepted swap until
 the round that was open at the swap point has closed (section 9.5).
 
-WINDOWS, the WINDOW interrupt bit, the UNCONVERGED count and LATENCY_MAX
-belong to the cycle in which the last beat of a record is accepted, and a read
+WINDOWS, the WINDOW interrupt bit, the UNCONVERGED, OSD_CORRECTED and
+OSD_FAILED counts and LATENCY_MAX belong to the cycle in which the last beat of a record is accepted, and a read
 accepted two cycles later or after returns them. Records completed while FLUSH
 is 1 are included. The stream counts decided on an input beat, and their IRQ
 bits, are returned by a read accepted four cycles after the beat or later.
@@ -880,7 +1000,8 @@ counted as FLUSHED is one accepted in the next cycle, and when a write
 releases FLUSH, a beat in the cycle of the write is still FLUSHED.
 
 REFUSAL gives the reason for the last refused swap: 1 CRC mismatch, 2 invalid
-geometry, 3 N, M or K changed without a flush. Where several hold, the lowest
+geometry, 3 N, M or K changed without a flush, 4 OSD set with a column
+weight above 8. Where several hold, the lowest
 number is given. An accepted swap clears SWAP_REFUSED and leaves REFUSAL
 unchanged.
 
@@ -921,14 +1042,14 @@ The byte address is decoded as in the following table.
      - type, 0 X, 1 Z
    * - [17:15]
      - table: 0 row table, 1 check map, 2 group table, 3 layer sequence,
-       4 logical masks, 5 noise table
+       4 logical masks, 5 noise table, 6 column table
    * - [14:3]
      - 64-bit word index
    * - [2:0]
      - byte, must be 0 for the first beat of a burst
 
 The following table gives the size of each table in 64-bit words at the full
-size. A word index at or beyond it, and table numbers 6 and 7, are unmapped.
+size. A word index at or beyond it, and table number 7, are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -955,6 +1076,9 @@ size. A word index at or beyond it, and table numbers 6 and 7, are unmapped.
    * - noise table
      - (N_MAX + M_MAX) / 4
      - s / 4 for sample index s
+   * - column table
+     - 2 N_MAX
+     - 2q and 2q + 1 for data column q
 
 9.2 Word formats
 ----------------
@@ -982,12 +1106,19 @@ The following table gives the content of each word.
      - qubit 64w+b of mask k at bit b
    * - noise table
      - entry s at [16(s%4)+15:16(s%4)], Cq in Q8.8
+   * - column table, word 0
+     - [3:0] COUNT (0 to 8), check i at [10i+13:10i+4] for i = 0 .. 5
+   * - column table, word 1
+     - check i at [10(i-6)+9:10(i-6)] for i = 6, 7
 
 A column value of 0x7FF marks an unused lane. Columns 2s and 2s+1 of a row
 are its edges on data slot s. The group of position k of row table group g is
 processed by check processor k, and every group has ``slots - 1`` data slots
 and one measurement slot. The layer sequence holds G W entries for the W of
-CFG_WINDOW.
+CFG_WINDOW. The column table holds, for data column q, the physical checks j
+of the rows of H with a 1 in column q, in ascending j, and checks i >= COUNT
+are ignored. It is read only by post-processing, which trusts it as it
+trusts the row table.
 
 9.3 Writes, reads and responses
 -------------------------------
@@ -1014,7 +1145,8 @@ clamped, so its unstrobed byte can change.
 Reads return the stored data with OKAY from either copy, or 0 with DECERR from
 an unmapped address. The check map, group table and layer sequence keep only
 the fields of section 9.2, and their other bits read 0. The row table,
-logical masks and noise table return every bit as stored. A read of the
+logical masks, noise table and column table return every bit as stored
+(bits [63:20] of column word 1 included). A read of the
 active copy of a graph table may wait until no window is in decode.
 
 A read of the noise copy that beats are using waits while beats of its type
@@ -1068,7 +1200,10 @@ the swap is refused when any of the following holds:
    outside 2 to 5 in groups 0 to G-1 of either type, or W times the sum of
    the slot counts of one type above MSG_WORDS (counted as SWAP_REFUSE),
 3. N, M or K differs from the active value while tables are valid and FLUSH
-   is 0 (counted as SWAP_REFUSE).
+   is 0 (counted as SWAP_REFUSE),
+4. the staged CFG_ALGO.OSD is 1 and the staged COLW of either type is above
+   8 (counted as SWAP_REFUSE). With OSD 0, COLW and the column table are
+   not checked.
 
 The checks are made at the swap point, once every write beat accepted up to
 the cycle of the SWAP write has been written, on the staged registers and
@@ -1108,8 +1243,10 @@ slowly. The iteration length of the default table is 144 cycles.
 10 Faults and counters
 ======================
 
-Each fault class has a counter at 0x100 + 4i and IRQ bit i. The following
-table lists them.
+Each fault class and each post-processing class has a counter at
+0x100 + 4i and IRQ bit i. Classes 15 to 17 have no counter, and their
+addresses (0x13C to 0x144) are unmapped. The following table lists the
+classes.
 
 .. list-table::
    :header-rows: 1
@@ -1163,6 +1300,12 @@ table lists them.
    * - 14
      - FLUSHED
      - beat dropped because no stream runs (section 4.2)
+   * - 18
+     - OSD_CORRECTED
+     - window committed with at least one type OSD_CORRECTED
+   * - 19
+     - OSD_FAILED
+     - window committed with at least one type OSD_FAILED
 
 11 Reset, flush and concurrent requests
 =======================================
@@ -1221,6 +1364,12 @@ register write is accepted in the cycle of its later half.
      - no effect
    * - swap request in the middle of a window
      - performed after that window, the next window uses the new tables
+   * - swap request while a window runs OSD
+     - performed after that window, like any swap during a window
+   * - flush while a window runs OSD
+     - the window is abandoned without a record, as during BP
+   * - drain and a window that runs OSD
+     - the final window of the drain runs OSD with R = L (section 6.7)
    * - noise swap and the first beat of a round
      - a round opened before the swap point, or in its cycle, keeps the old
        copy, and the swap completes when that round closes
@@ -1255,4 +1404,6 @@ of its last round, or for the final window of a drain the later of the drain
 request and the end of the previous window's readout) to the cycle in which the last
 beat of its record is accepted. LATENCY_MAX holds the largest latency seen.
 With the output ready, every window meets CFG_LATENCY.BOUND under the
-conditions of section 6.6.
+conditions of section 6.6. The same holds with CFG_ALGO.OSD set, because every
+iteration and restart leaves L_osd before the limit and OSD starts only when
+L_osd fits (section 6.7).
