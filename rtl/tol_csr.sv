@@ -166,6 +166,7 @@ module tol_csr #(
   localparam logic [2:0] REFUSE_CRC = 3'd1;
   localparam logic [2:0] REFUSE_GEOMETRY = 3'd2;
   localparam logic [2:0] REFUSE_CHANGE = 3'd3;
+  localparam logic [2:0] REFUSE_COLUMN = 3'd4;
 
   localparam dec_cfg_t CFG_RESET = '{
       n: '0,
@@ -179,6 +180,7 @@ module tol_csr #(
       c: '0,
       sum_product: 1'b0,
       flooding: 1'b0,
+      osd: 1'b0,
       alpha: ALPHA_RESET,
       beta: '0,
       iter_cap: CAP_RESET,
@@ -236,10 +238,12 @@ module tol_csr #(
   logic        [          1:0][ 9:0] code_m_r;
   logic        [          1:0][ 5:0] code_g_r;
   logic        [          1:0][ 6:0] code_k_r;
+  logic        [          1:0][ 3:0] code_colw_r;
   logic        [  ROUND_W-1:0]       window_w_r;
   logic        [  ROUND_W-1:0]       window_c_r;
   logic                              algo_sp_r;
   logic                              algo_flooding_r;
+  logic                              algo_osd_r;
   logic        [          4:0]       algo_alpha_r;
   logic        [          2:0]       algo_beta_r;
   logic        [   ITER_W-1:0]       iter_cap_r;
@@ -397,11 +401,14 @@ module tol_csr #(
     for (int unsigned typ = 0; typ < 2; typ++) begin
       view_code[typ] = '0;
       view_code[typ][9:0] = code_m_r[typ];
+      view_code[typ][CODE_COLW_LSB+:CODE_COLW_W] = code_colw_r[typ];
       view_code[typ][21:16] = code_g_r[typ];
       view_code[typ][30:24] = code_k_r[typ];
     end
     view_window = {20'd0, window_c_r, 4'd0, window_w_r};
-    view_algo = {17'd0, algo_beta_r, 3'd0, algo_alpha_r, 2'd0, algo_flooding_r, algo_sp_r};
+    view_algo = {
+      17'd0, algo_beta_r, 3'd0, algo_alpha_r, 1'b0, algo_osd_r, algo_flooding_r, algo_sp_r
+    };
     view_iter = {12'd0, iter_osc_r, 4'd0, iter_restarts_r, iter_cap_r};
     view_latency = {16'd0, latency_bound_r};
     view_budget = {budget_tail_r, budget_step_r};
@@ -501,10 +508,12 @@ module tol_csr #(
       code_m_r         <= '0;
       code_g_r         <= '0;
       code_k_r         <= '0;
+      code_colw_r      <= '0;
       window_w_r       <= '0;
       window_c_r       <= '0;
       algo_sp_r        <= 1'b0;
       algo_flooding_r  <= 1'b0;
+      algo_osd_r       <= 1'b0;
       algo_alpha_r     <= ALPHA_RESET;
       algo_beta_r      <= '0;
       iter_cap_r       <= CAP_RESET;
@@ -537,6 +546,7 @@ module tol_csr #(
       for (int unsigned typ = 0; typ < 2; typ++) begin
         if (hit(typ == 0 ? IDX_CODE_X : IDX_CODE_Z)) begin
           code_m_r[typ] <= merged[9:0];
+          code_colw_r[typ] <= merged[CODE_COLW_LSB+:CODE_COLW_W];
           code_g_r[typ] <= merged[21:16];
           code_k_r[typ] <= merged[30:24];
         end
@@ -548,6 +558,7 @@ module tol_csr #(
       if (hit(IDX_CFG_ALGO)) begin
         algo_sp_r       <= merged[0];
         algo_flooding_r <= merged[1];
+        algo_osd_r      <= merged[ALGO_OSD];
         algo_alpha_r    <= merged[8:4];
         algo_beta_r     <= merged[14:12];
       end
@@ -591,6 +602,7 @@ module tol_csr #(
     staged_cfg.c             = window_c_r;
     staged_cfg.sum_product   = algo_sp_r;
     staged_cfg.flooding      = algo_flooding_r;
+    staged_cfg.osd           = algo_osd_r;
     staged_cfg.alpha         = algo_alpha_r;
     staged_cfg.beta          = algo_beta_r;
     staged_cfg.iter_cap      = iter_cap_r;
@@ -637,6 +649,7 @@ module tol_csr #(
   // configuration that was checked from the one that is latched.
   logic        geometry_bad;
   logic        change_bad;
+  logic        column_bad;
   logic        crc_bad;
   logic [13:0] slot_words_x;
   logic [13:0] slot_words_z;
@@ -660,6 +673,8 @@ module tol_csr #(
     change_bad = tables_valid_r && !ctrl_flush_r
         && ((code_n_r != cfg_r.n) || (staged_cfg.m_x != cfg_r.m_x) || (staged_cfg.m_z != cfg_r.m_z)
         || (code_k_r[0] != cfg_r.k_x) || (code_k_r[1] != cfg_r.k_z));
+    column_bad = algo_osd_r && ((32'(code_colw_r[0]) > COL_CHECKS_MAX)
+        || (32'(code_colw_r[1]) > COL_CHECKS_MAX));
     crc_bad = (crc_value != crc_expect_r);
     if (crc_bad) begin
       check_reason = REFUSE_CRC;
@@ -667,6 +682,8 @@ module tol_csr #(
       check_reason = REFUSE_GEOMETRY;
     end else if (change_bad) begin
       check_reason = REFUSE_CHANGE;
+    end else if (column_bad) begin
+      check_reason = REFUSE_COLUMN;
     end else begin
       check_reason = REFUSE_NONE;
     end

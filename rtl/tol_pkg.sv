@@ -161,6 +161,11 @@ package tol_pkg;
   localparam int unsigned CTRL_SWAP      = 3;
   localparam int unsigned CTRL_CRC_CLEAR = 4;
 
+  // post-processing fields
+  localparam int unsigned ALGO_OSD      = 2;   // CFG_ALGO
+  localparam int unsigned CODE_COLW_LSB = 12;  // CODE_X and CODE_Z, 4 bits
+  localparam int unsigned CODE_COLW_W   = 4;
+
   // ===========================================================================
   // Fault classes, one counter and one interrupt bit each
   // ===========================================================================
@@ -207,7 +212,8 @@ package tol_pkg;
     TAB_GROUP = 3'd2,
     TAB_LAYER = 3'd3,
     TAB_MASK  = 3'd4,
-    TAB_NOISE = 3'd5
+    TAB_NOISE = 3'd5,
+    TAB_COL   = 3'd6
   } tab_sel_e;
 
   // row table entry: two words per (group, position)
@@ -223,6 +229,12 @@ package tol_pkg;
   // layer sequence: 4 entries per word, 16 bits each
   localparam int unsigned LAY_ROUND_LSB = 0;   // 4 bits
   localparam int unsigned LAY_GROUP_LSB = 8;   // 6 bits
+  // column table: two words per data column, checks in ascending order
+  localparam int unsigned COL_COUNT_LSB    = 0;   // word 0, 4 bits
+  localparam int unsigned COL_COUNT_W      = 4;
+  localparam int unsigned COL_CHECK_LSB    = 4;   // word 0, then word 1 from bit 0
+  localparam int unsigned COL_CHECK_PITCH  = 10;
+  localparam int unsigned COL_WORD0_CHECKS = 6;
 
   // internal table request, physical copy already resolved
   typedef struct packed {
@@ -250,6 +262,7 @@ package tol_pkg;
     logic [ROUND_W-1:0]   c;
     logic                 sum_product;
     logic                 flooding;
+    logic                 osd;
     logic [4:0]           alpha;         // sixteenths, 1 .. 16
     logic [2:0]           beta;          // eighths, 0 .. 7
     logic [ITER_W-1:0]    iter_cap;
@@ -362,6 +375,11 @@ package tol_pkg;
   // sequencer's idle margin, the prior fix in tol_msgmem and the restart of
   // the layer walk, and tol_iterctl asserts that no restart takes longer.
   localparam int unsigned RESTART_SETTLE = 26;
+
+  // ===========================================================================
+  // Post-processing
+  // ===========================================================================
+  localparam int unsigned COL_CHECKS_MAX = 8;
 
 
   // ===========================================================================

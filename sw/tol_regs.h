@@ -67,6 +67,7 @@
 #define TOL_REFUSAL_CRC         1u
 #define TOL_REFUSAL_GEOMETRY    2u
 #define TOL_REFUSAL_CHANGE      3u
+#define TOL_REFUSAL_COLUMN      4u /* OSD on and COLW above 8 */
 
 /* CODE_N */
 #define TOL_CODE_N_SHIFT        0
@@ -75,6 +76,8 @@
 /* CODE_X and CODE_Z */
 #define TOL_CODE_M_SHIFT        0
 #define TOL_CODE_M_MASK         0x3FFu
+#define TOL_CODE_COLW_SHIFT     12
+#define TOL_CODE_COLW_MASK      0xFu
 #define TOL_CODE_G_SHIFT        16
 #define TOL_CODE_G_MASK         0x3Fu
 #define TOL_CODE_K_SHIFT        24
@@ -89,6 +92,7 @@
 /* CFG_ALGO */
 #define TOL_ALGO_SP             (1u << 0)
 #define TOL_ALGO_FLOODING       (1u << 1)
+#define TOL_ALGO_OSD            (1u << 2)
 #define TOL_ALGO_ALPHA_SHIFT    4
 #define TOL_ALGO_ALPHA_MASK     0x1Fu
 #define TOL_ALGO_BETA_SHIFT     12

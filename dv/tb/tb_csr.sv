@@ -937,9 +937,9 @@ module tb_csr;
                 swap_pending, irq, gap, confirm, idle, rate_interval, rate_burst, shadow_g_x,
                 shadow_g_z);
       end else if (command == "cfg") begin
-        $fwrite(log_file, "CFG %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cfg.n, cfg.m_x,
+        $fwrite(log_file, "CFG %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", cfg.n, cfg.m_x,
                 cfg.m_z, cfg.k_x, cfg.k_z, cfg.g_x, cfg.g_z, cfg.w, cfg.c, cfg.sum_product,
-                cfg.flooding);
+                cfg.flooding, cfg.osd);
         $fwrite(log_file, " %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n", cfg.alpha, cfg.beta,
                 cfg.iter_cap, cfg.restarts, cfg.osc_window, cfg.latency_bound, cfg.backlog_step,
                 cfg.iter_cycles, cfg.zero_cost, cfg.tail_cost);

@@ -61,10 +61,10 @@ REGISTERS = {
     CRC_EXPECT: ("RW", 0, 0xFFFFFFFF),
     CRC_VALUE: ("RO", 0, 0),
     CODE_N: ("RW", 0, 0x7FF),
-    CODE_X: ("RW", 0, 0x7F3F03FF),
-    CODE_Z: ("RW", 0, 0x7F3F03FF),
+    CODE_X: ("RW", 0, 0x7F3FF3FF),
+    CODE_Z: ("RW", 0, 0x7F3FF3FF),
     CFG_WINDOW: ("RW", 0, 0x0F0F),
-    CFG_ALGO: ("RW", 12 << 4, 0x71F3),
+    CFG_ALGO: ("RW", 12 << 4, 0x71F7),
     CFG_ITER: ("RW", 24, 0xF0FFF),
     CFG_LATENCY: ("RW", 4608, 0xFFFF),
     CFG_BUDGET: ("RW", 144 | 160 << 16, 0xFFFFFFFF),
@@ -86,11 +86,17 @@ IRQ_WINDOW, IRQ_SWAP_DONE, IRQ_DRAIN = 15, 16, 17
 EVENT_LATENCY, EVENT_RECORD, EVENT_ROUNDS, EVENT_DRAIN_DONE = 15, 16, 17, 18
 
 # reset values of the active configuration, in the order of the CFG log line
-CFG_FIELDS = ("n m_x m_z k_x k_z g_x g_z w c sp flooding alpha beta cap restarts osc bound "
+CFG_FIELDS = ("n m_x m_z k_x k_z g_x g_z w c sp flooding osd alpha beta cap restarts osc bound "
               "step iter zero tail").split()
 CFG_RESET = dict(n=0, m_x=0, m_z=0, k_x=0, k_z=0, g_x=0, g_z=0, w=0, c=0, sp=0, flooding=0,
-                 alpha=12, beta=0, cap=24, restarts=0, osc=0, bound=4608, step=144, iter=144,
-                 zero=256, tail=160)
+                 osd=0, alpha=12, beta=0, cap=24, restarts=0, osc=0, bound=4608, step=144,
+                 iter=144, zero=256, tail=160)
+
+# post-processing: CFG_ALGO.OSD, CODE_X/Z.COLW and the largest column weight it allows
+ALGO_OSD = 1 << 2
+COLW_SHIFT = 12
+COLW_LIMIT = 8
+REFUSAL_COLUMN = 4
 
 # tables: number, words at the full size, owner in the testbench (3 = tol_commit)
 TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_MASK, TAB_NOISE = range(6)
@@ -125,8 +131,8 @@ def strobe_mask(strb, lanes):
     return sum(0xFF << (8 * lane) for lane in range(lanes) if strb >> lane & 1)
 
 
-def code_word(m, g, k):
-    return m | g << 16 | k << 24
+def code_word(m, g, k, colw=0):
+    return m | colw << COLW_SHIFT | g << 16 | k << 24
 
 
 # =============================================================================
@@ -383,10 +389,10 @@ def status_word(tables_valid=0, swap_pending=0, refused=0, refusal=0, drain=0, b
 GOOD_GEOMETRY = dict(n=144, m_x=72, m_z=72, g_x=4, g_z=4, k_x=12, k_z=12, w=12, c=6)
 
 
-def stage_geometry(script, n, m_x, m_z, g_x, g_z, k_x, k_z, w, c):
+def stage_geometry(script, n, m_x, m_z, g_x, g_z, k_x, k_z, w, c, colw_x=0, colw_z=0):
     script.write(CODE_N, n)
-    script.write(CODE_X, code_word(m_x, g_x, k_x))
-    script.write(CODE_Z, code_word(m_z, g_z, k_z))
+    script.write(CODE_X, code_word(m_x, g_x, k_x, colw_x))
+    script.write(CODE_Z, code_word(m_z, g_z, k_z, colw_z))
     script.write(CFG_WINDOW, w | c << 8)
 
 
@@ -400,7 +406,7 @@ def test_reset_values_and_access(binary):
 
     for addr, (access, reset, _) in REGISTERS.items():
         script.read(addr, reset, what=f"reset value {addr:#05x}")
-    for addr in (0x001, 0x00A, 0x05C, 0x060, 0x0FC, 0x13C, 0x140, 0x107, 0x200, 0xFFC):
+    for addr in (0x001, 0x00A, 0x05C, 0x060, 0x0FC, 0x13C, 0x140, 0x144, 0x107, 0x200, 0xFFC):
         script.read(addr, 0, DECERR, what=f"unmapped read {addr:#05x}")
         script.write(addr, 0xFFFFFFFF, resp=DECERR, what=f"unmapped write {addr:#05x}")
     script.write(0x021, 0x7FF, resp=DECERR, what="unaligned write to CODE_N")
@@ -433,9 +439,19 @@ def test_reset_values_and_access(binary):
     script.write(CRC_EXPECT, 0x12345678, strb=0b0101)
     script.read(CRC_EXPECT, 0x00340078, what="strobes 0101")
     script.write(CFG_ALGO, 0xFFFFFFFF, strb=0b0010)
-    script.read(CFG_ALGO, merge(0x71F3, 0xFFFFFFFF, 0b0010) & 0x71F3, what="strobe 0010")
+    script.read(CFG_ALGO, merge(0x71F7, 0xFFFFFFFF, 0b0010) & 0x71F7, what="strobe 0010")
     script.write(CODE_N, 0x1234, strb=0)
     script.read(CODE_N, 0x7FF, what="no strobe writes nothing")
+
+    # post-processing fields on their own
+    script.write(CODE_X, code_word(0, 0, 0, colw=0xA))
+    script.read(CODE_X, 0xA << COLW_SHIFT, what="CODE_X.COLW")
+    script.write(CODE_Z, 0x5 << COLW_SHIFT, strb=0b0010)
+    script.read(CODE_Z, merge(REGISTERS[CODE_Z][2], 0x5 << COLW_SHIFT, 0b0010)
+                & REGISTERS[CODE_Z][2], what="CODE_Z.COLW through byte 1")
+    script.write(CFG_ALGO, ALGO_OSD)
+    script.read(CFG_ALGO, ALGO_OSD, what="CFG_ALGO.OSD")
+    script.cfg("OSD and COLW are staged", **CFG_RESET)
 
     # a read and a write of one register in the same cycle see the old value
     script.read_write(CRC_EXPECT, 0x00340078, CRC_EXPECT, 0xAAAA5555)
@@ -727,8 +743,8 @@ def test_swap(binary):
     beats = random_beats(rng, 4)
     table_write(script, tables, 1, table_address(0, 0, TAB_GROUP, 0), beats)
     table_write(script, tables, 2, table_address(0, 1, TAB_NOISE, 8), random_beats(rng, 2))
-    stage_geometry(script, **GOOD_GEOMETRY)
-    script.write(CFG_ALGO, 1 | 1 << 1 | 9 << 4 | 5 << 12)
+    stage_geometry(script, **GOOD_GEOMETRY, colw_x=COLW_LIMIT, colw_z=3)
+    script.write(CFG_ALGO, 1 | 1 << 1 | ALGO_OSD | 9 << 4 | 5 << 12)
     script.write(CFG_ITER, 40 | 3 << 8 | 6 << 16)
     script.write(CFG_LATENCY, 3000)
     script.write(CFG_BUDGET, 100 | 200 << 16)
@@ -754,7 +770,7 @@ def test_swap(binary):
     script.read(CRC_VALUE, 0, what="CRC restarted by the swap")
     script.pulses(1, 1, 0, "swap done and noise swap pulses")
     script.cfg("latched configuration", n=144, m_x=72, m_z=72, k_x=12, k_z=12, g_x=4, g_z=4,
-               w=12, c=6, sp=1, flooding=1, alpha=9, beta=5, cap=40, restarts=3, osc=6,
+               w=12, c=6, sp=1, flooding=1, osd=1, alpha=9, beta=5, cap=40, restarts=3, osc=6,
                bound=3000, step=100, iter=150, zero=300, tail=200)
 
     # both copies read back: the new active copy holds the writes made before the swap
@@ -856,6 +872,24 @@ def test_swap(binary):
         script.set(name, value)
         crc_count, refuse_count = swap_refused(script, tables, 2, crc_count, refuse_count, what)
         script.set(name, 1 if name.startswith("ok") else MSG_WORDS // 12)
+
+    # OSD staged on with a column weight beyond the column table, lower reasons first
+    for what, change in (("X column weight 9", dict(colw_x=COLW_LIMIT + 1)),
+                         ("Z column weight 15", dict(colw_z=15)),
+                         ("both column weights 9", dict(colw_x=9, colw_z=9))):
+        stage_geometry(script, **{**GOOD_GEOMETRY, **change})
+        crc_count, refuse_count = swap_refused(script, tables, REFUSAL_COLUMN, crc_count,
+                                               refuse_count, what)
+    for what, reason, change in (("column weight and N changed", 3, dict(colw_x=9, n=145)),
+                                 ("column weight and C = 0", 2, dict(colw_z=12, c=0))):
+        stage_geometry(script, **{**GOOD_GEOMETRY, **change})
+        crc_count, refuse_count = swap_refused(script, tables, reason, crc_count, refuse_count,
+                                               what)
+    stage_geometry(script, **GOOD_GEOMETRY, colw_x=15)
+    script.write(CRC_EXPECT, 0x1234)
+    crc_count, refuse_count = swap_refused(script, tables, 1, crc_count, refuse_count,
+                                           "column weight and CRC mismatch")
+    script.write(CRC_EXPECT, 0)
     for what, change in (("N changed", dict(n=145)), ("M_X changed", dict(m_x=70)),
                          ("M_Z changed", dict(m_z=71)), ("K_X changed", dict(k_x=10)),
                          ("K_Z changed", dict(k_z=11))):
@@ -866,14 +900,17 @@ def test_swap(binary):
     script.cfg("configuration kept after refusals", n=144, k_x=12, w=12, c=6)
     script.peek("copy kept after refusals", active_copy=0)
 
-    # the same change is accepted during a flush, which clears SWAP_REFUSED
+    # the same change is accepted during a flush, which clears SWAP_REFUSED, and the
+    # column weight is not checked with OSD off
+    script.write(CFG_ALGO, 1 | 1 << 1 | 9 << 4 | 5 << 12)
+    script.write(CODE_X, code_word(72, 4, 12, colw=15))
     script.write(CTRL, ENABLE | FLUSH)
     script.write(CTRL, ENABLE | FLUSH | SWAP)
     tables.swap_attempt(True)
     script.idle(10)
     script.read(STATUS, status_word(tables_valid=1, refusal=3),
                 what="accepted during a flush, REFUSAL kept")
-    script.cfg("N changed during a flush", n=144, k_z=11)
+    script.cfg("N changed during a flush", n=144, k_z=11, osd=0)
     script.peek("copy flipped", active_copy=1)
 
     failures, owner_log = run(binary, "swap", script, ready_pct=80)
@@ -1206,11 +1243,12 @@ HEADER_VALUES = {
     "TOL_PUT(TOL_STATUS_BACKLOG, 31)": status_word(backlog=31),
     "TOL_STATUS_NOISE_PENDING": status_word(noise=1),
     "TOL_PUT(TOL_CODE_N, 0xFFFF)": REGISTERS[CODE_N][2],
-    "TOL_PUT(TOL_CODE_M, 0xFFFF) | TOL_PUT(TOL_CODE_G, 0xFF) | TOL_PUT(TOL_CODE_K, 0xFF)":
-        REGISTERS[CODE_X][2],
+    "TOL_PUT(TOL_CODE_M, 0xFFFF) | TOL_PUT(TOL_CODE_COLW, 0xFF) | TOL_PUT(TOL_CODE_G, 0xFF) | "
+    "TOL_PUT(TOL_CODE_K, 0xFF)": REGISTERS[CODE_X][2],
     "TOL_PUT(TOL_WINDOW_W, 0xFF) | TOL_PUT(TOL_WINDOW_C, 0xFF)": REGISTERS[CFG_WINDOW][2],
-    "TOL_ALGO_SP | TOL_ALGO_FLOODING | TOL_PUT(TOL_ALGO_ALPHA, 0xFF) | TOL_PUT(TOL_ALGO_BETA, 0xFF)":
-        REGISTERS[CFG_ALGO][2],
+    "TOL_ALGO_SP | TOL_ALGO_FLOODING | TOL_ALGO_OSD | TOL_PUT(TOL_ALGO_ALPHA, 0xFF) | "
+    "TOL_PUT(TOL_ALGO_BETA, 0xFF)": REGISTERS[CFG_ALGO][2],
+    "TOL_REFUSAL_COLUMN": REFUSAL_COLUMN,
     "TOL_PUT(TOL_ITER_CAP, 0xFFF) | TOL_PUT(TOL_ITER_RESTARTS, 0xFF) | TOL_PUT(TOL_ITER_OSC, 0xFF)":
         REGISTERS[CFG_ITER][2],
     "TOL_PUT(TOL_INGEST_GAP, 0xFF) | TOL_PUT(TOL_INGEST_CONFIRM, 0xFF) | "
