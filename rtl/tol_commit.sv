@@ -34,6 +34,8 @@ module tol_commit #(
     output logic                  [    tol_pkg::CYCLE_W-1:0] o_latency,
     output logic                                             o_record_done,
     output logic                                             o_unconverged,
+    output logic                                             o_osd_corrected,
+    output logic                                             o_osd_failed,
     output logic                  [    tol_pkg::CYCLE_W-1:0] o_record_stamp,
     output logic                                             o_mask_busy
 );
@@ -417,17 +419,25 @@ module tol_commit #(
         beat[HDR0_FINAL_BIT]           = hdr_r.final_window;
       end
       SEC_HDR1: begin
-        beat[HDR1_ITER_X_LSB+:ITER_W]       = hdr_r.iter_x;
-        beat[HDR1_ITER_Z_LSB+:ITER_W]       = hdr_r.iter_z;
-        beat[HDR1_RESTART_X_LSB+:RESTART_W] = hdr_r.restart_x;
-        beat[HDR1_RESTART_Z_LSB+:RESTART_W] = hdr_r.restart_z;
-        beat[HDR1_ERASED_LSB+:ROUND_W]      = hdr_r.erased;
-        beat[HDR1_CONV_X_BIT]               = hdr_r.conv_x;
-        beat[HDR1_CONV_Z_BIT]               = hdr_r.conv_z;
-        beat[HDR1_UNCONV_X_BIT]             = !hdr_r.conv_x;
-        beat[HDR1_UNCONV_Z_BIT]             = !hdr_r.conv_z;
-        beat[HDR1_BUDGET_X_BIT]             = hdr_r.budget_x;
-        beat[HDR1_BUDGET_Z_BIT]             = hdr_r.budget_z;
+        beat[HDR1_ITER_X_LSB+:ITER_W]              = hdr_r.iter_x;
+        beat[HDR1_ITER_Z_LSB+:ITER_W]              = hdr_r.iter_z;
+        beat[HDR1_RESTART_X_LSB+:RESTART_W]        = hdr_r.restart_x;
+        beat[HDR1_RESTART_Z_LSB+:RESTART_W]        = hdr_r.restart_z;
+        beat[HDR1_ERASED_LSB+:ROUND_W]             = hdr_r.erased;
+        beat[HDR1_CONV_X_BIT]                      = hdr_r.conv_x;
+        beat[HDR1_CONV_Z_BIT]                      = hdr_r.conv_z;
+        beat[HDR1_UNCONV_X_BIT]                    = !hdr_r.conv_x;
+        beat[HDR1_UNCONV_Z_BIT]                    = !hdr_r.conv_z;
+        beat[HDR1_BUDGET_X_BIT]                    = hdr_r.budget_x;
+        beat[HDR1_BUDGET_Z_BIT]                    = hdr_r.budget_z;
+        beat[HDR1_CORRECTED_X_BIT]                 = hdr_r.osd_x.corrected;
+        beat[HDR1_CORRECTED_Z_BIT]                 = hdr_r.osd_z.corrected;
+        beat[HDR1_FAILED_X_BIT]                    = hdr_r.osd_x.failed;
+        beat[HDR1_FAILED_Z_BIT]                    = hdr_r.osd_z.failed;
+        beat[HDR1_REASON_X_LSB+:$bits(osd_fail_e)] = hdr_r.osd_x.reason;
+        beat[HDR1_REASON_Z_LSB+:$bits(osd_fail_e)] = hdr_r.osd_z.reason;
+        beat[HDR1_SATISFIED_X_BIT]                 = hdr_r.osd_x.satisfied;
+        beat[HDR1_SATISFIED_Z_BIT]                 = hdr_r.osd_z.satisfied;
       end
       SEC_NET_X:   beat = net_r[0][index_r];
       SEC_NET_Z:   beat = net_r[1][index_r];
@@ -522,18 +532,24 @@ module tol_commit #(
   // ===========================================================================
   logic               done_r;
   logic               unconverged_r;
+  logic               osd_corrected_r;
+  logic               osd_failed_r;
   logic [CYCLE_W-1:0] latency_r;
   logic [CYCLE_W-1:0] stamp_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r        <= 1'b0;
-      unconverged_r <= 1'b0;
-      latency_r     <= '0;
-      stamp_r       <= '0;
+      done_r          <= 1'b0;
+      unconverged_r   <= 1'b0;
+      osd_corrected_r <= 1'b0;
+      osd_failed_r    <= 1'b0;
+      latency_r       <= '0;
+      stamp_r         <= '0;
     end else begin
-      done_r        <= send_done;
-      unconverged_r <= send_done && !(hdr_r.conv_x && hdr_r.conv_z);
+      done_r          <= send_done;
+      unconverged_r   <= send_done && !(hdr_r.conv_x && hdr_r.conv_z);
+      osd_corrected_r <= send_done && (hdr_r.osd_x.corrected || hdr_r.osd_z.corrected);
+      osd_failed_r    <= send_done && (hdr_r.osd_x.failed || hdr_r.osd_z.failed);
       if (send_done) begin
         latency_r <= i_cycle - hdr_r.start_stamp;
         stamp_r   <= i_cycle;
@@ -545,6 +561,8 @@ module tol_commit #(
   assign o_latency_valid = done_r;
   assign o_latency       = latency_r;
   assign o_unconverged   = unconverged_r;
+  assign o_osd_corrected = osd_corrected_r;
+  assign o_osd_failed    = osd_failed_r;
   assign o_record_stamp  = stamp_r;
   assign o_mask_busy     = (state_r == ST_COLLECT) || (state_r == ST_LOGIC);
 
@@ -677,8 +695,13 @@ module tol_commit #(
   property p_fold_aligned;
     @(posedge i_clk) disable iff (!i_rst_n) fold_valid == stage_valid_r;
   endproperty
+  property p_osd_events_with_record;
+    @(posedge i_clk) disable iff (!i_rst_n) (o_osd_corrected || o_osd_failed) |-> o_record_done;
+  endproperty
   a_k_limit :
   assert property (p_k_limit);
+  a_osd_events_with_record :
+  assert property (p_osd_events_with_record);
   a_fold_aligned :
   assert property (p_fold_aligned);
 `endif

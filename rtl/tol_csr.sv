@@ -94,6 +94,8 @@ module tol_csr #(
     input  logic                                              i_rounds_inc,
     input  logic                                              i_record_done,
     input  logic                                              i_unconverged,
+    input  logic                                              i_osd_corrected,
+    input  logic                                              i_osd_failed,
     input  logic                                              i_latency_valid,
     input  logic              [                    31:0]      i_latency,
     output tol_pkg::tab_req_t                                 o_tab,
@@ -122,6 +124,7 @@ module tol_csr #(
   // ===========================================================================
   localparam int unsigned INDEX_W = AXIL_ADDR_W - 2;
   localparam int unsigned COUNT_INC_W = 5;
+  localparam int unsigned COUNTER_W = $clog2(COUNTER_NUM);
   localparam int unsigned RING_LIMIT = RING_ROUNDS - 1;
 
   localparam logic [INDEX_W-1:0] IDX_ID = INDEX_W'(REG_ID >> 2);
@@ -219,7 +222,8 @@ module tol_csr #(
   endfunction
 
   function automatic logic counter_index(input logic [INDEX_W-1:0] index);
-    return (index >= IDX_COUNTER0) && (32'(index - IDX_COUNTER0) < FAULT_NUM);
+    return (index >= IDX_COUNTER0) && (32'(index - IDX_COUNTER0) < COUNTER_NUM)
+        && COUNTER_MAPPED[COUNTER_W'(index-IDX_COUNTER0)];
   endfunction
 
   function automatic logic register_mapped(input logic [INDEX_W-1:0] index);
@@ -229,61 +233,61 @@ module tol_csr #(
   // ===========================================================================
   // Register state
   // ===========================================================================
-  logic                              ctrl_enable_r;
-  logic                              ctrl_flush_r;
-  logic        [  IRQ_NUM-1:0]       irq_status;
-  logic        [  IRQ_NUM-1:0]       irq_enable_r;
-  logic        [         31:0]       crc_expect_r;
-  logic        [  QUBIT_W-1:0]       code_n_r;
-  logic        [          1:0][ 9:0] code_m_r;
-  logic        [          1:0][ 5:0] code_g_r;
-  logic        [          1:0][ 6:0] code_k_r;
-  logic        [          1:0][ 3:0] code_colw_r;
-  logic        [  ROUND_W-1:0]       window_w_r;
-  logic        [  ROUND_W-1:0]       window_c_r;
-  logic                              algo_sp_r;
-  logic                              algo_flooding_r;
-  logic                              algo_osd_r;
-  logic        [          4:0]       algo_alpha_r;
-  logic        [          2:0]       algo_beta_r;
-  logic        [   ITER_W-1:0]       iter_cap_r;
-  logic        [RESTART_W-1:0]       iter_restarts_r;
-  logic        [          3:0]       iter_osc_r;
-  logic        [         15:0]       latency_bound_r;
-  logic        [         15:0]       budget_step_r;
-  logic        [         15:0]       budget_tail_r;
-  logic        [         15:0]       cost_iter_r;
-  logic        [         15:0]       cost_zero_r;
-  logic        [          3:0]       ingest_gap_r;
-  logic        [          3:0]       ingest_confirm_r;
-  logic        [         15:0]       ingest_idle_r;
-  logic        [         15:0]       rate_interval_r;
-  logic        [          3:0]       rate_burst_r;
-  logic        [         31:0]       windows;
-  logic        [         31:0]       rounds;
-  logic        [         31:0]       latency_max;
-  logic        [FAULT_NUM-1:0][31:0] fault_count;
-  logic                              tables_valid_r;
-  logic                              swap_refused_r;
-  logic        [          2:0]       refusal_r;
-  logic                              drain_local_r;
-  logic                              active_copy_r;
-  dec_cfg_t                          cfg_r;
-  dec_cfg_t                          staged_cfg;
-  dec_cfg_t                          candidate_cfg_r;
-  swap_state_e                       swap_state_r;
-  swap_state_e                       swap_state_nxt;
-  logic        [          2:0]       check_reason_r;
-  logic        [          2:0]       check_reason;
-  logic                              swap_done_r;
-  logic                              noise_swap_r;
-  logic                              drain_req_r;
-  logic        [         31:0]       crc_value;
-  logic                              crc_clear;
-  logic                              write_idle;
-  logic                              write_fault;
-  logic                              drain_pending;
-  logic                              swap_pending;
+  logic                                ctrl_enable_r;
+  logic                                ctrl_flush_r;
+  logic        [    IRQ_NUM-1:0]       irq_status;
+  logic        [    IRQ_NUM-1:0]       irq_enable_r;
+  logic        [           31:0]       crc_expect_r;
+  logic        [    QUBIT_W-1:0]       code_n_r;
+  logic        [            1:0][ 9:0] code_m_r;
+  logic        [            1:0][ 5:0] code_g_r;
+  logic        [            1:0][ 6:0] code_k_r;
+  logic        [            1:0][ 3:0] code_colw_r;
+  logic        [    ROUND_W-1:0]       window_w_r;
+  logic        [    ROUND_W-1:0]       window_c_r;
+  logic                                algo_sp_r;
+  logic                                algo_flooding_r;
+  logic                                algo_osd_r;
+  logic        [            4:0]       algo_alpha_r;
+  logic        [            2:0]       algo_beta_r;
+  logic        [     ITER_W-1:0]       iter_cap_r;
+  logic        [  RESTART_W-1:0]       iter_restarts_r;
+  logic        [            3:0]       iter_osc_r;
+  logic        [           15:0]       latency_bound_r;
+  logic        [           15:0]       budget_step_r;
+  logic        [           15:0]       budget_tail_r;
+  logic        [           15:0]       cost_iter_r;
+  logic        [           15:0]       cost_zero_r;
+  logic        [            3:0]       ingest_gap_r;
+  logic        [            3:0]       ingest_confirm_r;
+  logic        [           15:0]       ingest_idle_r;
+  logic        [           15:0]       rate_interval_r;
+  logic        [            3:0]       rate_burst_r;
+  logic        [           31:0]       windows;
+  logic        [           31:0]       rounds;
+  logic        [           31:0]       latency_max;
+  logic        [COUNTER_NUM-1:0][31:0] fault_count;
+  logic                                tables_valid_r;
+  logic                                swap_refused_r;
+  logic        [            2:0]       refusal_r;
+  logic                                drain_local_r;
+  logic                                active_copy_r;
+  dec_cfg_t                            cfg_r;
+  dec_cfg_t                            staged_cfg;
+  dec_cfg_t                            candidate_cfg_r;
+  swap_state_e                         swap_state_r;
+  swap_state_e                         swap_state_nxt;
+  logic        [            2:0]       check_reason_r;
+  logic        [            2:0]       check_reason;
+  logic                                swap_done_r;
+  logic                                noise_swap_r;
+  logic                                drain_req_r;
+  logic        [           31:0]       crc_value;
+  logic                                crc_clear;
+  logic                                write_idle;
+  logic                                write_fault;
+  logic                                drain_pending;
+  logic                                swap_pending;
 
   assign drain_pending = drain_local_r || i_drain_pending;
   assign swap_pending  = (swap_state_r != SWAP_IDLE);
@@ -419,7 +423,7 @@ module tol_csr #(
 
   function automatic logic [31:0] read_view(input logic [INDEX_W-1:0] index);
     if (counter_index(index)) begin
-      return fault_count[4'(index-IDX_COUNTER0)];
+      return fault_count[COUNTER_W'(index-IDX_COUNTER0)];
     end
     case (index)
       IDX_ID:          return ID_VALUE;
@@ -847,18 +851,21 @@ module tol_csr #(
   // ===========================================================================
   // Each class has one source. The stream classes come from tol_ingest, which
   // leaves the other classes of its vector at zero.
-  logic [FAULT_NUM-1:0][COUNT_INC_W-1:0] count_inc;
-  logic [FAULT_NUM-1:0]                  count_clear;
-  logic [  IRQ_NUM-1:0]                  irq_clear;
+  logic [COUNTER_NUM-1:0][COUNT_INC_W-1:0] count_inc;
+  logic [COUNTER_NUM-1:0]                  count_clear;
+  logic [    IRQ_NUM-1:0]                  irq_clear;
 
   always_comb begin
-    count_inc = i_fault_inc;
+    count_inc = '0;
+    count_inc[FAULT_NUM-1:0] = i_fault_inc;
     count_inc[FAULT_CLAMPED] = COUNT_INC_W'(i_clamp_inc);
     count_inc[FAULT_CRC] = COUNT_INC_W'(swap_refuse && (check_reason_r == REFUSE_CRC));
     count_inc[FAULT_SWAP_REFUSE] = COUNT_INC_W'(swap_refuse);
     count_inc[FAULT_UNCONVERGED] = COUNT_INC_W'(i_unconverged);
     count_inc[FAULT_TABLE_WRITE] = COUNT_INC_W'(write_fault);
-    for (int unsigned class_index = 0; class_index < FAULT_NUM; class_index++) begin
+    count_inc[EVENT_OSD_CORRECTED] = COUNT_INC_W'(i_osd_corrected);
+    count_inc[EVENT_OSD_FAILED] = COUNT_INC_W'(i_osd_failed);
+    for (int unsigned class_index = 0; class_index < COUNTER_NUM; class_index++) begin
       count_clear[class_index] = hit(IDX_COUNTER0 + INDEX_W'(class_index)) && (write_strb != '0);
     end
     irq_clear = hit(IDX_IRQ_STATUS) ? write_bits[IRQ_NUM-1:0] : '0;

@@ -5,23 +5,23 @@
 module tol_csr_counters #(
     parameter int unsigned INC_W = 5
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  logic [tol_pkg::FAULT_NUM-1:0][INC_W-1:0] i_count_inc,
-    input  logic [tol_pkg::FAULT_NUM-1:0]            i_count_clear,
-    output logic [tol_pkg::FAULT_NUM-1:0][     31:0] o_count,
-    input  logic                                     i_record_done,
-    input  logic                                     i_rounds_inc,
-    input  logic                                     i_latency_valid,
-    input  logic [                  31:0]            i_latency,
-    input  logic                                     i_latency_clear,
-    output logic [                  31:0]            o_windows,
-    output logic [                  31:0]            o_rounds,
-    output logic [                  31:0]            o_latency_max,
-    input  logic                                     i_swap_done,
-    input  logic                                     i_drain_done,
-    input  logic [  tol_pkg::IRQ_NUM-1:0]            i_irq_clear,
-    output logic [  tol_pkg::IRQ_NUM-1:0]            o_irq_status
+    input  logic                                       i_clk,
+    input  logic                                       i_rst_n,
+    input  logic [tol_pkg::COUNTER_NUM-1:0][INC_W-1:0] i_count_inc,
+    input  logic [tol_pkg::COUNTER_NUM-1:0]            i_count_clear,
+    output logic [tol_pkg::COUNTER_NUM-1:0][     31:0] o_count,
+    input  logic                                       i_record_done,
+    input  logic                                       i_rounds_inc,
+    input  logic                                       i_latency_valid,
+    input  logic [                    31:0]            i_latency,
+    input  logic                                       i_latency_clear,
+    output logic [                    31:0]            o_windows,
+    output logic [                    31:0]            o_rounds,
+    output logic [                    31:0]            o_latency_max,
+    input  logic                                       i_swap_done,
+    input  logic                                       i_drain_done,
+    input  logic [    tol_pkg::IRQ_NUM-1:0]            i_irq_clear,
+    output logic [    tol_pkg::IRQ_NUM-1:0]            o_irq_status
 );
 
   import tol_pkg::*;
@@ -30,16 +30,23 @@ module tol_csr_counters #(
   // Fault counters
   // ===========================================================================
   // A clear and the events of the same cycle meet here, and the events win:
-  // the counter restarts from zero and takes them.
-  logic [FAULT_NUM-1:0][31:0] count_r;
-  logic [FAULT_NUM-1:0][31:0] count_nxt;
+  // the counter restarts from zero and takes them. The slots behind the
+  // interrupt-only bits are held at zero.
+  logic [COUNTER_NUM-1:0][31:0] count_r;
+  logic [COUNTER_NUM-1:0][31:0] count_nxt;
 
   always_comb begin
-    for (int unsigned class_index = 0; class_index < FAULT_NUM; class_index++) begin
+    for (int unsigned class_index = 0; class_index < COUNTER_NUM; class_index++) begin
       logic [32:0] sum;
       sum = 33'(i_count_clear[class_index] ? 32'd0 : count_r[class_index])
           + 33'(i_count_inc[class_index]);
-      count_nxt[class_index] = sum[32] ? 32'hFFFF_FFFF : sum[31:0];
+      if (!COUNTER_MAPPED[class_index]) begin
+        count_nxt[class_index] = '0;
+      end else if (sum[32]) begin
+        count_nxt[class_index] = 32'hFFFF_FFFF;
+      end else begin
+        count_nxt[class_index] = sum[31:0];
+      end
     end
   end
 
@@ -90,8 +97,8 @@ module tol_csr_counters #(
   logic [IRQ_NUM-1:0] irq_set;
 
   always_comb begin
-    for (int unsigned class_index = 0; class_index < FAULT_NUM; class_index++) begin
-      irq_set[class_index] = (i_count_inc[class_index] != '0);
+    for (int unsigned class_index = 0; class_index < COUNTER_NUM; class_index++) begin
+      irq_set[class_index] = COUNTER_MAPPED[class_index] && (i_count_inc[class_index] != '0);
     end
     irq_set[IRQ_WINDOW]    = i_record_done;
     irq_set[IRQ_SWAP_DONE] = i_swap_done;
@@ -129,8 +136,24 @@ module tol_csr_counters #(
         irq_set
     ));
   endproperty
+  logic sva_unmapped_zero;
+
+  always_comb begin
+    sva_unmapped_zero = 1'b1;
+    for (int unsigned class_index = 0; class_index < COUNTER_NUM; class_index++) begin
+      if (!COUNTER_MAPPED[class_index] && (count_r[class_index] != '0)) begin
+        sva_unmapped_zero = 1'b0;
+      end
+    end
+  end
+
+  property p_unmapped_zero;
+    @(posedge i_clk) disable iff (!i_rst_n) sva_unmapped_zero;
+  endproperty
   a_count_saturates :
   assert property (p_count_saturates);
+  a_unmapped_zero :
+  assert property (p_unmapped_zero);
   a_latency_max_grows :
   assert property (p_latency_max_grows);
   a_irq_set_wins :

@@ -98,17 +98,25 @@ package tol_pkg;
   localparam int unsigned HDR0_FINAL_BIT  = 56;
 
   // header beat 1
-  localparam int unsigned HDR1_ITER_X_LSB    = 0;   // 8 bits
-  localparam int unsigned HDR1_ITER_Z_LSB    = 8;   // 8 bits
-  localparam int unsigned HDR1_RESTART_X_LSB = 16;  // 4 bits
-  localparam int unsigned HDR1_RESTART_Z_LSB = 20;  // 4 bits
-  localparam int unsigned HDR1_ERASED_LSB    = 24;  // 4 bits
-  localparam int unsigned HDR1_CONV_X_BIT    = 28;
-  localparam int unsigned HDR1_CONV_Z_BIT    = 29;
-  localparam int unsigned HDR1_UNCONV_X_BIT  = 30;
-  localparam int unsigned HDR1_UNCONV_Z_BIT  = 31;
-  localparam int unsigned HDR1_BUDGET_X_BIT  = 32;
-  localparam int unsigned HDR1_BUDGET_Z_BIT  = 33;
+  localparam int unsigned HDR1_ITER_X_LSB      = 0;   // 8 bits
+  localparam int unsigned HDR1_ITER_Z_LSB      = 8;   // 8 bits
+  localparam int unsigned HDR1_RESTART_X_LSB   = 16;  // 4 bits
+  localparam int unsigned HDR1_RESTART_Z_LSB   = 20;  // 4 bits
+  localparam int unsigned HDR1_ERASED_LSB      = 24;  // 4 bits
+  localparam int unsigned HDR1_CONV_X_BIT      = 28;
+  localparam int unsigned HDR1_CONV_Z_BIT      = 29;
+  localparam int unsigned HDR1_UNCONV_X_BIT    = 30;
+  localparam int unsigned HDR1_UNCONV_Z_BIT    = 31;
+  localparam int unsigned HDR1_BUDGET_X_BIT    = 32;
+  localparam int unsigned HDR1_BUDGET_Z_BIT    = 33;
+  localparam int unsigned HDR1_CORRECTED_X_BIT = 34;
+  localparam int unsigned HDR1_CORRECTED_Z_BIT = 35;
+  localparam int unsigned HDR1_FAILED_X_BIT    = 36;
+  localparam int unsigned HDR1_FAILED_Z_BIT    = 37;
+  localparam int unsigned HDR1_REASON_X_LSB    = 38;  // 2 bits
+  localparam int unsigned HDR1_REASON_Z_LSB    = 40;  // 2 bits
+  localparam int unsigned HDR1_SATISFIED_X_BIT = 42;
+  localparam int unsigned HDR1_SATISFIED_Z_BIT = 43;
 
   // ===========================================================================
   // AXI ports
@@ -193,7 +201,15 @@ package tol_pkg;
   localparam int unsigned IRQ_WINDOW    = 15;
   localparam int unsigned IRQ_SWAP_DONE = 16;
   localparam int unsigned IRQ_DRAIN     = 17;
-  localparam int unsigned IRQ_NUM       = 18;
+  localparam int unsigned IRQ_NUM       = 20;
+
+  // event classes above the interrupt bits, one counter and one interrupt bit each
+  localparam int unsigned EVENT_OSD_CORRECTED = 18;
+  localparam int unsigned EVENT_OSD_FAILED    = 19;
+
+  // counter i at REG_COUNTER0 + 4i, none behind the interrupt bits 15 to 17
+  localparam int unsigned COUNTER_NUM = 20;
+  localparam logic [COUNTER_NUM-1:0] COUNTER_MAPPED = {2'b11, 3'b000, {FAULT_NUM{1'b1}}};
 
   // ===========================================================================
   // Table memory map, AXI4 byte address fields
@@ -381,6 +397,20 @@ package tol_pkg;
   // ===========================================================================
   localparam int unsigned COL_CHECKS_MAX = 8;
 
+  typedef enum logic [1:0] {
+    OSD_FAIL_NONE         = 2'd0,
+    OSD_FAIL_VARS         = 2'd1,  // more than OSD_VARS cluster variables
+    OSD_FAIL_CHECKS       = 2'd2,  // more than OSD_CHECKS seeds or cluster checks
+    OSD_FAIL_INCONSISTENT = 2'd3
+  } osd_fail_e;
+
+  typedef struct packed {
+    logic      satisfied;  // no seed in the sweep
+    logic      corrected;
+    logic      failed;
+    osd_fail_e reason;
+  } osd_result_t;
+
 
   // ===========================================================================
   // Window to commit
@@ -401,6 +431,8 @@ package tol_pkg;
     logic                 conv_z;
     logic                 budget_x;
     logic                 budget_z;
+    osd_result_t          osd_x;
+    osd_result_t          osd_z;
   } commit_hdr_t;
 
   typedef struct packed {

@@ -207,14 +207,18 @@ module tol_top #(
   logic         [     CYCLE_W-1:0]      latency;
   logic                                 record_done;
   logic                                 unconverged;
+  logic                                 osd_corrected;
+  logic                                 osd_failed;
   logic                                 mask_busy;
 
   // Outputs that no unit takes yet, because tol_window has no input for the
-  // engines' idle state or for the record stamp.
+  // engines' idle state or for the record stamp, and the engines none for
+  // the committed rounds.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                 idle_x;
   logic                                 idle_z;
   logic         [     CYCLE_W-1:0]      record_stamp;
+  logic         [     ROUND_W-1:0]      commit_rounds;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -312,6 +316,8 @@ module tol_top #(
       .i_rounds_inc      (rounds_inc),
       .i_record_done     (record_done),
       .i_unconverged     (unconverged),
+      .i_osd_corrected   (osd_corrected),
+      .i_osd_failed      (osd_failed),
       .i_latency_valid   (latency_valid),
       .i_latency         (latency),
       .o_tab             (tab),
@@ -427,6 +433,7 @@ module tol_top #(
       .o_ldz_lane        (ldz_lane),
       .o_start           (start),
       .o_length          (length),
+      .o_commit          (commit_rounds),
       .o_deadline        (deadline),
       .o_queue_limit     (queue_limit),
       .i_done_x          (done_x),
@@ -439,6 +446,8 @@ module tol_top #(
       .i_iterations_z    (iterations_z),
       .i_restarts_x      (restarts_x),
       .i_restarts_z      (restarts_z),
+      .i_osd_x           ('0),
+      .i_osd_z           ('0),
       .o_rdx_valid       (rdx_valid),
       .i_rdx_ready       (rdx_ready),
       .o_rdx_meas        (rdx_meas),
@@ -602,6 +611,8 @@ module tol_top #(
       .o_latency      (latency),
       .o_record_done  (record_done),
       .o_unconverged  (unconverged),
+      .o_osd_corrected(osd_corrected),
+      .o_osd_failed   (osd_failed),
       .o_record_stamp (record_stamp),
       .o_mask_busy    (mask_busy)
   );

@@ -47,6 +47,7 @@ module tol_window #(
     output logic                  [             NLANE-1:0] o_ldz_lane,
     output logic                                           o_start,
     output logic                  [  tol_pkg::ROUND_W-1:0] o_length,
+    output logic                  [  tol_pkg::ROUND_W-1:0] o_commit,
     output logic                  [  tol_pkg::CYCLE_W-1:0] o_deadline,
     output logic                  [  tol_pkg::CYCLE_W-1:0] o_queue_limit,
     input  logic                                           i_done_x,
@@ -59,6 +60,8 @@ module tol_window #(
     input  logic                  [   tol_pkg::ITER_W-1:0] i_iterations_z,
     input  logic                  [tol_pkg::RESTART_W-1:0] i_restarts_x,
     input  logic                  [tol_pkg::RESTART_W-1:0] i_restarts_z,
+    input  tol_pkg::osd_result_t                           i_osd_x,
+    input  tol_pkg::osd_result_t                           i_osd_z,
     output logic                                           o_rdx_valid,
     input  logic                                           i_rdx_ready,
     output logic                                           o_rdx_meas,
@@ -404,6 +407,7 @@ module tol_window #(
 
   assign o_start    = start_r;
   assign o_length   = window_length_r;
+  assign o_commit   = window_commit_r;
   assign o_deadline = deadline_r;
 
   // ===========================================================================
@@ -411,6 +415,8 @@ module tol_window #(
   // ===========================================================================
   logic                 done_x_r;
   logic                 done_z_r;
+  tol_pkg::osd_result_t osd_x_r;
+  tol_pkg::osd_result_t osd_z_r;
   logic                 hdr_valid_r;
   tol_pkg::commit_hdr_t hdr_r;
 
@@ -424,6 +430,16 @@ module tol_window #(
     end else begin
       done_x_r <= done_x_r || i_done_x;
       done_z_r <= done_z_r || i_done_z;
+    end
+  end
+
+  // the OSD result is valid only in the cycle of its done
+  always_ff @(posedge i_clk) begin
+    if (i_done_x) begin
+      osd_x_r <= i_osd_x;
+    end
+    if (i_done_z) begin
+      osd_z_r <= i_osd_z;
     end
   end
 
@@ -454,6 +470,8 @@ module tol_window #(
       hdr_r.conv_z       <= i_converged_z;
       hdr_r.budget_x     <= i_budget_limited_x;
       hdr_r.budget_z     <= i_budget_limited_z;
+      hdr_r.osd_x        <= i_done_x ? i_osd_x : osd_x_r;
+      hdr_r.osd_z        <= i_done_z ? i_osd_z : osd_z_r;
     end
   end
 
@@ -699,12 +717,18 @@ module tol_window #(
   property p_grant_no_start;
     @(posedge i_clk) disable iff (!i_rst_n) o_swap_grant |=> !o_busy;
   endproperty
+  property p_commit_rounds;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      o_start |-> (o_commit == (window_final_r ? o_length : i_cfg.c)) && (o_commit != '0);
+  endproperty
   a_window_order :
   assert property (p_window_order);
   a_grant_held :
   assert property (p_grant_held);
   a_grant_no_start :
   assert property (p_grant_no_start);
+  a_commit_rounds :
+  assert property (p_commit_rounds);
   a_window_ordinary :
   assert property (p_window_ordinary);
   a_window_final :

@@ -173,11 +173,16 @@
 #define TOL_FAULT_FLUSHED       14
 #define TOL_FAULT_NUM           15
 
-/* IRQ_STATUS and IRQ_ENABLE bits above the fault classes */
+/* IRQ_STATUS and IRQ_ENABLE bits above the fault classes, no counter */
 #define TOL_IRQ_WINDOW          15
 #define TOL_IRQ_SWAP_DONE       16
 #define TOL_IRQ_DRAIN           17
-#define TOL_IRQ_ALL             0x3FFFFu
+
+/* Post-processing classes: counter TOL_REG_COUNTER(i) and IRQ bit i */
+#define TOL_EVENT_OSD_CORRECTED 18
+#define TOL_EVENT_OSD_FAILED    19
+
+#define TOL_IRQ_ALL             0xFFFFFu
 
 /* =============================================================================
  * Table map, AXI4 byte address
@@ -256,28 +261,50 @@
 #define TOL_REC0_FINAL_MASK       0x1u
 
 /* beat 1 */
-#define TOL_REC1_ITER_X_SHIFT     0
-#define TOL_REC1_ITER_X_MASK      0xFFu
-#define TOL_REC1_ITER_Z_SHIFT     8
-#define TOL_REC1_ITER_Z_MASK      0xFFu
-#define TOL_REC1_RESTARTS_X_SHIFT 16
-#define TOL_REC1_RESTARTS_X_MASK  0xFu
-#define TOL_REC1_RESTARTS_Z_SHIFT 20
-#define TOL_REC1_RESTARTS_Z_MASK  0xFu
-#define TOL_REC1_ERASED_SHIFT     24
-#define TOL_REC1_ERASED_MASK      0xFu
-#define TOL_REC1_CONV_X_SHIFT     28
-#define TOL_REC1_CONV_X_MASK      0x1u
-#define TOL_REC1_CONV_Z_SHIFT     29
-#define TOL_REC1_CONV_Z_MASK      0x1u
-#define TOL_REC1_UNCONV_X_SHIFT   30
-#define TOL_REC1_UNCONV_X_MASK    0x1u
-#define TOL_REC1_UNCONV_Z_SHIFT   31
-#define TOL_REC1_UNCONV_Z_MASK    0x1u
-#define TOL_REC1_BUDGET_X_SHIFT   32
-#define TOL_REC1_BUDGET_X_MASK    0x1u
-#define TOL_REC1_BUDGET_Z_SHIFT   33
-#define TOL_REC1_BUDGET_Z_MASK    0x1u
+#define TOL_REC1_ITER_X_SHIFT            0
+#define TOL_REC1_ITER_X_MASK             0xFFu
+#define TOL_REC1_ITER_Z_SHIFT            8
+#define TOL_REC1_ITER_Z_MASK             0xFFu
+#define TOL_REC1_RESTARTS_X_SHIFT        16
+#define TOL_REC1_RESTARTS_X_MASK         0xFu
+#define TOL_REC1_RESTARTS_Z_SHIFT        20
+#define TOL_REC1_RESTARTS_Z_MASK         0xFu
+#define TOL_REC1_ERASED_SHIFT            24
+#define TOL_REC1_ERASED_MASK             0xFu
+#define TOL_REC1_CONV_X_SHIFT            28
+#define TOL_REC1_CONV_X_MASK             0x1u
+#define TOL_REC1_CONV_Z_SHIFT            29
+#define TOL_REC1_CONV_Z_MASK             0x1u
+#define TOL_REC1_UNCONV_X_SHIFT          30
+#define TOL_REC1_UNCONV_X_MASK           0x1u
+#define TOL_REC1_UNCONV_Z_SHIFT          31
+#define TOL_REC1_UNCONV_Z_MASK           0x1u
+#define TOL_REC1_BUDGET_X_SHIFT          32
+#define TOL_REC1_BUDGET_X_MASK           0x1u
+#define TOL_REC1_BUDGET_Z_SHIFT          33
+#define TOL_REC1_BUDGET_Z_MASK           0x1u
+#define TOL_REC1_OSD_CORRECTED_X_SHIFT   34
+#define TOL_REC1_OSD_CORRECTED_X_MASK    0x1u
+#define TOL_REC1_OSD_CORRECTED_Z_SHIFT   35
+#define TOL_REC1_OSD_CORRECTED_Z_MASK    0x1u
+#define TOL_REC1_OSD_FAILED_X_SHIFT      36
+#define TOL_REC1_OSD_FAILED_X_MASK       0x1u
+#define TOL_REC1_OSD_FAILED_Z_SHIFT      37
+#define TOL_REC1_OSD_FAILED_Z_MASK       0x1u
+#define TOL_REC1_OSD_REASON_X_SHIFT      38
+#define TOL_REC1_OSD_REASON_X_MASK       0x3u
+#define TOL_REC1_OSD_REASON_Z_SHIFT      40
+#define TOL_REC1_OSD_REASON_Z_MASK       0x3u
+#define TOL_REC1_SWEEP_SATISFIED_X_SHIFT 42
+#define TOL_REC1_SWEEP_SATISFIED_X_MASK  0x1u
+#define TOL_REC1_SWEEP_SATISFIED_Z_SHIFT 43
+#define TOL_REC1_SWEEP_SATISFIED_Z_MASK  0x1u
+
+/* beat 1 OSD_REASON */
+#define TOL_OSD_REASON_NONE         0u
+#define TOL_OSD_REASON_VARS         1u /* more than OSD_VARS cluster variables */
+#define TOL_OSD_REASON_CHECKS       2u /* more than OSD_CHECKS seeds or cluster checks */
+#define TOL_OSD_REASON_INCONSISTENT 3u
 
 /* beats of one record for N qubits and M_X, M_Z checks */
 #define TOL_REC_WORDS(count)      (((count) + 63u) / 64u)

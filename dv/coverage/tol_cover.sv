@@ -500,15 +500,15 @@ module tol_cover_csr_counters #(
 ) (
     input logic                                     i_clk,
     input logic                                     i_rst_n,
-    input logic [tol_pkg::FAULT_NUM-1:0][INC_W-1:0] i_count_inc,
-    input logic [tol_pkg::FAULT_NUM-1:0]            i_count_clear,
+    input logic [tol_pkg::COUNTER_NUM-1:0][INC_W-1:0] i_count_inc,
+    input logic [tol_pkg::COUNTER_NUM-1:0]            i_count_clear,
     input logic [  tol_pkg::IRQ_NUM-1:0]            i_irq_clear,
     input logic [  tol_pkg::IRQ_NUM-1:0]            i_irq_set
 );
-  logic [tol_pkg::FAULT_NUM-1:0] counted;
+  logic [tol_pkg::COUNTER_NUM-1:0] counted;
 
   always_comb begin
-    for (int unsigned index = 0; index < tol_pkg::FAULT_NUM; index++) begin
+    for (int unsigned index = 0; index < tol_pkg::COUNTER_NUM; index++) begin
       counted[index] = i_count_inc[index] != '0;
     end
   end

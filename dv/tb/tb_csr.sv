@@ -31,7 +31,7 @@ module tb_csr;
   //   pulses                        pulse counts since the last pulses
   //   preload class value           force a counter for one cycle
   //   hdr window tag committed length final erased start iter_x iter_z
-  //       restart_x restart_z conv_x conv_z budget_x budget_z
+  //       restart_x restart_z conv_x conv_z budget_x budget_z osd_x osd_z
   //   word typ meas round index bits
   //   rec                           collect one record
   //   end
@@ -142,6 +142,8 @@ module tb_csr;
   logic rounds_inc;
   logic tb_record_done;
   logic tb_unconverged;
+  logic tb_osd_corrected;
+  logic tb_osd_failed;
   logic tb_latency_valid;
   logic [31:0] tb_latency;
   logic record_done;
@@ -150,6 +152,10 @@ module tb_csr;
   logic [31:0] latency;
   logic commit_record_done;
   logic commit_unconverged;
+  logic commit_osd_corrected;
+  logic commit_osd_failed;
+  logic osd_corrected;
+  logic osd_failed;
   logic commit_latency_valid;
   logic [31:0] commit_latency;
   logic [31:0] commit_stamp;
@@ -176,6 +182,8 @@ module tb_csr;
 
   assign record_done   = tb_record_done || commit_record_done;
   assign unconverged   = tb_unconverged || commit_unconverged;
+  assign osd_corrected = tb_osd_corrected || commit_osd_corrected;
+  assign osd_failed    = tb_osd_failed || commit_osd_failed;
   assign latency_valid = tb_latency_valid || commit_latency_valid;
   assign latency       = tb_latency_valid ? tb_latency : commit_latency;
 
@@ -263,6 +271,8 @@ module tb_csr;
       .i_rounds_inc      (rounds_inc),
       .i_record_done     (record_done),
       .i_unconverged     (unconverged),
+      .i_osd_corrected   (osd_corrected),
+      .i_osd_failed      (osd_failed),
       .i_latency_valid   (latency_valid),
       .i_latency         (latency),
       .o_tab             (tab),
@@ -309,6 +319,8 @@ module tb_csr;
       .o_latency      (commit_latency),
       .o_record_done  (commit_record_done),
       .o_unconverged  (commit_unconverged),
+      .o_osd_corrected(commit_osd_corrected),
+      .o_osd_failed   (commit_osd_failed),
       .o_record_stamp (commit_stamp),
       .o_mask_busy    (mask_busy)
   );
@@ -471,24 +483,30 @@ module tb_csr;
     rounds_inc       = 1'b0;
     tb_record_done   = 1'b0;
     tb_unconverged   = 1'b0;
+    tb_osd_corrected = 1'b0;
+    tb_osd_failed    = 1'b0;
     tb_latency_valid = 1'b0;
     tb_latency       = '0;
     drain_done       = 1'b0;
     noise_manual     = 1'b0;
   endtask
 
-  // classes above the fault classes: 15 latency, 16 record done, 17 rounds,
-  // 18 drain done
+  // 18 and 19 are the OSD classes, and the testbench adds 32 latency,
+  // 33 record done, 34 rounds and 35 drain done
   task automatic set_event(input int class_index, input int count);
-    if (class_index == 15) begin
+    if (class_index == 32) begin
       tb_latency_valid = (count != 0);
       tb_latency       = count;
-    end else if (class_index == 16) begin
+    end else if (class_index == 33) begin
       tb_record_done = (count != 0);
-    end else if (class_index == 17) begin
+    end else if (class_index == 34) begin
       rounds_inc = (count != 0);
-    end else if (class_index == 18) begin
+    end else if (class_index == 35) begin
       drain_done = (count != 0);
+    end else if (class_index == int'(EVENT_OSD_CORRECTED)) begin
+      tb_osd_corrected = (count != 0);
+    end else if (class_index == int'(EVENT_OSD_FAILED)) begin
+      tb_osd_failed = (count != 0);
     end else if (class_index == int'(FAULT_CLAMPED)) begin
       clamp_inc = 3'(count);
     end else if (class_index == int'(FAULT_UNCONVERGED)) begin
@@ -950,9 +968,9 @@ module tb_csr;
         noise_swap_seen = 0;
         drain_req_seen  = 0;
       end else if (command == "hdr") begin
-        logic [31:0] field[15];
+        logic [31:0] field[17];
         commit_hdr_t value;
-        for (int index = 0; index < 15; index++) begin
+        for (int index = 0; index < 17; index++) begin
           status = $fscanf(script_file, " %h", field[index]);
         end
         value.window       = field[0];
@@ -970,6 +988,8 @@ module tb_csr;
         value.conv_z       = field[12][0];
         value.budget_x     = field[13][0];
         value.budget_z     = field[14][0];
+        value.osd_x        = osd_result_t'(field[15][4:0]);
+        value.osd_z        = osd_result_t'(field[16][4:0]);
         send_header(value);
         $fwrite(log_file, "H %0d\n", value.start_stamp);
       end else if (command == "word") begin

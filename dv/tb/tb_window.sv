@@ -72,6 +72,8 @@ module tb_window #(
   logic                                           budget_limited[2];
   logic                  [   tol_pkg::ITER_W-1:0] iterations    [2];
   logic                  [tol_pkg::RESTART_W-1:0] restarts      [2];
+  tol_pkg::osd_result_t                           osd           [2];
+  logic                  [  tol_pkg::ROUND_W-1:0] commit;
   logic                                           rd_valid      [2];
   logic                                           rd_ready      [2];
   logic                                           rd_meas       [2];
@@ -134,6 +136,7 @@ module tb_window #(
       .o_ldz_lane        (ld_lane[1]),
       .o_start           (start),
       .o_length          (length),
+      .o_commit          (commit),
       .o_deadline        (deadline),
       .o_queue_limit     (queue_limit),
       .i_done_x          (done[0]),
@@ -146,6 +149,8 @@ module tb_window #(
       .i_iterations_z    (iterations[1]),
       .i_restarts_x      (restarts[0]),
       .i_restarts_z      (restarts[1]),
+      .i_osd_x           (osd[0]),
+      .i_osd_z           (osd[1]),
       .o_rdx_valid       (rd_valid[0]),
       .i_rdx_ready       (rd_ready[0]),
       .o_rdx_meas        (rd_meas[0]),
@@ -233,6 +238,11 @@ module tb_window #(
     return mix[13];
   endfunction
 
+  function automatic tol_pkg::osd_result_t osd_value(input logic [31:0] window,
+                                                     input int unsigned typ);
+    return tol_pkg::osd_result_t'(5'(window * 7 + typ * 3 + 1));
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n || !run) begin
       window_count <= '0;
@@ -280,6 +290,9 @@ module tb_window #(
     assign iterations[typ]     = tol_pkg::ITER_W'(window_count * 5 + typ);
     assign restarts[typ]       = tol_pkg::RESTART_W'(window_count + typ);
 
+    // the OSD result holds only with done, and its complement elsewhere
+    assign osd[typ] = done[typ] ? osd_value(window_count, typ) : ~osd_value(window_count, typ);
+
     always_ff @(posedge clk) begin
       for (int unsigned lane = 0; lane < NLANE; lane++) begin
         pipe_bits[0][lane] <=
@@ -306,18 +319,19 @@ module tb_window #(
   always_ff @(posedge clk) begin
     if (rst_n && run) begin
       if (start) begin
-        $fwrite(log_fd, "S %0d %0d %0d %0d %0d\n", cycle, window_count, length, deadline,
-                queue_limit);
+        $fwrite(log_fd, "S %0d %0d %0d %0d %0d %0d\n", cycle, window_count, length, deadline,
+                queue_limit, commit);
       end
       if (done[0] || done[1]) begin
         $fwrite(log_fd, "Q %0d %0d %0d %0d %0d %0d\n", cycle, window_count, queue_limit, ring_head,
                 ring_level, backlog);
       end
       if (hdr_valid && hdr_ready) begin
-        $fwrite(log_fd, "H %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+        $fwrite(log_fd, "H %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                 cycle, hdr.window, hdr.first_tag, hdr.committed, hdr.length, hdr.final_window,
                 hdr.erased, hdr.start_stamp, hdr.iter_x, hdr.iter_z, hdr.restart_x, hdr.restart_z,
                 hdr.conv_x, hdr.conv_z, hdr.budget_x, hdr.budget_z);
+        $fwrite(log_fd, " %0d %0d\n", hdr.osd_x, hdr.osd_z);
       end
       if (word_valid) begin
         $fwrite(log_fd, "W %0d %0d %0d %0d %h\n", word.typ, word.meas, word.round, word.index,

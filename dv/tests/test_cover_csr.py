@@ -72,7 +72,7 @@ def test_cover_flush_while_collecting(binary):  # noqa: F811
 
     # header and half the words, then a flush
     words, _ = model.window(4)
-    script.add("hdr 1 101 4 7 0 1 32 b 15 1 2 1 1 0 0")
+    script.add("hdr 1 101 4 7 0 1 32 b 15 1 2 1 1 0 0 0 0")
     script.expect(lambda line: None if line.startswith("H ") else "header", "window 1 header")
     for typ, meas, round_, index, value in words[:len(words) // 2]:
         script.add(f"word {typ:x} {meas:x} {round_:x} {index:x} {value:x}")

@@ -57,7 +57,7 @@ REGISTERS = {
     CTRL: ("CTRL", 0, 0),
     STATUS: ("RO", 0, 0),
     IRQ_STATUS: ("W1C", 0, 0),
-    IRQ_ENABLE: ("RW", 0, 0x3FFFF),
+    IRQ_ENABLE: ("RW", 0, 0xFFFFF),
     CRC_EXPECT: ("RW", 0, 0xFFFFFFFF),
     CRC_VALUE: ("RO", 0, 0),
     CODE_N: ("RW", 0, 0x7FF),
@@ -76,14 +76,19 @@ REGISTERS = {
     LATENCY_MAX: ("CLEAR", 0, 0),
     ITER_LEN: ("RO", 0, 0),
 }
-for _class in range(15):
+# counters of the fault classes and the two OSD classes, none behind IRQ bits 15 to 17
+COUNTED = list(range(15)) + [18, 19]
+for _class in COUNTED:
     REGISTERS[COUNTER0 + 4 * _class] = ("CLEAR", 0, 0)
 
 FAULT = dict(CLIPPED=0, LEAK=1, MISSING=2, LATE=3, DUP_BEAT=4, MALFORMED=5, CORRUPT_TAG=6,
              RESYNC=7, OVERFLOW=8, CLAMPED=9, CRC=10, SWAP_REFUSE=11, UNCONVERGED=12,
              TABLE_WRITE=13, FLUSHED=14)
 IRQ_WINDOW, IRQ_SWAP_DONE, IRQ_DRAIN = 15, 16, 17
-EVENT_LATENCY, EVENT_RECORD, EVENT_ROUNDS, EVENT_DRAIN_DONE = 15, 16, 17, 18
+OSD_CORRECTED, OSD_FAILED = 18, 19
+IRQ_ALL = (1 << 20) - 1
+# testbench event numbers of the inputs that are not classes
+EVENT_LATENCY, EVENT_RECORD, EVENT_ROUNDS, EVENT_DRAIN_DONE = 32, 33, 34, 35
 
 # reset values of the active configuration, in the order of the CFG log line
 CFG_FIELDS = ("n m_x m_z k_x k_z g_x g_z w c sp flooding osd alpha beta cap restarts osc bound "
@@ -504,10 +509,10 @@ def test_reset_values_and_access(binary):
 def test_interrupt_and_counters(binary):
     script = Script()
     script.reset()
-    script.write(IRQ_ENABLE, 0x3FFFF)
+    script.write(IRQ_ENABLE, IRQ_ALL)
     script.peek("no interrupt out of reset", irq=0)
 
-    counts = [0] * 15
+    counts = [0] * 20
     script.event(FAULT["LATE"], 2)
     counts[3] += 2
     script.event(FAULT["CLIPPED"], 31)
@@ -519,10 +524,15 @@ def test_interrupt_and_counters(binary):
     counts[12] += 1
     script.event(FAULT["FLUSHED"], 17)
     counts[14] += 17
-    for event_class in range(15):
+    script.event(OSD_CORRECTED, 1)
+    script.event(OSD_CORRECTED, 1)
+    counts[18] += 2
+    script.event(OSD_FAILED, 1)
+    counts[19] += 1
+    for event_class in COUNTED:
         script.read(COUNTER0 + 4 * event_class, counts[event_class],
                     what=f"counter {event_class}")
-    irq = 1 << 0 | 1 << 3 | 1 << 9 | 1 << 12 | 1 << 14
+    irq = 1 << 0 | 1 << 3 | 1 << 9 | 1 << 12 | 1 << 14 | 1 << 18 | 1 << 19
     script.read(IRQ_STATUS, irq, what="IRQ_STATUS set by events")
     script.peek("interrupt raised", irq=1)
 
@@ -530,7 +540,10 @@ def test_interrupt_and_counters(binary):
     script.write(IRQ_STATUS, 1 << 3)
     irq &= ~(1 << 3)
     script.read(IRQ_STATUS, irq, what="W1C one bit")
-    script.write(IRQ_STATUS, 0x3FFFF)
+    script.write(IRQ_STATUS, 1 << 19)
+    irq &= ~(1 << 19)
+    script.read(IRQ_STATUS, irq, what="W1C of OSD_FAILED")
+    script.write(IRQ_STATUS, IRQ_ALL)
     script.read(IRQ_STATUS, 0, what="W1C every bit")
     script.peek("interrupt cleared", irq=0)
 
@@ -559,9 +572,18 @@ def test_interrupt_and_counters(binary):
     script.write_events(COUNTER0 + 4 * 8, 0, 0, FAULT["OVERFLOW"], 2, 2, 2)
     counts[8] += 6
     script.read(COUNTER0 + 4 * 8, counts[8], what="write with no strobe keeps the count")
+    script.write_events(COUNTER0 + 4 * OSD_CORRECTED, 0, 0x8, OSD_CORRECTED, 1, 1, 1)
+    counts[18] = 2
+    script.read(COUNTER0 + 4 * OSD_CORRECTED, counts[18],
+                what="OSD_CORRECTED clear with events around it")
+    script.write_events(IRQ_STATUS, 1 << 19, 0xF, OSD_FAILED, 0, 1, 0)
+    counts[19] += 1
+    script.read(IRQ_STATUS, 1 << 4 | 1 << 5 | 1 << 7 | 1 << 8 | 1 << 18 | 1 << 19,
+                what="OSD_FAILED event and W1C in one cycle")
+    script.write(IRQ_STATUS, 1 << 18 | 1 << 19)
     script.write(COUNTER0 + 4 * 0, 0)
     counts[0] = 0
-    for event_class in range(15):
+    for event_class in COUNTED:
         script.read(COUNTER0 + 4 * event_class, counts[event_class],
                     what=f"counter {event_class} after clears")
 
@@ -575,7 +597,7 @@ def test_interrupt_and_counters(binary):
     script.read(COUNTER0 + 4, 0, what="saturated counter cleared")
 
     # WINDOWS, ROUNDS, LATENCY_MAX and the other interrupt bits
-    script.write(IRQ_STATUS, 0x3FFFF)
+    script.write(IRQ_STATUS, IRQ_ALL)
     for _ in range(3):
         script.pulse("record_done")
     for _ in range(2):
@@ -989,11 +1011,24 @@ class CommitModel:
         self.frame = [np.zeros(self.n, dtype=np.uint8), np.zeros(self.n, dtype=np.uint8)]
 
 
-def header_beats(window, tag, committed, length, final, erased, iters, restarts, conv, budget):
+NO_OSD = dict(satisfied=0, corrected=0, failed=0, reason=0)
+
+
+def osd_field(result):
+    """OSD result of one engine as the testbench packs it: satisfied, corrected, failed, reason."""
+    return (result["satisfied"] << 4 | result["corrected"] << 3 | result["failed"] << 2
+            | result["reason"])
+
+
+def header_beats(window, tag, committed, length, final, erased, iters, restarts, conv, budget,
+                 osd=(NO_OSD, NO_OSD)):
     beat0 = window | tag << 32 | committed << 48 | length << 52 | final << 56
     beat1 = (iters[0] | iters[1] << 8 | restarts[0] << 16 | restarts[1] << 20 | erased << 24
              | conv[0] << 28 | conv[1] << 29 | (1 - conv[0]) << 30 | (1 - conv[1]) << 31
              | budget[0] << 32 | budget[1] << 33)
+    for typ in (0, 1):
+        beat1 |= (osd[typ]["corrected"] << (34 + typ) | osd[typ]["failed"] << (36 + typ)
+                  | osd[typ]["reason"] << (38 + 2 * typ) | osd[typ]["satisfied"] << (42 + typ))
     return [beat0, beat1]
 
 
@@ -1006,7 +1041,7 @@ def write_masks(script, tables, model, masks):
 
 
 def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), offset=50,
-                  middle=None, after=None):
+                  middle=None, after=None, osd=(NO_OSD, NO_OSD)):
     """One window through tol_commit.
 
     middle() adds commands halfway through its words, after() adds commands
@@ -1016,7 +1051,7 @@ def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), 
     tag = 0x100 + number
     script.add(f"hdr {number:x} {tag:x} {committed:x} {committed + 3:x} 0 1 {offset:x} "
                f"{10 + number:x} {20 + number:x} 1 2 {conv[0]:x} {conv[1]:x} "
-               f"{budget[0]:x} {budget[1]:x}")
+               f"{budget[0]:x} {budget[1]:x} {osd_field(osd[0]):x} {osd_field(osd[1]):x}")
     start = {}
 
     def capture_start(line, start=start):
@@ -1031,7 +1066,7 @@ def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), 
         after()
     script.add("rec")
     expected = header_beats(number, tag, committed, committed + 3, 0, 1,
-                            (10 + number, 20 + number), (1, 2), conv, budget) + beats
+                            (10 + number, 20 + number), (1, 2), conv, budget, osd) + beats
     last = {}
     for beat, value in enumerate(expected):
         final = int(beat == len(expected) - 1)
@@ -1072,10 +1107,20 @@ def test_commit_record(binary):
     script.write(CTRL, ENABLE)
 
     commit_window(script, model, 0, committed=6)
-    commit_window(script, model, 1, committed=3, conv=(0, 1), budget=(1, 0))
-    commit_window(script, model, 2, committed=1, conv=(1, 0))
-    script.read(WINDOWS, 3, what="WINDOWS from the records")
-    script.read(COUNTER0 + 4 * FAULT["UNCONVERGED"], 2, what="UNCONVERGED from the records")
+    commit_window(script, model, 1, committed=3, conv=(0, 1), budget=(1, 0),
+                  osd=(dict(NO_OSD, corrected=1), dict(NO_OSD, satisfied=1)))
+    commit_window(script, model, 2, committed=1, conv=(1, 0),
+                  osd=(NO_OSD, dict(NO_OSD, failed=1, reason=3)))
+    commit_window(script, model, 3, committed=2, conv=(0, 0),
+                  osd=(dict(NO_OSD, failed=1, reason=1), dict(NO_OSD, corrected=1)))
+    commit_window(script, model, 4, committed=2, conv=(0, 1),
+                  osd=(dict(NO_OSD, failed=1, reason=2), NO_OSD))
+    script.read(WINDOWS, 5, what="WINDOWS from the records")
+    script.read(COUNTER0 + 4 * FAULT["UNCONVERGED"], 4, what="UNCONVERGED from the records")
+    script.read(COUNTER0 + 4 * OSD_CORRECTED, 2, what="OSD_CORRECTED from the records")
+    script.read(COUNTER0 + 4 * OSD_FAILED, 3, what="OSD_FAILED from the records")
+    script.read_any(IRQ_STATUS, lambda line: None if int(line.split()[1], 16) >> 18 == 3
+                    else "OSD_CORRECTED and OSD_FAILED bits")
     script.read_any(LATENCY_MAX, lambda line: None if line.split()[2] == "0" else "response")
 
     # new masks with the same N, M and K: the logical frame uses them at once
@@ -1085,7 +1130,7 @@ def test_commit_record(binary):
     tables.swap_attempt(True)
     script.idle(10)
     script.read(STATUS, status_word(tables_valid=1), what="new masks active")
-    commit_window(script, model, 3, committed=6)
+    commit_window(script, model, 5, committed=6)
 
     # a flush clears the frame
     script.write(CTRL, ENABLE | FLUSH)
@@ -1260,6 +1305,10 @@ HEADER_VALUES = {
     "TOL_RESET_CFG_INGEST": REGISTERS[CFG_INGEST][1], "TOL_RESET_CFG_RATE": REGISTERS[CFG_RATE][1],
     "TOL_IRQ_WINDOW": IRQ_WINDOW, "TOL_IRQ_SWAP_DONE": IRQ_SWAP_DONE, "TOL_IRQ_DRAIN": IRQ_DRAIN,
     "TOL_IRQ_ALL": REGISTERS[IRQ_ENABLE][2], "TOL_FAULT_NUM": 15,
+    "TOL_EVENT_OSD_CORRECTED": OSD_CORRECTED, "TOL_EVENT_OSD_FAILED": OSD_FAILED,
+    "TOL_REG_COUNTER(TOL_EVENT_OSD_FAILED)": 0x14C,
+    "TOL_OSD_REASON_NONE": 0, "TOL_OSD_REASON_VARS": 1, "TOL_OSD_REASON_CHECKS": 2,
+    "TOL_OSD_REASON_INCONSISTENT": 3,
     "TOL_TAB_ADDR(1, 1, 5, 431)": table_address(1, 1, TAB_NOISE, 431),
     "TOL_TAB_ADDR(0, 0, 4, 4095)": table_address(0, 0, TAB_MASK, 4095),
     "TOL_TAB_ROW_WORDS(36, 32)": TABLE_WORDS[TAB_ROW],
@@ -1283,6 +1332,9 @@ RECORD_FIELDS = [
     (0, "FINAL", 56, 1), (1, "ITER_X", 0, 8), (1, "ITER_Z", 8, 8), (1, "RESTARTS_X", 16, 4),
     (1, "RESTARTS_Z", 20, 4), (1, "ERASED", 24, 4), (1, "CONV_X", 28, 1), (1, "CONV_Z", 29, 1),
     (1, "UNCONV_X", 30, 1), (1, "UNCONV_Z", 31, 1), (1, "BUDGET_X", 32, 1), (1, "BUDGET_Z", 33, 1),
+    (1, "OSD_CORRECTED_X", 34, 1), (1, "OSD_CORRECTED_Z", 35, 1), (1, "OSD_FAILED_X", 36, 1),
+    (1, "OSD_FAILED_Z", 37, 1), (1, "OSD_REASON_X", 38, 2), (1, "OSD_REASON_Z", 40, 2),
+    (1, "SWEEP_SATISFIED_X", 42, 1), (1, "SWEEP_SATISFIED_Z", 43, 1),
 ]
 for beat, name, lsb, width in RECORD_FIELDS:
     field = f"TOL_REC{beat}_{name}"

@@ -72,6 +72,11 @@ def answer_bit(window, typ, meas, rnd, lane):
     return (mix & MASK32) >> 13 & 1
 
 
+def osd_value(window, typ):
+    """OSD result the testbench engines return with done (same rule as tb_window)."""
+    return (window * 7 + typ * 3 + 1) & 31
+
+
 # fate: None for a window that completes, otherwise the step a flush abandons
 # it in ("load", "decode" or "readout")
 Window = namedtuple("Window", "base length commit final stream drain_stamp rounds fate",
@@ -430,6 +435,7 @@ def check_window_log(stream, log_path):
         start = group["start"]
         assert start is not None, ("start", index)
         assert int(start[2]) == length, ("length", index, start)
+        assert int(start[5]) == commit, ("committed rounds at the start", index, start)
         if final:
             begin = drain_stamp
             if release_cycle is not None and ((release_cycle - drain_stamp) & MASK32) < (1 << 31) \
@@ -448,7 +454,8 @@ def check_window_log(stream, log_path):
         want_header = [number, rounds[base].tag, commit, length, int(final), erased, begin,
                        (number * 5) & 255, (number * 5 + 1) & 255, number & 15,
                        (number + 1) & 15, number & 1, (number + 1) & 1,
-                       (number >> 1) & 1, ((number >> 1) + 1) & 1]
+                       (number >> 1) & 1, ((number >> 1) + 1) & 1, osd_value(number, 0),
+                       osd_value(number, 1)]
         assert header is not None and header[1:] == want_header, ("header", index, header,
                                                                   want_header)
 

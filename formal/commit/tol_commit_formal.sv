@@ -35,6 +35,8 @@ module tol_commit_formal #(
   logic [      tol_pkg::CYCLE_W-1:0]     latency;
   logic                                  record_done;
   logic                                  unconverged;
+  logic                                  osd_corrected;
+  logic                                  osd_failed;
   logic [      tol_pkg::CYCLE_W-1:0]     record_stamp;
   logic                                  mask_busy;
 
@@ -67,6 +69,8 @@ module tol_commit_formal #(
       .o_latency      (latency),
       .o_record_done  (record_done),
       .o_unconverged  (unconverged),
+      .o_osd_corrected(osd_corrected),
+      .o_osd_failed   (osd_failed),
       .o_record_stamp (record_stamp),
       .o_mask_busy    (mask_busy)
   );
