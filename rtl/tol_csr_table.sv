@@ -66,6 +66,7 @@ module tol_csr_table #(
   localparam int unsigned LAYER_WORDS = (G_MAX * W_MAX + 3) / 4;
   localparam int unsigned MASK_WORDS = K_MAX * ((N_MAX + 63) / 64);
   localparam int unsigned NOISE_WORDS = (N_MAX + M_MAX + 3) / 4;
+  localparam int unsigned COL_WORDS = 2 * N_MAX;
 
   localparam int unsigned OWNER_W = 2;
   localparam logic [OWNER_W-1:0] OWNER_NOISE = 2'd0;
@@ -115,6 +116,7 @@ module tol_csr_table #(
       TAB_LAYER: return 32'(index) < LAYER_WORDS;
       TAB_MASK:  return 32'(index) < MASK_WORDS;
       TAB_NOISE: return 32'(index) < NOISE_WORDS;
+      TAB_COL:   return 32'(index) < COL_WORDS;
       default:   return 1'b0;
     endcase
   endfunction
@@ -122,7 +124,7 @@ module tol_csr_table #(
   function automatic logic [OWNER_W-1:0] table_owner(input logic [TAB_SEL_W-1:0] sel,
                                                      input logic typ);
     case (tab_sel_e'(sel))
-      TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER: return typ ? OWNER_Z : OWNER_X;
+      TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_COL: return typ ? OWNER_Z : OWNER_X;
       TAB_MASK: return OWNER_MASK;
       TAB_NOISE: return OWNER_NOISE;
       default: return OWNER_NOISE;

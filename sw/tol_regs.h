@@ -200,6 +200,7 @@
 #define TOL_TAB_LAYER           3u
 #define TOL_TAB_MASK            4u
 #define TOL_TAB_NOISE           5u
+#define TOL_TAB_COL             6u
 
 #define TOL_TAB_ADDR(copy, type, table, index)                                    \
   ((((unsigned)(copy) & 1u) << TOL_TAB_COPY_SHIFT) |                             \
@@ -214,6 +215,7 @@
 #define TOL_TAB_LAYER_WORDS(g_max, w_max)  (((g_max) * (w_max) + 3u) / 4u)
 #define TOL_TAB_MASK_WORDS(k_max, n_max)   ((k_max) * (((n_max) + 63u) / 64u))
 #define TOL_TAB_NOISE_WORDS(n_max, m_max)  (((n_max) + (m_max) + 3u) / 4u)
+#define TOL_TAB_COL_WORDS(n_max)           (2u * (n_max))
 
 /* Row table, word 0 and word 1 */
 #define TOL_ROW_CHECK_SHIFT     0
@@ -240,6 +242,15 @@
 #define TOL_LAYER_ROUND_MASK    0xFu
 #define TOL_LAYER_GROUP_SHIFT   8
 #define TOL_LAYER_GROUP_MASK    0x3Fu
+
+/* Column table, words 2q and 2q+1 for data column q, checks in ascending order */
+#define TOL_COL_COUNT_SHIFT     0
+#define TOL_COL_COUNT_MASK      0xFu
+#define TOL_COL_CHECKS_MAX      8u
+#define TOL_COL_CHECK_WORD(i)   ((unsigned)(i) < 6u ? 0u : 1u)
+#define TOL_COL_CHECK_SHIFT(i)                                                    \
+  ((unsigned)(i) < 6u ? 4u + 10u * (unsigned)(i) : 10u * ((unsigned)(i) - 6u))
+#define TOL_COL_CHECK_MASK      0x3FFu
 
 /* Noise table, four 16-bit Q8.8 entries a word, stored clamped */
 #define TOL_NOISE_C_MIN         1986u

@@ -104,10 +104,10 @@ COLW_LIMIT = 8
 REFUSAL_COLUMN = 4
 
 # tables: number, words at the full size, owner in the testbench (3 = tol_commit)
-TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_MASK, TAB_NOISE = range(6)
+TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_MASK, TAB_NOISE, TAB_COL = range(7)
 TABLE_WORDS = {TAB_ROW: 2 * G_MAX * NCP, TAB_CMAP: M_MAX // 4, TAB_GROUP: G_MAX,
                TAB_LAYER: G_MAX * W_MAX // 4, TAB_MASK: K_MAX * NXW,
-               TAB_NOISE: (N_MAX + M_MAX) // 4}
+               TAB_NOISE: (N_MAX + M_MAX) // 4, TAB_COL: 2 * N_MAX}
 INCR, FIXED, WRAP = 1, 0, 2
 
 
@@ -635,7 +635,7 @@ def test_table_port(binary):
     script.reset()
 
     # one burst into every table of both types, shadow copy
-    for table in (TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_NOISE):
+    for table in (TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_NOISE, TAB_COL):
         for typ in (0, 1):
             index = rng.randrange(TABLE_WORDS[table] - 8)
             table_write(script, tables, rng.randrange(16), table_address(0, typ, table, index),
@@ -647,8 +647,8 @@ def test_table_port(binary):
     # a burst running past the end of a table: DECERR, the mapped beats written
     table_write(script, tables, 3, table_address(0, 1, TAB_ROW, TABLE_WORDS[TAB_ROW] - 2),
                 random_beats(rng, 4), what="burst past the end of the row table")
-    table_write(script, tables, 4, table_address(0, 0, 6, 0), random_beats(rng, 2),
-                what="table 6")
+    table_write(script, tables, 4, table_address(0, 0, TAB_COL, TABLE_WORDS[TAB_COL] - 1),
+                random_beats(rng, 3), what="burst past the end of the column table")
     table_write(script, tables, 5, table_address(0, 1, 7, 3), random_beats(rng, 1),
                 what="table 7")
     table_write(script, tables, 6, table_address(0, 0, TAB_NOISE, TABLE_WORDS[TAB_NOISE]),
@@ -665,7 +665,7 @@ def test_table_port(binary):
                 size=2, what="32-bit beats")
     table_write(script, tables, 11, table_address(0, 0, TAB_GROUP, 2, byte=4),
                 random_beats(rng, 1), what="unaligned start")
-    table_write(script, tables, 12, table_address(0, 0, 6, 0), random_beats(rng, 2),
+    table_write(script, tables, 12, table_address(0, 0, 7, 0), random_beats(rng, 2),
                 burst=FIXED, what="bad burst to an unmapped table")
 
     # a long burst with random strobes
@@ -688,7 +688,9 @@ def test_table_port(binary):
     table_read(script, tables, 4, table_address(1, 0, TAB_NOISE, 0), 4, what="active copy read")
     table_read(script, tables, 5, table_address(0, 1, TAB_ROW, TABLE_WORDS[TAB_ROW] - 3), 5,
                what="read past the end")
-    table_read(script, tables, 6, table_address(0, 0, 6, 0), 3, what="unmapped read")
+    table_read(script, tables, 6, table_address(0, 0, 7, 0), 3, what="unmapped read")
+    table_read(script, tables, 12, table_address(0, 1, TAB_COL, TABLE_WORDS[TAB_COL] - 2), 3,
+               what="column table read past the end")
     table_read(script, tables, 7, table_address(0, 0, TAB_GROUP, 0), 3, burst=FIXED,
                what="FIXED read")
     table_read(script, tables, 8, table_address(0, 0, TAB_GROUP, 0), 2, size=2,
@@ -1317,6 +1319,14 @@ HEADER_VALUES = {
     "TOL_TAB_LAYER_WORDS(36, 12)": TABLE_WORDS[TAB_LAYER],
     "TOL_TAB_MASK_WORDS(64, 1152)": TABLE_WORDS[TAB_MASK],
     "TOL_TAB_NOISE_WORDS(1152, 576)": TABLE_WORDS[TAB_NOISE],
+    "TOL_TAB_COL_WORDS(1152)": TABLE_WORDS[TAB_COL],
+    "TOL_TAB_ADDR(0, 1, TOL_TAB_COL, 2303)": table_address(0, 1, TAB_COL, 2303),
+    "TOL_COL_COUNT_MASK << TOL_COL_COUNT_SHIFT": 0xF, "TOL_COL_CHECKS_MAX": 8,
+    "(unsigned long long)TOL_COL_CHECK_MASK << TOL_COL_CHECK_SHIFT(0)": 0x3FF << 4,
+    "(unsigned long long)TOL_COL_CHECK_MASK << TOL_COL_CHECK_SHIFT(5)": 0x3FF << 54,
+    "(unsigned long long)TOL_COL_CHECK_MASK << TOL_COL_CHECK_SHIFT(6)": 0x3FF,
+    "(unsigned long long)TOL_COL_CHECK_MASK << TOL_COL_CHECK_SHIFT(7)": 0x3FF << 10,
+    "TOL_COL_CHECK_WORD(5)": 0, "TOL_COL_CHECK_WORD(6)": 1, "TOL_COL_CHECK_WORD(7)": 1,
     "TOL_ROW_CHECK_MASK << TOL_ROW_CHECK_SHIFT": 0x3FF,
     "(unsigned long long)TOL_ROW_COL_MASK << TOL_ROW_COL_SHIFT(3)": 0x7FF << (26 + 33 - 10),
     "(unsigned long long)TOL_ROW_COL_MASK << TOL_ROW_COL_SHIFT(5)": 0x7FF << (26 + 11 - 10),
@@ -1344,7 +1354,7 @@ HEADER_VALUES["TOL_REC_BEATS(1152, 576, 576)"] = 2 + 2 * 18 + 9 + 9 + 4
 HEADER_VALUES["TOL_REC_BEATS(144, 72, 72)"] = 2 + 2 * 3 + 2 + 2 + 4
 HEADER_VALUES.update({f"TOL_FAULT_{name}": number for name, number in FAULT.items()})
 HEADER_VALUES.update({f"TOL_TAB_{name}": number for name, number in
-                      dict(ROW=0, CMAP=1, GROUP=2, LAYER=3, MASK=4, NOISE=5).items()})
+                      dict(ROW=0, CMAP=1, GROUP=2, LAYER=3, MASK=4, NOISE=5, COL=6).items()})
 
 
 def test_register_header():

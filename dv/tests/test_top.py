@@ -546,7 +546,7 @@ def plan_registers_after_reset():
     script.table_write(image.table_address(1, image.TAB_GROUP, 2), 0x0000_0000_0000_0420,
                        0x0F, te.OKAY)
     script.table_write(image.table_address(0, image.TAB_ROW, 5, copy=1), 1, 0xFF, te.SLVERR)
-    script.table_write((6 << 15) | 8, 1, 0xFF, te.DECERR)
+    script.table_write((7 << 15) | 8, 1, 0xFF, te.DECERR)
     script.table_write(image.table_address(0, image.TAB_GROUP, 36), 1, 0xFF, te.DECERR)
     script.table_write(image.table_address(0, image.TAB_ROW, 2 * 36 * 32), 1, 0xFF,
                        te.DECERR)
