@@ -169,6 +169,7 @@ module tol_top #(
   logic         [ENGINE_LANES-1:0]      ldz_lane;
   logic                                 start;
   logic         [     ROUND_W-1:0]      length;
+  logic         [     ROUND_W-1:0]      commit_rounds;
   logic         [     CYCLE_W-1:0]      deadline;
   logic         [     CYCLE_W-1:0]      queue_limit;
   logic                                 done_x;
@@ -181,6 +182,8 @@ module tol_top #(
   logic         [      ITER_W-1:0]      iterations_z;
   logic         [   RESTART_W-1:0]      restarts_x;
   logic         [   RESTART_W-1:0]      restarts_z;
+  osd_result_t                          osd_x;
+  osd_result_t                          osd_z;
   logic                                 rdx_valid;
   logic                                 rdx_ready;
   logic                                 rdx_meas;
@@ -212,13 +215,11 @@ module tol_top #(
   logic                                 mask_busy;
 
   // Outputs that no unit takes yet, because tol_window has no input for the
-  // engines' idle state or for the record stamp, and the engines none for
-  // the committed rounds.
+  // engines' idle state or for the record stamp.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                 idle_x;
   logic                                 idle_z;
   logic         [     CYCLE_W-1:0]      record_stamp;
-  logic         [     ROUND_W-1:0]      commit_rounds;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -446,8 +447,8 @@ module tol_top #(
       .i_iterations_z    (iterations_z),
       .i_restarts_x      (restarts_x),
       .i_restarts_z      (restarts_z),
-      .i_osd_x           ('0),
-      .i_osd_z           ('0),
+      .i_osd_x           (osd_x),
+      .i_osd_z           (osd_z),
       .o_rdx_valid       (rdx_valid),
       .i_rdx_ready       (rdx_ready),
       .o_rdx_meas        (rdx_meas),
@@ -507,10 +508,12 @@ module tol_top #(
       .o_idle          (idle_x),
       .i_start         (start),
       .i_length        (length),
+      .i_commit        (commit_rounds),
       .i_deadline      (deadline),
       .i_queue_limit   (queue_limit),
       .i_backlog       (backlog),
       .o_done          (done_x),
+      .o_osd           (osd_x),
       .o_converged     (converged_x),
       .o_budget_limited(budget_limited_x),
       .o_iterations    (iterations_x),
@@ -560,10 +563,12 @@ module tol_top #(
       .o_idle          (idle_z),
       .i_start         (start),
       .i_length        (length),
+      .i_commit        (commit_rounds),
       .i_deadline      (deadline),
       .i_queue_limit   (queue_limit),
       .i_backlog       (backlog),
       .o_done          (done_z),
+      .o_osd           (osd_z),
       .o_converged     (converged_z),
       .o_budget_limited(budget_limited_z),
       .o_iterations    (iterations_z),
