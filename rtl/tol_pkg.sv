@@ -98,17 +98,25 @@ package tol_pkg;
   localparam int unsigned HDR0_FINAL_BIT  = 56;
 
   // header beat 1
-  localparam int unsigned HDR1_ITER_X_LSB    = 0;   // 8 bits
-  localparam int unsigned HDR1_ITER_Z_LSB    = 8;   // 8 bits
-  localparam int unsigned HDR1_RESTART_X_LSB = 16;  // 4 bits
-  localparam int unsigned HDR1_RESTART_Z_LSB = 20;  // 4 bits
-  localparam int unsigned HDR1_ERASED_LSB    = 24;  // 4 bits
-  localparam int unsigned HDR1_CONV_X_BIT    = 28;
-  localparam int unsigned HDR1_CONV_Z_BIT    = 29;
-  localparam int unsigned HDR1_UNCONV_X_BIT  = 30;
-  localparam int unsigned HDR1_UNCONV_Z_BIT  = 31;
-  localparam int unsigned HDR1_BUDGET_X_BIT  = 32;
-  localparam int unsigned HDR1_BUDGET_Z_BIT  = 33;
+  localparam int unsigned HDR1_ITER_X_LSB      = 0;   // 8 bits
+  localparam int unsigned HDR1_ITER_Z_LSB      = 8;   // 8 bits
+  localparam int unsigned HDR1_RESTART_X_LSB   = 16;  // 4 bits
+  localparam int unsigned HDR1_RESTART_Z_LSB   = 20;  // 4 bits
+  localparam int unsigned HDR1_ERASED_LSB      = 24;  // 4 bits
+  localparam int unsigned HDR1_CONV_X_BIT      = 28;
+  localparam int unsigned HDR1_CONV_Z_BIT      = 29;
+  localparam int unsigned HDR1_UNCONV_X_BIT    = 30;
+  localparam int unsigned HDR1_UNCONV_Z_BIT    = 31;
+  localparam int unsigned HDR1_BUDGET_X_BIT    = 32;
+  localparam int unsigned HDR1_BUDGET_Z_BIT    = 33;
+  localparam int unsigned HDR1_CORRECTED_X_BIT = 34;
+  localparam int unsigned HDR1_CORRECTED_Z_BIT = 35;
+  localparam int unsigned HDR1_FAILED_X_BIT    = 36;
+  localparam int unsigned HDR1_FAILED_Z_BIT    = 37;
+  localparam int unsigned HDR1_REASON_X_LSB    = 38;  // 2 bits
+  localparam int unsigned HDR1_REASON_Z_LSB    = 40;  // 2 bits
+  localparam int unsigned HDR1_SATISFIED_X_BIT = 42;
+  localparam int unsigned HDR1_SATISFIED_Z_BIT = 43;
 
   // ===========================================================================
   // AXI ports
@@ -161,6 +169,11 @@ package tol_pkg;
   localparam int unsigned CTRL_SWAP      = 3;
   localparam int unsigned CTRL_CRC_CLEAR = 4;
 
+  // post-processing fields
+  localparam int unsigned ALGO_OSD      = 2;   // CFG_ALGO
+  localparam int unsigned CODE_COLW_LSB = 12;  // CODE_X and CODE_Z, 4 bits
+  localparam int unsigned CODE_COLW_W   = 4;
+
   // ===========================================================================
   // Fault classes, one counter and one interrupt bit each
   // ===========================================================================
@@ -188,7 +201,15 @@ package tol_pkg;
   localparam int unsigned IRQ_WINDOW    = 15;
   localparam int unsigned IRQ_SWAP_DONE = 16;
   localparam int unsigned IRQ_DRAIN     = 17;
-  localparam int unsigned IRQ_NUM       = 18;
+  localparam int unsigned IRQ_NUM       = 20;
+
+  // event classes above the interrupt bits, one counter and one interrupt bit each
+  localparam int unsigned EVENT_OSD_CORRECTED = 18;
+  localparam int unsigned EVENT_OSD_FAILED    = 19;
+
+  // counter i at REG_COUNTER0 + 4i, none behind the interrupt bits 15 to 17
+  localparam int unsigned COUNTER_NUM = 20;
+  localparam logic [COUNTER_NUM-1:0] COUNTER_MAPPED = {2'b11, 3'b000, {FAULT_NUM{1'b1}}};
 
   // ===========================================================================
   // Table memory map, AXI4 byte address fields
@@ -207,7 +228,8 @@ package tol_pkg;
     TAB_GROUP = 3'd2,
     TAB_LAYER = 3'd3,
     TAB_MASK  = 3'd4,
-    TAB_NOISE = 3'd5
+    TAB_NOISE = 3'd5,
+    TAB_COL   = 3'd6
   } tab_sel_e;
 
   // row table entry: two words per (group, position)
@@ -223,6 +245,12 @@ package tol_pkg;
   // layer sequence: 4 entries per word, 16 bits each
   localparam int unsigned LAY_ROUND_LSB = 0;   // 4 bits
   localparam int unsigned LAY_GROUP_LSB = 8;   // 6 bits
+  // column table: two words per data column, checks in ascending order
+  localparam int unsigned COL_COUNT_LSB    = 0;   // word 0, 4 bits
+  localparam int unsigned COL_COUNT_W      = 4;
+  localparam int unsigned COL_CHECK_LSB    = 4;   // word 0, then word 1 from bit 0
+  localparam int unsigned COL_CHECK_PITCH  = 10;
+  localparam int unsigned COL_WORD0_CHECKS = 6;
 
   // internal table request, physical copy already resolved
   typedef struct packed {
@@ -250,6 +278,7 @@ package tol_pkg;
     logic [ROUND_W-1:0]   c;
     logic                 sum_product;
     logic                 flooding;
+    logic                 osd;
     logic [4:0]           alpha;         // sixteenths, 1 .. 16
     logic [2:0]           beta;          // eighths, 0 .. 7
     logic [ITER_W-1:0]    iter_cap;
@@ -394,7 +423,6 @@ package tol_pkg;
     logic [POS_W-1:0]   pos;
   } osd_var_t;
 
-
   // ===========================================================================
   // Window to commit
   // ===========================================================================
@@ -414,6 +442,8 @@ package tol_pkg;
     logic                 conv_z;
     logic                 budget_x;
     logic                 budget_z;
+    osd_result_t          osd_x;
+    osd_result_t          osd_z;
   } commit_hdr_t;
 
   typedef struct packed {

@@ -169,6 +169,7 @@ module tol_top #(
   logic         [ENGINE_LANES-1:0]      ldz_lane;
   logic                                 start;
   logic         [     ROUND_W-1:0]      length;
+  logic         [     ROUND_W-1:0]      commit_rounds;
   logic         [     CYCLE_W-1:0]      deadline;
   logic         [     CYCLE_W-1:0]      queue_limit;
   logic                                 done_x;
@@ -181,6 +182,8 @@ module tol_top #(
   logic         [      ITER_W-1:0]      iterations_z;
   logic         [   RESTART_W-1:0]      restarts_x;
   logic         [   RESTART_W-1:0]      restarts_z;
+  osd_result_t                          osd_x;
+  osd_result_t                          osd_z;
   logic                                 rdx_valid;
   logic                                 rdx_ready;
   logic                                 rdx_meas;
@@ -207,6 +210,8 @@ module tol_top #(
   logic         [     CYCLE_W-1:0]      latency;
   logic                                 record_done;
   logic                                 unconverged;
+  logic                                 osd_corrected;
+  logic                                 osd_failed;
   logic                                 mask_busy;
 
   // Outputs that no unit takes yet, because tol_window has no input for the
@@ -312,6 +317,8 @@ module tol_top #(
       .i_rounds_inc      (rounds_inc),
       .i_record_done     (record_done),
       .i_unconverged     (unconverged),
+      .i_osd_corrected   (osd_corrected),
+      .i_osd_failed      (osd_failed),
       .i_latency_valid   (latency_valid),
       .i_latency         (latency),
       .o_tab             (tab),
@@ -427,6 +434,7 @@ module tol_top #(
       .o_ldz_lane        (ldz_lane),
       .o_start           (start),
       .o_length          (length),
+      .o_commit          (commit_rounds),
       .o_deadline        (deadline),
       .o_queue_limit     (queue_limit),
       .i_done_x          (done_x),
@@ -439,6 +447,8 @@ module tol_top #(
       .i_iterations_z    (iterations_z),
       .i_restarts_x      (restarts_x),
       .i_restarts_z      (restarts_z),
+      .i_osd_x           (osd_x),
+      .i_osd_z           (osd_z),
       .o_rdx_valid       (rdx_valid),
       .i_rdx_ready       (rdx_ready),
       .o_rdx_meas        (rdx_meas),
@@ -498,10 +508,12 @@ module tol_top #(
       .o_idle          (idle_x),
       .i_start         (start),
       .i_length        (length),
+      .i_commit        (commit_rounds),
       .i_deadline      (deadline),
       .i_queue_limit   (queue_limit),
       .i_backlog       (backlog),
       .o_done          (done_x),
+      .o_osd           (osd_x),
       .o_converged     (converged_x),
       .o_budget_limited(budget_limited_x),
       .o_iterations    (iterations_x),
@@ -551,10 +563,12 @@ module tol_top #(
       .o_idle          (idle_z),
       .i_start         (start),
       .i_length        (length),
+      .i_commit        (commit_rounds),
       .i_deadline      (deadline),
       .i_queue_limit   (queue_limit),
       .i_backlog       (backlog),
       .o_done          (done_z),
+      .o_osd           (osd_z),
       .o_converged     (converged_z),
       .o_budget_limited(budget_limited_z),
       .o_iterations    (iterations_z),
@@ -602,6 +616,8 @@ module tol_top #(
       .o_latency      (latency),
       .o_record_done  (record_done),
       .o_unconverged  (unconverged),
+      .o_osd_corrected(osd_corrected),
+      .o_osd_failed   (osd_failed),
       .o_record_stamp (record_stamp),
       .o_mask_busy    (mask_busy)
   );
