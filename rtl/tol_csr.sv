@@ -179,6 +179,7 @@ module tol_csr #(
       c: '0,
       sum_product: 1'b0,
       flooding: 1'b0,
+      osd: 1'b0,
       alpha: ALPHA_RESET,
       beta: '0,
       iter_cap: CAP_RESET,
@@ -591,6 +592,7 @@ module tol_csr #(
     staged_cfg.c             = window_c_r;
     staged_cfg.sum_product   = algo_sp_r;
     staged_cfg.flooding      = algo_flooding_r;
+    staged_cfg.osd           = 1'b0;
     staged_cfg.alpha         = algo_alpha_r;
     staged_cfg.beta          = algo_beta_r;
     staged_cfg.iter_cap      = iter_cap_r;

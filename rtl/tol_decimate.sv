@@ -11,7 +11,7 @@ module tol_decimate #(
     input  logic                [            NCP-1:0] i_row_valid,
     input  logic                [            NCP-1:0] i_row_unsat,
     input  tol_pkg::cand_t      [            NCP-1:0] i_row_cand,
-    // only the iteration fields are used
+    // only the iteration and sweep fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  tol_pkg::slot_info_t                       i_row_info,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -58,10 +58,14 @@ module tol_decimate #(
   // Stage 1: rows to quarters
   // ===========================================================================
   entry_t [STAGE1-1:0] s1_r;
+  logic                row_any;
   logic                s1_valid_r;
   logic                s1_last_r;
   logic   [ITER_W-1:0] s1_iter_r;
   entry_t [STAGE1-1:0] s1;
+
+  // rows of a sweep are not part of any iteration
+  assign row_any = (i_row_valid != '0) && !i_row_info.sweep;
 
   always_comb begin
     for (int unsigned i = 0; i < STAGE1; i++) begin
@@ -80,8 +84,8 @@ module tol_decimate #(
       s1_valid_r <= 1'b0;
       s1_last_r  <= 1'b0;
     end else begin
-      s1_valid_r <= i_row_valid != '0;
-      s1_last_r  <= (i_row_valid != '0) && i_row_info.iter_last;
+      s1_valid_r <= row_any;
+      s1_last_r  <= row_any && i_row_info.iter_last;
     end
   end
 
@@ -182,7 +186,7 @@ module tol_decimate #(
   logic seen;
   logic flushed_r;
 
-  assign seen = seen_r || ((i_row_valid & i_row_unsat) != '0);
+  assign seen = seen_r || (row_any && ((i_row_valid & i_row_unsat) != '0));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -190,7 +194,7 @@ module tol_decimate #(
       flushed_r <= 1'b1;
     end else begin
       flushed_r <= 1'b0;
-      if ((i_row_valid != '0) && i_row_info.iter_last) begin
+      if (row_any && i_row_info.iter_last) begin
         seen_r <= 1'b0;
       end else begin
         seen_r <= seen;
@@ -200,7 +204,7 @@ module tol_decimate #(
 
   property p_found_matches;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush || flushed_r)
-      ((i_row_valid != '0) && i_row_info.iter_last) |-> ##3 (o_done && (o_found == $past(
+      (row_any && i_row_info.iter_last) |-> ##3 (o_done && (o_found == $past(
         seen, 3
     )));
   endproperty

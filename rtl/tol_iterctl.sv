@@ -41,12 +41,12 @@ module tol_iterctl #(
     input  logic                                         i_pipe_idle,
     input  logic                [               NCP-1:0] i_row_valid,
     input  logic                [               NCP-1:0] i_row_unsat,
-    // only the iteration fields are used
+    // only the iteration and sweep fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  tol_pkg::slot_info_t                          i_row_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                         i_wr_any,
-    // only the iteration and last-slot fields are used
+    // only the iteration, sweep and last-slot fields are used
     /* verilator lint_off UNUSEDSIGNAL */
     input  tol_pkg::slot_info_t                          i_wr_info,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -128,8 +128,8 @@ module tol_iterctl #(
       rows_any_r  <= 1'b0;
       rows_last_r <= 1'b0;
     end else begin
-      rows_any_r  <= i_row_valid != '0;
-      rows_last_r <= (i_row_valid != '0) && i_row_info.iter_last;
+      rows_any_r  <= (i_row_valid != '0) && !i_row_info.sweep;
+      rows_last_r <= (i_row_valid != '0) && !i_row_info.sweep && i_row_info.iter_last;
     end
   end
 
@@ -171,8 +171,9 @@ module tol_iterctl #(
       wr_any_r  <= '0;
       wr_last_r <= '0;
     end else begin
-      wr_any_r[0]  <= i_wr_any;
-      wr_last_r[0] <= i_wr_any && i_wr_subset_last && i_wr_info.last_slot && i_wr_info.iter_last;
+      wr_any_r[0]  <= i_wr_any && !i_wr_info.sweep;
+      wr_last_r[0] <= i_wr_any && !i_wr_info.sweep && i_wr_subset_last && i_wr_info.last_slot
+          && i_wr_info.iter_last;
       for (int unsigned d = 1; d < CHANGE_DELAY; d++) begin
         wr_any_r[d]  <= wr_any_r[d-1];
         wr_last_r[d] <= wr_last_r[d-1];

@@ -250,6 +250,7 @@ package tol_pkg;
     logic [ROUND_W-1:0]   c;
     logic                 sum_product;
     logic                 flooding;
+    logic                 osd;
     logic [4:0]           alpha;         // sixteenths, 1 .. 16
     logic [2:0]           beta;          // eighths, 0 .. 7
     logic [ITER_W-1:0]    iter_cap;
@@ -332,6 +333,7 @@ package tol_pkg;
   } lane_req_t;
 
   typedef struct packed {
+    logic                 sweep;        // check-only sweep before post-processing
     logic [MSGADR_W-1:0]  msg_addr;     // slot number within the iteration
     logic [2:0]           slot;         // slot index within the row
     logic                 first_slot;   // first slot of the layer

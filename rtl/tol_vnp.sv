@@ -160,6 +160,17 @@ module tol_vnp #(
       rd_entry[l].base  = i_cfg.flooding ? acc : rd_q[l];
       rd_entry[l].r_old = r_old;
       rd_entry[l].hd    = rd_l[l][tol_pkg::LLR_W-1];
+
+      // A sweep sends the readout sign as the hard decision and stores it as
+      // the best bit. The word's own copies and epoch are carried to the
+      // write, the epoch in the unused R_old field, so that only the best
+      // bit changes.
+      if (i_rd_info.sweep) begin
+        rd_entry[l].best  = best_sign;
+        rd_entry[l].base  = copy_cur;
+        rd_entry[l].r_old = tol_pkg::msg_t'(word.epoch);
+        rd_entry[l].hd    = best_sign;
+      end
     end
   end
 
@@ -213,7 +224,7 @@ module tol_vnp #(
   always_ff @(posedge i_clk) begin
     for (int unsigned l = 0; l < NLANE; l++) begin
       o_cnp_q[l]  <= sat8(12'(signed'(rd_q_r[l])));
-      o_cnp_hd[l] <= rd_l_r[l][tol_pkg::LLR_W-1];
+      o_cnp_hd[l] <= rd_entry_r[l].hd;
     end
     for (int unsigned k = 0; k < NCP; k++) begin
       o_cnp_det[k] <= rd_valid_r[2*k+1] && rd_info_r.meas && rd_det_r[2*k+1];
@@ -294,6 +305,7 @@ module tol_vnp #(
   entry_t        [NLANE-1:0] wr_entry_r;
   tol_pkg::msg_t [NLANE-1:0] wr_rnew_r;
   logic          [      1:0] wr_epoch_r;
+  logic                      wr_sweep_r;
   tol_pkg::msg_t [NLANE-1:0] wr_rnew;
 
   always_comb begin
@@ -320,6 +332,7 @@ module tol_vnp #(
     wr_entry_r <= line_head;
     wr_rnew_r  <= wr_rnew;
     wr_epoch_r <= i_wr_info.epoch;
+    wr_sweep_r <= i_wr_info.sweep;
   end
 
   assign o_res_pop = i_wr_subset_last && i_wr_info.last_slot;
@@ -332,6 +345,9 @@ module tol_vnp #(
   // keeps one add between the products and the shift. The weights are
   // registered here to take the port off the path through the products and
   // both saturations. BETA changes only at a swap, long before the next write.
+  // A sweep zeroes both weights, so its new posterior is the old copy and
+  // its damped messages are 0. Those messages are never read, because the
+  // next iteration of the engine is the first of a run.
   logic          [      3:0] keep_r;
   logic          [      3:0] take_r;
   tol_pkg::msg_t [NLANE-1:0] wr_rd;
@@ -343,8 +359,8 @@ module tol_vnp #(
       keep_r <= '0;
       take_r <= 4'd8;
     end else begin
-      keep_r <= {1'b0, i_cfg.beta};
-      take_r <= 4'd8 - {1'b0, i_cfg.beta};
+      keep_r <= i_wr_info.sweep ? 4'd0 : {1'b0, i_cfg.beta};
+      take_r <= i_wr_info.sweep ? 4'd0 : 4'd8 - {1'b0, i_cfg.beta};
     end
   end
 
@@ -372,7 +388,7 @@ module tol_vnp #(
   always_ff @(posedge i_clk) begin
     for (int unsigned l = 0; l < NLANE; l++) begin
       o_wr_word[l].det   <= wr_entry_r[l].det;
-      o_wr_word[l].epoch <= wr_epoch_r;
+      o_wr_word[l].epoch <= wr_sweep_r ? wr_entry_r[l].r_old[tol_pkg::EPOCH_W-1:0] : wr_epoch_r;
       o_wr_word[l].best  <= wr_entry_r[l].best;
       o_wr_word[l].copy1 <= wr_epoch_r[0] ? wr_lnew[l] : wr_entry_r[l].other;
       o_wr_word[l].copy0 <= wr_epoch_r[0] ? wr_entry_r[l].other : wr_lnew[l];
@@ -436,10 +452,19 @@ module tol_vnp #(
   endproperty
   property p_weights_settled;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      (wr_valid_r != '0) |-> (keep_r == {1'b0, i_cfg.beta}) && (32'(keep_r) + 32'(take_r) == 8);
+      ((wr_valid_r != '0) && !wr_sweep_r) |-> (keep_r == {1'b0, i_cfg.beta})
+          && (32'(keep_r) + 32'(take_r) == 8);
   endproperty
   a_weights_settled :
   assert property (p_weights_settled);
+
+  // a sweep writes back its copies unchanged
+  property p_sweep_keeps_copies;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      ((wr_valid_r != '0) && wr_sweep_r) |-> (wr_rd == '0);
+  endproperty
+  a_sweep_keeps_copies :
+  assert property (p_sweep_keeps_copies);
 
   a_flush_drops_reads :
   assert property (p_flush_drops_reads);

@@ -489,6 +489,7 @@ module tb_msgmem;
     end
     repeat (pause) idle_cycle();
 
+    slot_info.sweep      <= 1'b0;
     slot_info.msg_addr   <= tol_pkg::MSGADR_W'(info[0]);
     slot_info.slot       <= 3'(info[1]);
     slot_info.first_slot <= 1'(info[2]);
