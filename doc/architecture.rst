@@ -297,9 +297,57 @@ cmap_rd_en, cmap_rd_word,             msgmem,    check map port, 64 checks a wor
 cmap_group[NLANE], cmap_pos[NLANE]    graph      one cycle latency
 fix_valid, fix_cand, fix_copy,        iterctl,   restart, set the prior of one word
 fix_done                              msgmem     from the sign of a copy
-rd_source                             iterctl,   readout source
-                                      msgmem
+rd_source                             iterctl,   readout source, also the sign
+                                      msgmem     source of a sweep
+osd_start, sweep_done, osd_done       iterctl,   post-processing run: start before
+                                      osd        the sweep, sweep rows and writes
+                                                 complete, result ready
+osd_row_rd_*, osd_cmap_rd_*,          osd,       one row entry, one check map entry
+col_rd_*                              graph      or one column a cycle, answered
+                                                 TAB_RD_LATENCY (2) cycles later
+post_rd_*, post_ret_*, post_wr_*      osd,       one posterior word a request,
+                                      msgmem     answers in request order
 ====================================  =========  ==================================
+
+3.5 Post-processing
+-------------------
+
+When a window stops unconverged and CFG_ALGO.OSD is set, ``tol_iterctl``
+tests ``now + L_osd`` against the budget limit, with L_osd = I + P +
+``OSD_COST``. If it fits, the sequencer issues one more iteration with the
+``sweep`` flag of ``slot_info_t`` set, and ``tol_osd`` runs once the sweep's
+writes have landed. If it does not fit, the window is flagged budget-limited.
+With OSD set, every iteration and restart of the window keeps L_osd in
+reserve in its own fit test. The sweep is not counted as an iteration.
+
+In a sweep slot ``tol_vnp`` sends the readout sign of each word (prior, copy
+or best bit, as ``rd_source`` selects) to the check processors as its hard
+decision and stores it in the best-decision bit. Both copies and the word's
+own epoch are written back unchanged, the epoch travelling in the R_old field
+of the delay line, and both damping weights are zero, so the damped messages
+are 0. Those messages are never read, because the next iteration of the
+engine is the first of a run. ``tol_decimate`` and the row count of
+``tol_iterctl`` ignore sweep rows. After the sweep the readout takes the best
+bit.
+
+The column table (``tol_graph_columns``) holds two 64-bit host words per data
+column in two RAMs, one per word, so that a column is read in one cycle. The
+row table of each check processor is split the same way into two RAMs of one
+word each. ``tol_osd`` reads the active copies of the row table, the check
+map and the column table only while the sequencer and the message memory
+leave them alone, which ``tol_bp_engine`` and ``tol_graph_tables`` assert.
+Host reads and partial writes of these tables wait while ``tol_osd`` reads.
+
+A posterior read or write of ``tol_osd`` enters ``tol_msgmem_port`` after the
+readout and load beats, as an operation of one lane: data variable (q,t) at
+bank (tN + q) mod NBANK, measurement variable (j,t) through the check map as
+for a load beat. A read returns the word, its best bit and its reliability
+RD_LATENCY + 2 cycles after its issue. The reliability is the magnitude of
+the value the sweep took its sign from, or for the best bit the magnitude of
+the newest copy (copy epoch mod 2) when its sign equals the best bit and 0
+otherwise. A write is issued in the cycle the arbiter takes it and lands one
+cycle later. ``o_post_wr_idle`` is low while a write is between the port and
+the banks.
 
 4 Commit and output
 ===================
@@ -345,7 +393,8 @@ Port                           Width     Meaning
 =============================  ========  ===========================================
 i_run, i_cycle                 1, 32     stream enabled, cycle counter
 i_cfg, i_active_copy           -, 1      dec_cfg_t, physical copy of active tables
-i_tab_valid, i_tab             1, -      table bus (row, cmap, group, layer tables)
+i_tab_valid, i_tab             1, -      table bus (row, cmap, group, layer, column
+                                         tables)
 o_tab_ready, o_tab_rvalid,     1, 1, 64  table bus answer
 o_tab_rdata
 i_shadow_g                     6         staged group count of this type
@@ -368,4 +417,8 @@ i_rd_base
 o_rd_valid, o_rd_bits          1, -      NLANE decision bits, in request order
 i_release                      1         readout complete, back to idle
 o_iter_len                     16        iteration length in use
+i_commit                       4         committed rounds R of the window, taken
+                                         with i_start
+o_osd                          5         osd_result_t of the window, valid from
+                                         o_done to i_release, 0 without OSD
 =============================  ========  ===========================================

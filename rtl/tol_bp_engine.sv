@@ -52,7 +52,11 @@ module tol_bp_engine #(
     output logic                                        o_rd_valid,
     output logic              [              2*NCP-1:0] o_rd_bits,
     input  logic                                        i_release,
-    output logic              [                   15:0] o_iter_len
+    output logic              [                   15:0] o_iter_len,
+
+    // post-processing
+    input  logic                 [tol_pkg::ROUND_W-1:0] i_commit,
+    output tol_pkg::osd_result_t                        o_osd
 );
 
   // ===========================================================================
@@ -62,6 +66,8 @@ module tol_bp_engine #(
   localparam int unsigned RES_EDGES = tol_pkg::RES_EDGES;
   localparam int unsigned CMAP_BLOCKS = (M_MAX + NLANE - 1) / NLANE;
   localparam int unsigned CMAP_BLOCK_W = (CMAP_BLOCKS > 1) ? $clog2(CMAP_BLOCKS) : 1;
+  localparam int unsigned ROW_COLS = tol_pkg::ROW_COLS_MAX;
+  localparam int unsigned COL_CHECKS = tol_pkg::COL_CHECKS_MAX;
 
   // the last replay lands at most this long after its write phase ends
   localparam int unsigned IDLE_MARGIN = 8;
@@ -132,6 +138,34 @@ module tol_bp_engine #(
   logic                                                             cand_found;
   tol_pkg::cand_t                                                   cand;
   logic                                                             iter_idle;
+  logic                                                             osd_start;
+  logic                                                             sweep_done;
+  logic                                                             osd_done;
+  logic                                                             osd_row_rd_en;
+  logic                [tol_pkg::GROUP_W-1:0]                       osd_row_rd_group;
+  logic                [  tol_pkg::POS_W-1:0]                       osd_row_rd_pos;
+  logic                [tol_pkg::CHECK_W-1:0]                       osd_row_check;
+  logic                [        ROW_COLS-1:0][tol_pkg::QUBIT_W-1:0] osd_row_cols;
+  logic                                                             osd_cmap_rd_en;
+  logic                [tol_pkg::CHECK_W-1:0]                       osd_cmap_rd_check;
+  logic                [tol_pkg::GROUP_W-1:0]                       osd_cmap_group;
+  logic                [  tol_pkg::POS_W-1:0]                       osd_cmap_pos;
+  logic                                                             col_rd_en;
+  logic                [tol_pkg::QUBIT_W-1:0]                       col_rd_qubit;
+  logic                [                 3:0]                       col_count;
+  logic                [      COL_CHECKS-1:0][tol_pkg::CHECK_W-1:0] col_checks;
+  logic                                                             post_rd_valid;
+  logic                                                             post_rd_ready;
+  tol_pkg::osd_var_t                                                post_rd_var;
+  logic                                                             post_ret_valid;
+  logic                                                             post_ret_hd;
+  logic                [                 8:0]                       post_ret_rel;
+  tol_pkg::post_word_t                                              post_ret_word;
+  logic                                                             post_wr_valid;
+  logic                                                             post_wr_ready;
+  tol_pkg::osd_var_t                                                post_wr_var;
+  tol_pkg::post_word_t                                              post_wr_word;
+  logic                                                             post_wr_idle;
   // probed by the engine testbench
   /* verilator lint_off UNUSEDSIGNAL */
   logic                [                31:0]                       dep_stalls;
@@ -152,42 +186,55 @@ module tol_bp_engine #(
       .CMAP_BLOCK_W(CMAP_BLOCK_W),
       .IDLE_MARGIN (IDLE_MARGIN)
   ) u_graph (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_run         (i_run),
-      .i_cfg         (i_cfg),
-      .i_active_copy (i_active_copy),
-      .i_tab_valid   (i_tab_valid),
-      .i_tab         (i_tab),
-      .o_tab_ready   (o_tab_ready),
-      .o_tab_rvalid  (o_tab_rvalid),
-      .o_tab_rdata   (o_tab_rdata),
-      .i_shadow_g    (i_shadow_g),
-      .o_shadow_ok   (o_shadow_ok),
-      .o_shadow_slots(o_shadow_slots),
-      .i_cmap_rd_en  (cmap_rd_en),
-      .i_cmap_rd_word(CMAP_BLOCK_W'(cmap_rd_word)),
-      .o_cmap_group  (cmap_group),
-      .o_cmap_pos    (cmap_pos),
-      .i_start       (i_start),
-      .i_length      (i_length),
-      .o_slot_valid  (slot_valid),
-      .i_slot_ready  (slot_ready),
-      .o_slot_lane   (slot_lane),
-      .o_slot_info   (slot_info),
-      .i_slot_done   (slot_done),
-      .i_iter_start  (iter_start),
-      .i_iter_info   (iter_info),
-      .i_iter_go     (iter_go),
-      .i_iter_cancel (iter_cancel),
-      .i_iter_abort  (iter_abort),
-      .i_iter_flush  (iter_flush),
-      .o_iter_begin  (iter_begin),
-      .o_iter_wait   (iter_wait),
-      .o_iter_issued (iter_issued),
-      .o_iter_cycles (iter_cycles),
-      .o_pipe_idle   (pipe_idle),
-      .o_dep_stalls  (dep_stalls)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_run              (i_run),
+      .i_cfg              (i_cfg),
+      .i_active_copy      (i_active_copy),
+      .i_tab_valid        (i_tab_valid),
+      .i_tab              (i_tab),
+      .o_tab_ready        (o_tab_ready),
+      .o_tab_rvalid       (o_tab_rvalid),
+      .o_tab_rdata        (o_tab_rdata),
+      .i_shadow_g         (i_shadow_g),
+      .o_shadow_ok        (o_shadow_ok),
+      .o_shadow_slots     (o_shadow_slots),
+      .i_cmap_rd_en       (cmap_rd_en),
+      .i_cmap_rd_word     (CMAP_BLOCK_W'(cmap_rd_word)),
+      .o_cmap_group       (cmap_group),
+      .o_cmap_pos         (cmap_pos),
+      .i_start            (i_start),
+      .i_length           (i_length),
+      .o_slot_valid       (slot_valid),
+      .i_slot_ready       (slot_ready),
+      .o_slot_lane        (slot_lane),
+      .o_slot_info        (slot_info),
+      .i_slot_done        (slot_done),
+      .i_iter_start       (iter_start),
+      .i_iter_info        (iter_info),
+      .i_iter_go          (iter_go),
+      .i_iter_cancel      (iter_cancel),
+      .i_iter_abort       (iter_abort),
+      .i_iter_flush       (iter_flush),
+      .o_iter_begin       (iter_begin),
+      .o_iter_wait        (iter_wait),
+      .o_iter_issued      (iter_issued),
+      .o_iter_cycles      (iter_cycles),
+      .o_pipe_idle        (pipe_idle),
+      .o_dep_stalls       (dep_stalls),
+      .i_osd_row_rd_en    (osd_row_rd_en),
+      .i_osd_row_rd_group (osd_row_rd_group),
+      .i_osd_row_rd_pos   (osd_row_rd_pos),
+      .o_osd_row_check    (osd_row_check),
+      .o_osd_row_cols     (osd_row_cols),
+      .i_osd_cmap_rd_en   (osd_cmap_rd_en),
+      .i_osd_cmap_rd_check(osd_cmap_rd_check),
+      .o_osd_cmap_group   (osd_cmap_group),
+      .o_osd_cmap_pos     (osd_cmap_pos),
+      .i_col_rd_en        (col_rd_en),
+      .i_col_rd_qubit     (col_rd_qubit),
+      .o_col_count        (col_count),
+      .o_col_checks       (col_checks)
   );
 
   // ===========================================================================
@@ -246,7 +293,20 @@ module tol_bp_engine #(
       .i_fix_cand      (fix_cand),
       .i_fix_copy      (fix_copy),
       .i_fix_keep      (fix_keep),
-      .o_fix_done      (fix_done)
+      .o_fix_done      (fix_done),
+      .i_post_rd_valid (post_rd_valid),
+      .o_post_rd_ready (post_rd_ready),
+      .i_post_rd_var   (post_rd_var),
+      .i_post_source   (rd_source),
+      .o_post_ret_valid(post_ret_valid),
+      .o_post_ret_hd   (post_ret_hd),
+      .o_post_ret_rel  (post_ret_rel),
+      .o_post_ret_word (post_ret_word),
+      .i_post_wr_valid (post_wr_valid),
+      .o_post_wr_ready (post_wr_ready),
+      .i_post_wr_var   (post_wr_var),
+      .i_post_wr_word  (post_wr_word),
+      .o_post_wr_idle  (post_wr_idle)
   );
 
   // ===========================================================================
@@ -387,10 +447,83 @@ module tol_bp_engine #(
       .o_fix_cand      (fix_cand),
       .o_fix_copy      (fix_copy),
       .o_fix_keep      (fix_keep),
-      .i_fix_done      (fix_done)
+      .i_fix_done      (fix_done),
+      .o_osd_start     (osd_start),
+      .o_sweep_done    (sweep_done),
+      .i_osd_done      (osd_done)
   );
 
   assign o_idle = iter_idle;
+
+  // ===========================================================================
+  // Post-processing
+  // ===========================================================================
+  logic                 [tol_pkg::ROUND_W-1:0] commit_r;
+  tol_pkg::osd_result_t                        osd_result;
+  tol_pkg::osd_result_t                        osd_result_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      commit_r <= i_commit;
+    end
+  end
+
+  tol_osd #(
+      .NCP  (NCP),
+      .N_MAX(N_MAX),
+      .M_MAX(M_MAX),
+      .W_MAX(W_MAX),
+      .G_MAX(G_MAX)
+  ) u_osd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (flush),
+      .i_start         (osd_start),
+      .i_commit        (commit_r),
+      .i_n             (i_cfg.n),
+      .i_sweep_done    (sweep_done),
+      .o_done          (osd_done),
+      .o_result        (osd_result),
+      .i_row_valid     (row_valid),
+      .i_row_unsat     (row_unsat),
+      .i_row_info      (row_info),
+      .o_row_rd_en     (osd_row_rd_en),
+      .o_row_rd_group  (osd_row_rd_group),
+      .o_row_rd_pos    (osd_row_rd_pos),
+      .i_row_check     (osd_row_check),
+      .i_row_cols      (osd_row_cols),
+      .o_cmap_rd_en    (osd_cmap_rd_en),
+      .o_cmap_rd_check (osd_cmap_rd_check),
+      .i_cmap_group    (osd_cmap_group),
+      .i_cmap_pos      (osd_cmap_pos),
+      .o_col_rd_en     (col_rd_en),
+      .o_col_rd_qubit  (col_rd_qubit),
+      .i_col_count     (col_count),
+      .i_col_checks    (col_checks),
+      .o_post_rd_valid (post_rd_valid),
+      .i_post_rd_ready (post_rd_ready),
+      .o_post_rd_var   (post_rd_var),
+      .i_post_ret_valid(post_ret_valid),
+      .i_post_ret_hd   (post_ret_hd),
+      .i_post_ret_rel  (post_ret_rel),
+      .i_post_ret_word (post_ret_word),
+      .o_post_wr_valid (post_wr_valid),
+      .i_post_wr_ready (post_wr_ready),
+      .o_post_wr_var   (post_wr_var),
+      .o_post_wr_word  (post_wr_word),
+      .i_post_wr_idle  (post_wr_idle)
+  );
+
+  // the result stays 0 in a window without post-processing
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || flush || i_start) begin
+      osd_result_r <= '0;
+    end else if (osd_done) begin
+      osd_result_r <= osd_result;
+    end
+  end
+
+  assign o_osd = osd_result_r;
 
   // ===========================================================================
   // Assertions
@@ -401,6 +534,18 @@ module tol_bp_engine #(
   endproperty
   a_cmap_range :
   assert property (p_cmap_range);
+
+  // post-processing owns the tables and the posterior words alone
+  logic osd_busy;
+
+  assign osd_busy = osd_row_rd_en || osd_cmap_rd_en || col_rd_en || post_rd_valid || post_wr_valid;
+
+  property p_osd_alone;
+    @(posedge i_clk) disable iff (!i_rst_n || flush)
+      osd_busy |-> pipe_idle && !slot_valid && !i_ld_valid && !i_rd_valid;
+  endproperty
+  a_osd_alone :
+  assert property (p_osd_alone);
 `endif
 
 endmodule

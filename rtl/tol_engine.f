@@ -16,6 +16,7 @@ rtl/tol_rr_arbiter.sv
 rtl/tol_lse_table.sv
 rtl/tol_lse.sv
 rtl/tol_graph_tables.sv
+rtl/tol_graph_columns.sv
 rtl/tol_graph_walk.sv
 rtl/tol_graph_hazard.sv
 rtl/tol_graph_seq.sv
@@ -39,4 +40,9 @@ rtl/tol_cnp.sv
 rtl/tol_iterctl_budget.sv
 rtl/tol_iterctl.sv
 rtl/tol_decimate.sv
+rtl/tol_osd_seeds.sv
+rtl/tol_osd_vars.sv
+rtl/tol_osd_checks.sv
+rtl/tol_osd_elim.sv
+rtl/tol_osd.sv
 rtl/tol_bp_engine.sv

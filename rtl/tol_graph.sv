@@ -52,7 +52,22 @@ module tol_graph #(
     output logic                                                                o_iter_issued,
     output logic                [                   15:0]                       o_iter_cycles,
     output logic                                                                o_pipe_idle,
-    output logic                [                   31:0]                       o_dep_stalls
+    output logic                [                   31:0]                       o_dep_stalls,
+
+    // post-processing reads of the active tables
+    input  logic                                                     i_osd_row_rd_en,
+    input  logic [       tol_pkg::GROUP_W-1:0]                       i_osd_row_rd_group,
+    input  logic [         tol_pkg::POS_W-1:0]                       i_osd_row_rd_pos,
+    output logic [       tol_pkg::CHECK_W-1:0]                       o_osd_row_check,
+    output logic [  tol_pkg::ROW_COLS_MAX-1:0][tol_pkg::QUBIT_W-1:0] o_osd_row_cols,
+    input  logic                                                     i_osd_cmap_rd_en,
+    input  logic [       tol_pkg::CHECK_W-1:0]                       i_osd_cmap_rd_check,
+    output logic [       tol_pkg::GROUP_W-1:0]                       o_osd_cmap_group,
+    output logic [         tol_pkg::POS_W-1:0]                       o_osd_cmap_pos,
+    input  logic                                                     i_col_rd_en,
+    input  logic [       tol_pkg::QUBIT_W-1:0]                       i_col_rd_qubit,
+    output logic [                        3:0]                       o_col_count,
+    output logic [tol_pkg::COL_CHECKS_MAX-1:0][tol_pkg::CHECK_W-1:0] o_col_checks
 );
 
   localparam int unsigned LAYER_WORDS = (G_MAX * W_MAX + 3) / 4;
@@ -70,18 +85,34 @@ module tol_graph #(
   // ===========================================================================
   // Tables
   // ===========================================================================
-  logic                                                   layer_rd_en;
-  logic [      LAYER_WORD_W-1:0]                          layer_rd_word;
-  logic [                   3:0][   tol_pkg::ROUND_W-1:0] layer_round;
-  logic [                   3:0][   tol_pkg::GROUP_W-1:0] layer_group;
-  logic [  tol_pkg::GROUP_W-1:0]                          group;
-  logic [  tol_pkg::GROUP_W-1:0]                          group_rows;
-  logic [tol_pkg::SLOTCNT_W-1:0]                          group_slots;
-  logic                                                   row_rd_en;
-  logic                                                   row_hold;
-  logic [  tol_pkg::GROUP_W-1:0]                          row_rd_group;
-  logic                                                   row_rd_half;
-  logic [               NCP-1:0][tol_pkg::AXI_DATA_W-1:0] row_rd_data;
+  logic                                                    layer_rd_en;
+  logic [       LAYER_WORD_W-1:0]                          layer_rd_word;
+  logic [                    3:0][   tol_pkg::ROUND_W-1:0] layer_round;
+  logic [                    3:0][   tol_pkg::GROUP_W-1:0] layer_group;
+  logic [   tol_pkg::GROUP_W-1:0]                          group;
+  logic [   tol_pkg::GROUP_W-1:0]                          group_rows;
+  logic [ tol_pkg::SLOTCNT_W-1:0]                          group_slots;
+  logic                                                    row_rd_en;
+  logic                                                    row_hold;
+  logic [   tol_pkg::GROUP_W-1:0]                          row_rd_group;
+  logic                                                    row_rd_half;
+  logic [                NCP-1:0][tol_pkg::AXI_DATA_W-1:0] row_rd_data;
+
+  // column table beside the other tables
+  logic                                                    col_request;
+  logic                                                    tables_ready;
+  logic                                                    tables_rvalid;
+  logic [tol_pkg::AXI_DATA_W-1:0]                          tables_rdata;
+  logic                                                    columns_ready;
+  logic                                                    columns_rvalid;
+  logic [tol_pkg::AXI_DATA_W-1:0]                          columns_rdata;
+
+  // column table requests go to their own block, answers keep their order
+  // because both blocks answer a read exactly two cycles after taking it
+  assign col_request  = (i_tab.sel == tol_pkg::TAB_COL);
+  assign o_tab_ready  = col_request ? columns_ready : tables_ready;
+  assign o_tab_rvalid = tables_rvalid || columns_rvalid;
+  assign o_tab_rdata  = columns_rvalid ? columns_rdata : tables_rdata;
 
   tol_graph_tables #(
       .NCP         (NCP),
@@ -94,33 +125,59 @@ module tol_graph #(
       .LAYER_WORDS (LAYER_WORDS),
       .LAYER_WORD_W(LAYER_WORD_W)
   ) u_tables (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_active_copy  (i_active_copy),
-      .i_tab_valid    (i_tab_valid),
-      .i_tab          (i_tab),
-      .o_tab_ready    (o_tab_ready),
-      .o_tab_rvalid   (o_tab_rvalid),
-      .o_tab_rdata    (o_tab_rdata),
-      .i_shadow_g     (i_shadow_g),
-      .o_shadow_ok    (o_shadow_ok),
-      .o_shadow_slots (o_shadow_slots),
-      .i_cmap_rd_en   (i_cmap_rd_en),
-      .i_cmap_rd_word (i_cmap_rd_word),
-      .o_cmap_group   (o_cmap_group),
-      .o_cmap_pos     (o_cmap_pos),
-      .i_layer_rd_en  (layer_rd_en),
-      .i_layer_rd_word(layer_rd_word),
-      .o_layer_round  (layer_round),
-      .o_layer_group  (layer_group),
-      .i_group        (group),
-      .o_group_rows   (group_rows),
-      .o_group_slots  (group_slots),
-      .i_row_rd_en    (row_rd_en),
-      .i_row_hold     (row_hold),
-      .i_row_rd_group (row_rd_group),
-      .i_row_rd_half  (row_rd_half),
-      .o_row_rd_data  (row_rd_data)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_active_copy      (i_active_copy),
+      .i_tab_valid        (i_tab_valid && !col_request),
+      .i_tab              (i_tab),
+      .o_tab_ready        (tables_ready),
+      .o_tab_rvalid       (tables_rvalid),
+      .o_tab_rdata        (tables_rdata),
+      .i_shadow_g         (i_shadow_g),
+      .o_shadow_ok        (o_shadow_ok),
+      .o_shadow_slots     (o_shadow_slots),
+      .i_cmap_rd_en       (i_cmap_rd_en),
+      .i_cmap_rd_word     (i_cmap_rd_word),
+      .o_cmap_group       (o_cmap_group),
+      .o_cmap_pos         (o_cmap_pos),
+      .i_layer_rd_en      (layer_rd_en),
+      .i_layer_rd_word    (layer_rd_word),
+      .o_layer_round      (layer_round),
+      .o_layer_group      (layer_group),
+      .i_group            (group),
+      .o_group_rows       (group_rows),
+      .o_group_slots      (group_slots),
+      .i_row_rd_en        (row_rd_en),
+      .i_row_hold         (row_hold),
+      .i_row_rd_group     (row_rd_group),
+      .i_row_rd_half      (row_rd_half),
+      .o_row_rd_data      (row_rd_data),
+      .i_osd_row_rd_en    (i_osd_row_rd_en),
+      .i_osd_row_rd_group (i_osd_row_rd_group),
+      .i_osd_row_rd_pos   (i_osd_row_rd_pos),
+      .o_osd_row_check    (o_osd_row_check),
+      .o_osd_row_cols     (o_osd_row_cols),
+      .i_osd_cmap_rd_en   (i_osd_cmap_rd_en),
+      .i_osd_cmap_rd_check(i_osd_cmap_rd_check),
+      .o_osd_cmap_group   (o_osd_cmap_group),
+      .o_osd_cmap_pos     (o_osd_cmap_pos)
+  );
+
+  tol_graph_columns #(
+      .N_MAX(N_MAX)
+  ) u_columns (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_active_copy (i_active_copy),
+      .i_tab_valid   (i_tab_valid && col_request),
+      .i_tab         (i_tab),
+      .o_tab_ready   (columns_ready),
+      .o_tab_rvalid  (columns_rvalid),
+      .o_tab_rdata   (columns_rdata),
+      .i_col_rd_en   (i_col_rd_en),
+      .i_col_rd_qubit(i_col_rd_qubit),
+      .o_col_count   (o_col_count),
+      .o_col_checks  (o_col_checks)
   );
 
   // ===========================================================================

@@ -39,7 +39,18 @@ module tol_graph_tables #(
     input  logic                                                                 i_row_hold,
     input  logic              [   tol_pkg::GROUP_W-1:0]                          i_row_rd_group,
     input  logic                                                                 i_row_rd_half,
-    output logic              [                NCP-1:0][tol_pkg::AXI_DATA_W-1:0] o_row_rd_data
+    output logic              [                NCP-1:0][tol_pkg::AXI_DATA_W-1:0] o_row_rd_data,
+
+    // post-processing reads, TAB_RD_LATENCY cycles
+    input  logic                                                   i_osd_row_rd_en,
+    input  logic [     tol_pkg::GROUP_W-1:0]                       i_osd_row_rd_group,
+    input  logic [       tol_pkg::POS_W-1:0]                       i_osd_row_rd_pos,
+    output logic [     tol_pkg::CHECK_W-1:0]                       o_osd_row_check,
+    output logic [tol_pkg::ROW_COLS_MAX-1:0][tol_pkg::QUBIT_W-1:0] o_osd_row_cols,
+    input  logic                                                   i_osd_cmap_rd_en,
+    input  logic [     tol_pkg::CHECK_W-1:0]                       i_osd_cmap_rd_check,
+    output logic [     tol_pkg::GROUP_W-1:0]                       o_osd_cmap_group,
+    output logic [       tol_pkg::POS_W-1:0]                       o_osd_cmap_pos
 );
 
   // ===========================================================================
@@ -54,9 +65,10 @@ module tol_graph_tables #(
 
   localparam int unsigned POS_SHIFT = (NCP > 1) ? $clog2(NCP) : 0;
   localparam int unsigned GIDX_W = (G_MAX > 1) ? $clog2(G_MAX) : 1;
-  localparam int unsigned ROW_HALF_DEPTH = 2 * G_MAX;  // words of one copy
-  localparam int unsigned ROW_DEPTH = 2 * ROW_HALF_DEPTH;
-  localparam int unsigned ROW_ADDR_W = $clog2(ROW_DEPTH);
+  localparam int unsigned ROW_DEPTH = 2 * G_MAX;  // one word half of both copies
+  localparam int unsigned ROW_ADDR_W = (ROW_DEPTH > 1) ? $clog2(ROW_DEPTH) : 1;
+  localparam int unsigned ROW_COLS = tol_pkg::ROW_COLS_MAX;
+  localparam int unsigned COLS_WORD = ROW_COLS / 2;
 
   // The check map RAM word holds the checks of one port read, or one table
   // word when the port is narrower than four checks.
@@ -112,8 +124,7 @@ module tol_graph_tables #(
     logic [INDEX_W-1:0] entry;
     req_pos = POS_W'((32'(i_tab.index) >> 1) & (NCP - 1));
     req_group = GROUP_W'(32'(i_tab.index) >> (1 + POS_SHIFT));
-    req_row_addr = ROW_ADDR_W'(32'(i_tab.copy) * ROW_HALF_DEPTH + 2 * 32'(req_group)
-        + 32'(req_half));
+    req_row_addr = ROW_ADDR_W'(32'(i_tab.copy) * G_MAX + 32'(req_group));
     entry = i_tab.index << 2;
     req_cmap_addr = CMAP_ADDR_W'(32'(i_tab.copy) * CMAP_RAM_WORDS + (32'(entry) >> CMAP_WORD_SHIFT));
     req_cmap_quad = QUAD_W'((32'(entry) & (CMAP_WORD_ENT - 1)) >> 2);
@@ -154,9 +165,9 @@ module tol_graph_tables #(
 
   always_comb begin
     if (i_tab.sel == tol_pkg::TAB_ROW) begin
-      port_free = !i_row_rd_en && !i_row_hold;
+      port_free = !i_row_rd_en && !i_row_hold && !i_osd_row_rd_en;
     end else if (i_tab.sel == tol_pkg::TAB_CMAP) begin
-      port_free = !i_cmap_rd_en;
+      port_free = !i_cmap_rd_en && !i_osd_cmap_rd_en;
     end else if (i_tab.sel == tol_pkg::TAB_LAYER) begin
       port_free = !i_layer_rd_en;
     end else begin
@@ -225,16 +236,28 @@ module tol_graph_tables #(
       && (op_req_r.sel == tol_pkg::TAB_LAYER);
 
   // ===========================================================================
-  // Row table, one RAM per check processor
+  // Row table, two RAMs per check processor
   // ===========================================================================
-  logic [ROW_ADDR_W-1:0] seq_row_addr;
-  logic [   NCP-1:0][DATA_W-1:0] row_data;
-  logic [DATA_W-1:0] row_old;
-  logic [DATA_W-1:0] row_merged;
-  logic [DATA_W-1:0] strobe_mask;
+  // Each RAM holds one word half of every entry, so the post-processing port
+  // reads a whole entry in one cycle. The sequencer reads both halves and
+  // takes the one it asked for.
+  logic [ROW_ADDR_W-1:0]                         seq_row_addr;
+  logic [ROW_ADDR_W-1:0]                         osd_row_addr;
+  logic [       NCP-1:0][       1:0][DATA_W-1:0] half_data;
+  logic [       NCP-1:0][DATA_W-1:0]             row_data;
+  logic                                          seq_half_r;
+  logic [    DATA_W-1:0]                         row_old;
+  logic [    DATA_W-1:0]                         row_merged;
+  logic [    DATA_W-1:0]                         strobe_mask;
 
-  assign seq_row_addr = ROW_ADDR_W'(32'(i_active_copy) * ROW_HALF_DEPTH + 2 * 32'(i_row_rd_group)
-      + 32'(i_row_rd_half));
+  assign seq_row_addr = ROW_ADDR_W'(32'(i_active_copy) * G_MAX + 32'(i_row_rd_group));
+  assign osd_row_addr = ROW_ADDR_W'(32'(i_active_copy) * G_MAX + 32'(i_osd_row_rd_group));
+
+  always_ff @(posedge i_clk) begin
+    if (i_row_rd_en) begin
+      seq_half_r <= i_row_rd_half;
+    end
+  end
 
   always_comb begin
     for (int unsigned b = 0; b < 8; b++) begin
@@ -242,32 +265,82 @@ module tol_graph_tables #(
     end
   end
 
-  assign row_old    = row_data[op_pos_r];
+  assign row_old    = half_data[op_pos_r][op_req_r.index[0]];
   assign row_merged = (row_old & ~strobe_mask) | (op_req_r.wdata & strobe_mask);
 
   for (genvar k = 0; k < NCP; k++) begin : g_row
     localparam logic [POS_W-1:0] POS = POS_W'(k);
-    logic host_hit;
-    logic write_hit;
+    logic                  host_hit;
+    logic                  osd_hit;
+    logic [ROW_ADDR_W-1:0] rd_addr;
 
-    assign host_hit  = op_read_row && (req_pos == POS);
-    assign write_hit = (direct_row && (req_pos == POS)) || (merge_row && (op_pos_r == POS));
+    assign host_hit = op_read_row && (req_pos == POS);
+    assign osd_hit  = i_osd_row_rd_en && (i_osd_row_rd_pos == POS);
 
-    tol_ram_1r1w #(
-        .DEPTH(ROW_DEPTH),
-        .WIDTH(DATA_W)
-    ) u_ram (
-        .i_clk    (i_clk),
-        .i_rd_en  (i_row_rd_en || host_hit),
-        .i_rd_addr(i_row_rd_en ? seq_row_addr : req_row_addr),
-        .o_rd_data(row_data[k]),
-        .i_wr_en  (write_hit),
-        .i_wr_addr(merge_row ? op_row_addr_r : req_row_addr),
-        .i_wr_data(merge_row ? row_merged : i_tab.wdata)
-    );
+    always_comb begin
+      if (i_row_rd_en) begin
+        rd_addr = seq_row_addr;
+      end else if (i_osd_row_rd_en) begin
+        rd_addr = osd_row_addr;
+      end else begin
+        rd_addr = req_row_addr;
+      end
+    end
+
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      logic write_hit;
+
+      assign write_hit = (direct_row && (req_pos == POS) && (req_half == 1'(h)))
+          || (merge_row && (op_pos_r == POS) && (op_req_r.index[0] == 1'(h)));
+
+      tol_ram_1r1w #(
+          .DEPTH(ROW_DEPTH),
+          .WIDTH(DATA_W)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_rd_en  (i_row_rd_en || osd_hit || host_hit),
+          .i_rd_addr(rd_addr),
+          .o_rd_data(half_data[k][h]),
+          .i_wr_en  (write_hit),
+          .i_wr_addr(merge_row ? op_row_addr_r : req_row_addr),
+          .i_wr_data(merge_row ? row_merged : i_tab.wdata)
+      );
+    end
+
+    assign row_data[k] = half_data[k][seq_half_r];
   end
 
   assign o_row_rd_data = row_data;
+
+  // entry of one position for post-processing, two cycles after the request
+  logic                                              osd_row_pend_r;
+  logic [           POS_W-1:0]                       osd_row_pos_r;
+  logic [tol_pkg::CHECK_W-1:0]                       osd_row_check_r;
+  logic [        ROW_COLS-1:0][tol_pkg::QUBIT_W-1:0] osd_row_cols_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      osd_row_pend_r <= 1'b0;
+    end else begin
+      osd_row_pend_r <= i_osd_row_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_osd_row_rd_en) begin
+      osd_row_pos_r <= i_osd_row_rd_pos;
+    end
+    if (osd_row_pend_r) begin
+      osd_row_check_r <= half_data[osd_row_pos_r][0][tol_pkg::ROW_CHECK_LSB+:tol_pkg::CHECK_W];
+      for (int unsigned i = 0; i < ROW_COLS; i++) begin
+        osd_row_cols_r[i] <= half_data[osd_row_pos_r][i/COLS_WORD][tol_pkg::ROW_COL_LSB
+            +tol_pkg::ROW_COL_PITCH*(i%COLS_WORD)+:tol_pkg::QUBIT_W];
+      end
+    end
+  end
+
+  assign o_osd_row_check = osd_row_check_r;
+  assign o_osd_row_cols  = osd_row_cols_r;
 
   // ===========================================================================
   // Check map
@@ -277,11 +350,22 @@ module tol_graph_tables #(
   logic [  CMAP_RAM_W-1:0] cmap_merged;
   logic [CMAP_RATIO_W-1:0] cmap_part;
   logic [CMAP_RATIO_W-1:0] cmap_part_r;
+  logic [ CMAP_ADDR_W-1:0] osd_cmap_addr;
+  logic [ CMAP_ADDR_W-1:0] cmap_rd_addr;
 
   always_comb begin
     seq_cmap_addr = CMAP_ADDR_W'(32'(i_active_copy) * CMAP_RAM_WORDS
         + (32'(i_cmap_rd_word) >> $clog2(CMAP_RATIO)));
     cmap_part = CMAP_RATIO_W'(32'(i_cmap_rd_word) & (CMAP_RATIO - 1));
+    osd_cmap_addr = CMAP_ADDR_W'(32'(i_active_copy) * CMAP_RAM_WORDS
+        + (32'(i_osd_cmap_rd_check) >> CMAP_WORD_SHIFT));
+    if (i_cmap_rd_en) begin
+      cmap_rd_addr = seq_cmap_addr;
+    end else if (i_osd_cmap_rd_en) begin
+      cmap_rd_addr = osd_cmap_addr;
+    end else begin
+      cmap_rd_addr = req_cmap_addr;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -310,8 +394,8 @@ module tol_graph_tables #(
       .WIDTH(CMAP_RAM_W)
   ) u_cmap (
       .i_clk    (i_clk),
-      .i_rd_en  (i_cmap_rd_en || op_read_cmap),
-      .i_rd_addr(i_cmap_rd_en ? seq_cmap_addr : req_cmap_addr),
+      .i_rd_en  (i_cmap_rd_en || i_osd_cmap_rd_en || op_read_cmap),
+      .i_rd_addr(cmap_rd_addr),
       .o_rd_data(cmap_data),
       .i_wr_en  (merge_cmap),
       .i_wr_addr(op_cmap_addr_r),
@@ -326,6 +410,33 @@ module tol_graph_tables #(
       o_cmap_group[l] = cmap_data[slot*CMAP_ENTRY_W+POS_W+:GROUP_W];
     end
   end
+
+  // one check for post-processing, two cycles after the request
+  logic                       osd_cmap_pend_r;
+  logic [CMAP_WORD_SHIFT-1:0] osd_cmap_entry_r;
+  logic [        GROUP_W-1:0] osd_cmap_group_r;
+  logic [          POS_W-1:0] osd_cmap_pos_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      osd_cmap_pend_r <= 1'b0;
+    end else begin
+      osd_cmap_pend_r <= i_osd_cmap_rd_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_osd_cmap_rd_en) begin
+      osd_cmap_entry_r <= CMAP_WORD_SHIFT'(i_osd_cmap_rd_check);
+    end
+    if (osd_cmap_pend_r) begin
+      osd_cmap_pos_r   <= cmap_data[32'(osd_cmap_entry_r)*CMAP_ENTRY_W+:POS_W];
+      osd_cmap_group_r <= cmap_data[32'(osd_cmap_entry_r)*CMAP_ENTRY_W+POS_W+:GROUP_W];
+    end
+  end
+
+  assign o_osd_cmap_group = osd_cmap_group_r;
+  assign o_osd_cmap_pos   = osd_cmap_pos_r;
 
   // ===========================================================================
   // Layer sequence
@@ -542,8 +653,24 @@ module tol_graph_tables #(
   property p_one_read_user;
     @(posedge i_clk) disable iff (!i_rst_n)
       !(op_read_row && i_row_rd_en) && !(op_read_cmap && i_cmap_rd_en)
-          && !(op_read_layer && i_layer_rd_en);
+          && !(op_read_layer && i_layer_rd_en) && !(op_read_row && i_osd_row_rd_en)
+          && !(op_read_cmap && i_osd_cmap_rd_en);
   endproperty
+  // post-processing reads only while the sequencer and the message memory
+  // leave the tables alone
+  property p_osd_alone;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      !(i_osd_row_rd_en && i_row_rd_en) && !(i_osd_cmap_rd_en && i_cmap_rd_en);
+  endproperty
+  property p_osd_range;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (!i_osd_row_rd_en || ((32'(i_osd_row_rd_group) < G_MAX) && (32'(i_osd_row_rd_pos) < NCP)))
+          && (!i_osd_cmap_rd_en || (32'(i_osd_cmap_rd_check) < M_MAX));
+  endproperty
+  a_osd_alone :
+  assert property (p_osd_alone);
+  a_osd_range :
+  assert property (p_osd_range);
   a_graph_table :
   assert property (p_graph_table);
   a_index_range :

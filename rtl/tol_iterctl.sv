@@ -4,7 +4,8 @@
 
 module tol_iterctl #(
     parameter int unsigned NCP          = tol_pkg::NCP,
-    parameter int unsigned CHANGE_DELAY = 2
+    parameter int unsigned CHANGE_DELAY = 2,
+    parameter int unsigned OSD_CYCLES   = tol_pkg::OSD_COST
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
@@ -60,7 +61,12 @@ module tol_iterctl #(
     output tol_pkg::cand_t                               o_fix_cand,
     output tol_pkg::state_src_e                          o_fix_copy,
     output logic                                         o_fix_keep,
-    input  logic                                         i_fix_done
+    input  logic                                         i_fix_done,
+
+    // post-processing
+    output logic o_osd_start,
+    output logic o_sweep_done,
+    input  logic i_osd_done
 );
 
   // ===========================================================================
@@ -79,7 +85,9 @@ module tol_iterctl #(
     ST_DRAIN,
     ST_FIX,
     ST_FINISH,
-    ST_DONE
+    ST_DONE,
+    ST_SWEEP,
+    ST_OSD
   } state_e;
 
   // results of one iteration, kept by iteration parity
@@ -171,7 +179,7 @@ module tol_iterctl #(
       wr_any_r  <= '0;
       wr_last_r <= '0;
     end else begin
-      wr_any_r[0]  <= i_wr_any && !i_wr_info.sweep;
+      wr_any_r[0] <= i_wr_any && !i_wr_info.sweep;
       wr_last_r[0] <= i_wr_any && !i_wr_info.sweep && i_wr_subset_last && i_wr_info.last_slot
           && i_wr_info.iter_last;
       for (int unsigned d = 1; d < CHANGE_DELAY; d++) begin
@@ -202,6 +210,7 @@ module tol_iterctl #(
   logic        budget_valid;
   logic        budget_iter_ok;
   logic        budget_restart_ok;
+  logic        budget_osd_ok;
 
   // longest iteration since the last swap, which flips the active copy
   always_ff @(posedge i_clk) begin
@@ -220,7 +229,9 @@ module tol_iterctl #(
     end
   end
 
-  tol_iterctl_budget u_budget (
+  tol_iterctl_budget #(
+      .OSD_CYCLES(OSD_CYCLES)
+  ) u_budget (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cycle      (i_cycle),
@@ -231,13 +242,14 @@ module tol_iterctl #(
       .i_step       (i_cfg.backlog_step),
       .i_iter_len   (iter_len_r),
       .i_write_len  (write_len_r),
+      .i_osd        (i_cfg.osd),
       .o_valid      (budget_valid),
       .o_iter_ok    (budget_iter_ok),
-      .o_restart_ok (budget_restart_ok)
+      .o_restart_ok (budget_restart_ok),
+      .o_osd_ok     (budget_osd_ok)
   );
 
   assign o_iter_len = iter_len_r;
-  assign o_iter_go  = budget_valid && budget_iter_ok;
 
   // ===========================================================================
   // Window state
@@ -279,6 +291,15 @@ module tol_iterctl #(
   result_t                             result_r             [2];
   logic                                done_r;
   logic                                new_run;
+  logic                                begin_run;
+  logic                                osd_due;
+  logic                                osd_decide;
+  logic                                osd_go;
+  logic                                sweep_start_r;
+  logic                                sweep_begun_r;
+  logic                                sweep_done;
+  logic                                sweep_done_r;
+  logic                                swept_r;
 
   // ===========================================================================
   // Decision of the oldest open iteration
@@ -371,6 +392,12 @@ module tol_iterctl #(
     o_iter_info.run_first = (run_begun_r == '0);
     o_iter_info.copy_best = capture_r;
     o_iter_info.best_src  = capture_src_r;
+    if (sweep_start_r) begin
+      o_iter_info.sweep     = 1'b1;
+      o_iter_info.run_first = 1'b1;
+      o_iter_info.copy_best = 1'b0;
+      o_iter_info.best_src  = source_r;
+    end
   end
 
   // An iteration still running when the run stops is cut at its next layer,
@@ -379,7 +406,7 @@ module tol_iterctl #(
 
   assign in_flight = outstanding > ITER_W'(1'b1);
 
-  assign o_iter_start = grant;
+  assign o_iter_start = grant || sweep_start_r;
   assign o_iter_cancel = cancel;
   assign o_iter_abort = decide && in_flight && (dec_converged || (dec_restart && !last_capture_r));
   assign o_iter_flush = new_run;
@@ -393,6 +420,44 @@ module tol_iterctl #(
   // have not stopped it otherwise
   assign run_end = (state_r == ST_RUN) && !pend_r && (outstanding == '0)
       && (blocked_r || (i_cfg.iter_cap == '0));
+
+  // ===========================================================================
+  // Post-processing
+  // ===========================================================================
+  // An unconverged window is swept and handed to tol_osd when L_osd fits
+  // before the limit, and is flagged budget-limited otherwise. The sweep is
+  // one iteration outside the run, so its begin is kept out of the run's
+  // bookkeeping.
+  assign osd_due = i_cfg.osd && !converged_r;
+  assign osd_decide = (state_r == ST_DRAIN) && !pend_r && i_pipe_idle && !restart_r && osd_due
+      && budget_valid;
+  assign osd_go = osd_decide && budget_osd_ok;
+  assign sweep_done = (state_r == ST_SWEEP) && sweep_begun_r && i_pipe_idle;
+  assign begin_run = i_iter_begin && (state_r != ST_SWEEP);
+
+  // the sweep was admitted by the post-processing fit test
+  assign o_iter_go = (budget_valid && budget_iter_ok) || (state_r == ST_SWEEP);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || i_start) begin
+      sweep_start_r <= 1'b0;
+      sweep_begun_r <= 1'b0;
+      sweep_done_r  <= 1'b0;
+      swept_r       <= 1'b0;
+    end else begin
+      sweep_start_r <= osd_go;
+      sweep_done_r  <= sweep_done;
+      if ((state_r == ST_SWEEP) && i_iter_begin) begin
+        sweep_begun_r <= 1'b1;
+      end
+      if (osd_go) begin
+        swept_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_osd_start  = sweep_start_r;
+  assign o_sweep_done = sweep_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -415,7 +480,23 @@ module tol_iterctl #(
         end
         ST_DRAIN: begin
           if (!pend_r && i_pipe_idle) begin
-            state_r <= restart_r ? ST_FIX : ST_FINISH;
+            if (restart_r) begin
+              state_r <= ST_FIX;
+            end else if (!osd_due) begin
+              state_r <= ST_FINISH;
+            end else if (budget_valid) begin
+              state_r <= budget_osd_ok ? ST_SWEEP : ST_FINISH;
+            end
+          end
+        end
+        ST_SWEEP: begin
+          if (sweep_done) begin
+            state_r <= ST_OSD;
+          end
+        end
+        ST_OSD: begin
+          if (i_osd_done) begin
+            state_r <= ST_FINISH;
           end
         end
         ST_FIX: begin
@@ -469,7 +550,7 @@ module tol_iterctl #(
         pend_iter_r    <= next_iter_r;
         pend_capture_r <= capture_r;
         next_iter_r    <= next_iter_r + 1'b1;
-      end else if (i_iter_begin) begin
+      end else if (begin_run) begin
         pend_r         <= 1'b0;
         run_begun_r    <= run_begun_r + 1'b1;
         last_begun_r   <= pend_iter_r;
@@ -511,8 +592,9 @@ module tol_iterctl #(
         end
       end
 
-      // the window ends with an iteration the budget refused
-      if (run_end && blocked_r) begin
+      // the window ends with an iteration the budget refused, or without
+      // the post-processing it was due
+      if ((run_end && blocked_r) || (osd_decide && !budget_osd_ok)) begin
         limited_r <= 1'b1;
       end
 
@@ -629,7 +711,7 @@ module tol_iterctl #(
         capture_r <= 1'b1;
       end
 
-      if (i_iter_begin) begin
+      if (begin_run) begin
         if (pend_capture_r) begin
           best_captured_r <= 1'b1;
         end
@@ -661,19 +743,29 @@ module tol_iterctl #(
     end
   end
 
+  // readout source, also the sign source of a sweep, after which the
+  // readout takes the best bit
+  tol_pkg::state_src_e best_source;
+
+  always_comb begin
+    if (!best_valid_r) begin
+      best_source = tol_pkg::SRC_PRIOR;
+    end else if (best_prior_r) begin
+      best_source = prior_intact_r ? tol_pkg::SRC_PRIOR : tol_pkg::SRC_BEST;
+    end else if (!best_over_r) begin
+      best_source = best_iter_r[0] ? tol_pkg::SRC_COPY1 : tol_pkg::SRC_COPY0;
+    end else begin
+      best_source = tol_pkg::SRC_BEST;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       source_r <= tol_pkg::SRC_PRIOR;
+    end else if (osd_go) begin
+      source_r <= best_source;
     end else if (state_r == ST_FINISH) begin
-      if (!best_valid_r) begin
-        source_r <= tol_pkg::SRC_PRIOR;
-      end else if (best_prior_r) begin
-        source_r <= prior_intact_r ? tol_pkg::SRC_PRIOR : tol_pkg::SRC_BEST;
-      end else if (!best_over_r) begin
-        source_r <= best_iter_r[0] ? tol_pkg::SRC_COPY1 : tol_pkg::SRC_COPY0;
-      end else begin
-        source_r <= tol_pkg::SRC_BEST;
-      end
+      source_r <= swept_r ? tol_pkg::SRC_BEST : best_source;
     end
   end
 
@@ -739,9 +831,12 @@ module tol_iterctl #(
   // ===========================================================================
 `ifndef SYNTHESIS
   logic [tol_pkg::CYCLE_W-1:0] ref_limit;
+  logic [tol_pkg::CYCLE_W-1:0] ref_osd_len;
+  logic [tol_pkg::CYCLE_W-1:0] ref_reserve;
   logic [tol_pkg::CYCLE_W-1:0] ref_need;
   logic [tol_pkg::CYCLE_W-1:0] ref_slack;
   logic                        ref_late;
+  logic [tol_pkg::CYCLE_W-1:0] ref_osd_slack;
   logic                        open_r;
 
   assign ref_slack = ref_limit - ref_need;
@@ -756,7 +851,11 @@ module tol_iterctl #(
     diff = queue_tail - deadline_tail;
     ref_limit     = (diff[tol_pkg::CYCLE_W-1] ? queue_tail : deadline_tail)
         - (32'(i_backlog) * 32'(i_cfg.backlog_step));
-    ref_need = i_cycle + tol_pkg::CYCLE_W'(iter_len_r);
+    ref_osd_len = tol_pkg::CYCLE_W'(iter_len_r) + tol_pkg::CYCLE_W'(write_len_r)
+        + tol_pkg::CYCLE_W'(OSD_CYCLES);
+    ref_reserve = i_cfg.osd ? ref_osd_len : '0;
+    ref_need = i_cycle + tol_pkg::CYCLE_W'(iter_len_r) + ref_reserve;
+    ref_osd_slack = ref_limit - (i_cycle + ref_osd_len);
   end
 
   // one done per start while the stream runs
@@ -783,17 +882,42 @@ module tol_iterctl #(
       restart_at_r <= i_cycle;
       restart_room_r <= tol_pkg::CYCLE_W'(iter_len_r) + tol_pkg::CYCLE_W'(write_len_r)
           + tol_pkg::CYCLE_W'(tol_pkg::RESTART_SETTLE);
-    end else if (i_iter_begin) begin
+    end else if (begin_run) begin
       restart_wait_r <= 1'b0;
+    end
+  end
+
+  // post-processing ends within L_osd of its decision
+  logic [tol_pkg::CYCLE_W-1:0] osd_at_r;
+  logic [tol_pkg::CYCLE_W-1:0] osd_room_r;
+
+  always_ff @(posedge i_clk) begin
+    if (osd_go) begin
+      osd_at_r   <= i_cycle;
+      osd_room_r <= ref_osd_len;
     end
   end
 
   property p_restart_drain;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      (restart_wait_r && i_iter_begin) |-> (i_cycle - restart_at_r <= restart_room_r);
+      (restart_wait_r && begin_run) |-> (i_cycle - restart_at_r <= restart_room_r);
   endproperty
   property p_budget_at_begin;
-    @(posedge i_clk) disable iff (!i_rst_n) i_iter_begin |-> !ref_late;
+    @(posedge i_clk) disable iff (!i_rst_n) begin_run |-> !ref_late;
+  endproperty
+  property p_osd_budget;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) osd_go |-> !ref_osd_slack[tol_pkg::CYCLE_W-1];
+  endproperty
+  property p_osd_length;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      (done_r && swept_r) |-> (i_cycle - osd_at_r <= osd_room_r);
+  endproperty
+  property p_sweep_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      sweep_start_r |-> (i_pipe_idle && !pend_r && (outstanding == '0) && !restart_r);
+  endproperty
+  property p_osd_done_awaited;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_osd_done |-> (state_r == ST_OSD);
   endproperty
   property p_cap;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -806,7 +930,7 @@ module tol_iterctl #(
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_start |-> (state_r == ST_IDLE);
   endproperty
   property p_begin_granted;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_iter_begin |-> pend_r;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) begin_run |-> pend_r;
   endproperty
   property p_best_captured;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
@@ -825,8 +949,7 @@ module tol_iterctl #(
       fix_keep_r |-> (best_prior_r && (capture_src_r == tol_pkg::SRC_PRIOR));
   endproperty
   property p_lag;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      i_iter_begin |-> (outstanding <= ITER_W'(1'b1));
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) begin_run |-> (outstanding <= ITER_W'(1'b1));
   endproperty
   // An iteration begins only when it ends by the deadline less TAIL. Once the
   // engine is quiet and the budget inputs are steady, the controller begins
@@ -842,6 +965,7 @@ module tol_iterctl #(
 
   assign sva_end_slack = $signed(i_deadline - tol_pkg::CYCLE_W'(i_cfg.tail_cost) - ref_need);
   assign sva_quiet = open_r && (state_r != ST_IDLE) && (state_r != ST_DONE) && (state_r != ST_FIX)
+      && (state_r != ST_SWEEP) && (state_r != ST_OSD)
       && i_pipe_idle && (outstanding == '0) && (!pend_r || i_iter_wait) && !i_iter_begin
       && !fix_valid_r && (32'(sva_steady_r) >= STEADY_MIN);
 
@@ -861,7 +985,7 @@ module tol_iterctl #(
   end
 
   property p_iter_fits;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_iter_begin |-> (sva_end_slack >= 0);
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) begin_run |-> (sva_end_slack >= 0);
   endproperty
   property p_settle;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) 32'(sva_quiet_age_r) <= QUIET_MAX;
@@ -892,6 +1016,14 @@ module tol_iterctl #(
   assert property (p_keep_prior);
   a_restart_drain :
   assert property (p_restart_drain);
+  a_osd_budget :
+  assert property (p_osd_budget);
+  a_osd_length :
+  assert property (p_osd_length);
+  a_sweep_quiet :
+  assert property (p_sweep_quiet);
+  a_osd_done_awaited :
+  assert property (p_osd_done_awaited);
 `endif
 
 endmodule

@@ -2,7 +2,9 @@
 // tol_iterctl_budget.sv : cycle budget check of the iteration controller
 // =============================================================================
 
-module tol_iterctl_budget (
+module tol_iterctl_budget #(
+    parameter int unsigned OSD_CYCLES = tol_pkg::OSD_COST
+) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic [tol_pkg::CYCLE_W-1:0] i_cycle,
@@ -13,9 +15,11 @@ module tol_iterctl_budget (
     input  logic [                15:0] i_step,
     input  logic [                15:0] i_iter_len,
     input  logic [                15:0] i_write_len,
+    input  logic                        i_osd,
     output logic                        o_valid,
     output logic                        o_iter_ok,
-    output logic                        o_restart_ok
+    output logic                        o_restart_ok,
+    output logic                        o_osd_ok
 );
 
   // ===========================================================================
@@ -24,7 +28,8 @@ module tol_iterctl_budget (
   localparam int unsigned CYCLE_W = tol_pkg::CYCLE_W;
   localparam int unsigned SETTLE = 3;
   localparam logic [CYCLE_W-1:0] ITER_AHEAD = 2;
-  localparam logic [17:0] RESTART_SETTLE = 18'(tol_pkg::RESTART_SETTLE);
+  localparam logic [18:0] RESTART_SETTLE = 19'(tol_pkg::RESTART_SETTLE);
+  localparam logic [18:0] OSD_COST = 19'(OSD_CYCLES);
 
   // modular a <= b for cycle numbers less than 2^31 apart
   function automatic logic not_after(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
@@ -46,12 +51,18 @@ module tol_iterctl_budget (
   logic [CYCLE_W-1:0] nearest_r;
   logic [CYCLE_W-1:0] limit_r;
   logic [CYCLE_W-1:0] iter_add_r;
-  logic [       17:0] drain_r;
+  logic [       18:0] drain_r;
   logic [CYCLE_W-1:0] restart_add_r;
+  logic [CYCLE_W-1:0] osd_add_r;
   logic [CYCLE_W-1:0] iter_need_r;
   logic [CYCLE_W-1:0] restart_need_r;
+  logic [CYCLE_W-1:0] osd_need_r;
   logic               iter_ok_r;
   logic               restart_ok_r;
+  logic               osd_ok_r;
+  logic [       18:0] osd_len_r;
+  logic [       18:0] reserve;
+  logic               osd_r;
 
   always_ff @(posedge i_clk) begin
     deadline_tail_r <= i_deadline - CYCLE_W'(i_tail);
@@ -64,15 +75,25 @@ module tol_iterctl_budget (
 
   // The need registers hold now + 1 + I, so the flags below are valid for
   // the cycle in which they are read. A restart needs its drain, at most
-  // I + P + RESTART_SETTLE, and the first iteration of the next run.
+  // I + P + RESTART_SETTLE, and the first iteration of the next run. With
+  // post-processing on, both keep L_osd = I + P + OSD_COST in reserve, the
+  // restart inside its drain, and the post-processing run itself needs L_osd.
+  assign reserve = osd_r ? osd_len_r : '0;
+
+
   always_ff @(posedge i_clk) begin
-    iter_add_r     <= CYCLE_W'(i_iter_len) + ITER_AHEAD;
-    drain_r        <= 18'(i_iter_len) + 18'(i_write_len) + RESTART_SETTLE;
-    restart_add_r  <= CYCLE_W'(i_iter_len) + CYCLE_W'(drain_r) + ITER_AHEAD;
-    iter_need_r    <= i_cycle + iter_add_r;
+    osd_len_r <= 19'(i_iter_len) + 19'(i_write_len) + OSD_COST;
+    drain_r        <= i_osd ? (19'(i_iter_len) << 1) + (19'(i_write_len) << 1) + RESTART_SETTLE
+        + OSD_COST : 19'(i_iter_len) + 19'(i_write_len) + RESTART_SETTLE;
+    iter_add_r <= CYCLE_W'(i_iter_len) + CYCLE_W'(reserve) + ITER_AHEAD;
+    osd_add_r <= CYCLE_W'(osd_len_r) + ITER_AHEAD;
+    restart_add_r <= CYCLE_W'(i_iter_len) + CYCLE_W'(drain_r) + ITER_AHEAD;
+    iter_need_r <= i_cycle + iter_add_r;
     restart_need_r <= i_cycle + restart_add_r;
-    iter_ok_r      <= not_after(iter_need_r, limit_r);
-    restart_ok_r   <= not_after(restart_need_r, limit_r);
+    osd_need_r <= i_cycle + osd_add_r;
+    iter_ok_r <= not_after(iter_need_r, limit_r);
+    restart_ok_r <= not_after(restart_need_r, limit_r);
+    osd_ok_r <= not_after(osd_need_r, limit_r);
   end
 
   // ===========================================================================
@@ -90,7 +111,7 @@ module tol_iterctl_budget (
 
   assign changed = (i_deadline != deadline_r) || (i_queue_limit != queue_limit_r)
       || (i_backlog != backlog_r) || (i_tail != tail_r) || (i_step != step_r)
-      || (i_iter_len != iter_len_r) || (i_write_len != write_len_r);
+      || (i_iter_len != iter_len_r) || (i_write_len != write_len_r) || (i_osd != osd_r);
 
   always_ff @(posedge i_clk) begin
     deadline_r    <= i_deadline;
@@ -100,6 +121,7 @@ module tol_iterctl_budget (
     step_r        <= i_step;
     iter_len_r    <= i_iter_len;
     write_len_r   <= i_write_len;
+    osd_r         <= i_osd;
   end
 
   always_ff @(posedge i_clk) begin
@@ -113,6 +135,7 @@ module tol_iterctl_budget (
   assign o_valid      = (32'(steady_r) > SETTLE) && !changed;
   assign o_iter_ok    = iter_ok_r;
   assign o_restart_ok = restart_ok_r;
+  assign o_osd_ok     = osd_ok_r;
 
   // ===========================================================================
   // Assertions
@@ -123,13 +146,18 @@ module tol_iterctl_budget (
   logic [CYCLE_W-1:0] ref_deadline;
   logic [CYCLE_W-1:0] ref_queue;
   logic [CYCLE_W-1:0] ref_room;
+  logic [CYCLE_W-1:0] ref_osd;
+  logic [CYCLE_W-1:0] ref_reserve;
 
   always_comb begin
     ref_deadline = i_deadline - CYCLE_W'(i_tail);
     ref_queue = i_queue_limit - CYCLE_W'(i_tail);
     ref_limit = (not_after(ref_deadline, ref_queue) ? ref_deadline : ref_queue) -
         (32'(i_backlog) * 32'(i_step));
-    ref_room = 2 * CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(RESTART_SETTLE);
+    ref_osd = CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(OSD_COST);
+    ref_reserve = i_osd ? ref_osd : '0;
+    ref_room = 2 * CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(RESTART_SETTLE)
+        + ref_reserve;
   end
 
   property p_cycle_counts;
@@ -139,7 +167,7 @@ module tol_iterctl_budget (
   endproperty
   property p_iter_flag;
     @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_iter_ok == not_after(
-        i_cycle + CYCLE_W'(i_iter_len), ref_limit
+        i_cycle + CYCLE_W'(i_iter_len) + ref_reserve, ref_limit
     ));
   endproperty
   property p_restart_flag;
@@ -147,18 +175,31 @@ module tol_iterctl_budget (
         i_cycle + ref_room, ref_limit
     ));
   endproperty
-  // an allowed iteration ends by the deadline less TAIL, a restart with its drain too
+  property p_osd_flag;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_osd_ok == not_after(
+        i_cycle + ref_osd, ref_limit
+    ));
+  endproperty
+  // an allowed iteration ends by the deadline less TAIL, a restart with its
+  // drain too, and each leaves L_osd when post-processing is on
   logic signed [CYCLE_W-1:0] ref_iter_slack;
   logic signed [CYCLE_W-1:0] ref_restart_slack;
+  logic signed [CYCLE_W-1:0] ref_osd_slack;
 
-  assign ref_iter_slack = $signed(i_deadline - CYCLE_W'(i_tail) - i_cycle - CYCLE_W'(i_iter_len));
+  assign ref_iter_slack = $signed(
+      i_deadline - CYCLE_W'(i_tail) - i_cycle - CYCLE_W'(i_iter_len) - ref_reserve
+  );
   assign ref_restart_slack = $signed(i_deadline - CYCLE_W'(i_tail) - i_cycle - ref_room);
+  assign ref_osd_slack = $signed(i_deadline - CYCLE_W'(i_tail) - i_cycle - ref_osd);
 
   property p_iter_fits;
     @(posedge i_clk) disable iff (!i_rst_n) o_valid && o_iter_ok |-> (ref_iter_slack >= 0);
   endproperty
   property p_restart_fits;
     @(posedge i_clk) disable iff (!i_rst_n) o_valid && o_restart_ok |-> (ref_restart_slack >= 0);
+  endproperty
+  property p_osd_fits;
+    @(posedge i_clk) disable iff (!i_rst_n) o_valid && o_osd_ok |-> (ref_osd_slack >= 0);
   endproperty
   a_iter_fits :
   assert property (p_iter_fits);
@@ -170,6 +211,10 @@ module tol_iterctl_budget (
   assert property (p_iter_flag);
   a_restart_flag :
   assert property (p_restart_flag);
+  a_osd_flag :
+  assert property (p_osd_flag);
+  a_osd_fits :
+  assert property (p_osd_fits);
 `endif
 
 endmodule

@@ -76,7 +76,22 @@ module tol_msgmem #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  tol_pkg::state_src_e i_fix_copy,
     input  logic                i_fix_keep,
-    output logic                o_fix_done
+    output logic                o_fix_done,
+
+    // post-processing words, returned in request order
+    input  logic                      i_post_rd_valid,
+    output logic                      o_post_rd_ready,
+    input  tol_pkg::osd_var_t         i_post_rd_var,
+    input  tol_pkg::state_src_e       i_post_source,
+    output logic                      o_post_ret_valid,
+    output logic                      o_post_ret_hd,
+    output logic                [8:0] o_post_ret_rel,
+    output tol_pkg::post_word_t       o_post_ret_word,
+    input  logic                      i_post_wr_valid,
+    output logic                      o_post_wr_ready,
+    input  tol_pkg::osd_var_t         i_post_wr_var,
+    input  tol_pkg::post_word_t       i_post_wr_word,
+    output logic                      o_post_wr_idle
 );
 
   localparam int unsigned LANE_W = (NLANE > 1) ? $clog2(NLANE) : 1;
@@ -119,6 +134,7 @@ module tol_msgmem #(
   tol_pkg::lane_req_t         [NLANE-1:0] port_lane;
   tol_msgmem_pkg::load_data_t [NLANE-1:0] port_data;
   tol_pkg::state_src_e                    port_source;
+  tol_pkg::post_word_t                    port_word;
   logic                                   fix_pending_r;
   tol_msgmem_pkg::bank_addr_t             fix_cand_r;
   tol_pkg::state_src_e                    fix_copy_r;
@@ -192,6 +208,13 @@ module tol_msgmem #(
       .i_rd_req_round (i_rd_req_round),
       .i_rd_req_base  (i_rd_req_base),
       .i_rd_source    (i_rd_source),
+      .i_post_rd_valid(i_post_rd_valid),
+      .o_post_rd_ready(o_post_rd_ready),
+      .i_post_rd_var  (i_post_rd_var),
+      .i_post_wr_valid(i_post_wr_valid),
+      .o_post_wr_ready(o_post_wr_ready),
+      .i_post_wr_var  (i_post_wr_var),
+      .i_post_wr_word (i_post_wr_word),
       .o_cmap_rd_en   (o_cmap_rd_en),
       .o_cmap_rd_word (o_cmap_rd_word),
       .i_cmap_group   (i_cmap_group),
@@ -202,6 +225,7 @@ module tol_msgmem #(
       .o_op_lane      (port_lane),
       .o_op_data      (port_data),
       .o_op_source    (port_source),
+      .o_op_word      (port_word),
       .i_ret_valid    (ret_read),
       .i_ret_grant    (stage_grant[STAGES]),
       .i_ret_word     (bank_word),
@@ -358,10 +382,21 @@ module tol_msgmem #(
   logic                                               ws_iter_end;
   logic                                               ws_run_first;
   logic                                               load_write;
+  logic                                               post_write;
+  tol_pkg::post_word_t                                post_word_r;
   tol_pkg::post_word_t                                fix_word;
   tol_pkg::llr_t                                      fix_value;
 
   assign load_write = iss_valid && (iss_kind == tol_msgmem_pkg::KIND_LOAD);
+  assign post_write = iss_valid && (iss_kind == tol_msgmem_pkg::KIND_POST_WRITE);
+
+  // A post-processing write has one lane, so it issues in the cycle the
+  // arbiter takes it, and its word is held here for that issue.
+  always_ff @(posedge i_clk) begin
+    if (port_valid && port_ready && (port_kind == tol_msgmem_pkg::KIND_POST_WRITE)) begin
+      post_word_r <= port_word;
+    end
+  end
   assign fix_value  = (stage_source[STAGES] == tol_pkg::SRC_COPY1) ? bank_word[0].copy1
                                                                    : bank_word[0].copy0;
 
@@ -382,6 +417,11 @@ module tol_msgmem #(
         wr_valid[l] = i_wr_valid[l];
         wr_addr[l]  = ws_addr[l];
         wr_word[l]  = i_wr_word[l];
+      end else if (post_write) begin
+        wr_valid[l]     = iss_grant[l];
+        wr_addr[l].bank = iss_lane[l].bank;
+        wr_addr[l].addr = iss_lane[l].addr;
+        wr_word[l]      = post_word_r;
       end else if (load_write) begin
         wr_valid[l]      = iss_grant[l];
         wr_addr[l].bank  = iss_lane[l].bank;
@@ -408,6 +448,86 @@ module tol_msgmem #(
       o_fix_done <= ret_fix;
     end
   end
+
+  // ===========================================================================
+  // Post-processing answers and writes in flight
+  // ===========================================================================
+  // The word of the one granted lane is taken first, then its decision and
+  // reliability. The reliability is the magnitude of the value the readout
+  // sign came from, or for a best bit the newest copy's magnitude when its
+  // sign agrees and 0 when it does not.
+  logic                                     ret_post;
+  logic                                     post_sel_valid_r;
+  tol_pkg::post_word_t                      post_sel_r;
+  tol_pkg::post_word_t                      post_sel;
+  tol_pkg::llr_t                            post_value;
+  logic                [tol_pkg::LLR_W-1:0] post_magnitude;
+  logic                [               8:0] post_rel;
+  logic                [               1:0] post_pending_r;
+  logic                                     post_take;
+
+  assign ret_post = stage_valid[STAGES] && (stage_kind[STAGES] == tol_msgmem_pkg::KIND_POST_READ);
+
+  always_comb begin
+    post_sel = '0;
+    for (int unsigned l = 0; l < NLANE; l++) begin
+      if (stage_grant[STAGES][l]) begin
+        post_sel = post_sel | bank_word[l];
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (i_post_source)
+      tol_pkg::SRC_PRIOR: post_value = post_sel_r.prior;
+      tol_pkg::SRC_COPY0: post_value = post_sel_r.copy0;
+      tol_pkg::SRC_COPY1: post_value = post_sel_r.copy1;
+      tol_pkg::SRC_BEST:  post_value = post_sel_r.epoch[0] ? post_sel_r.copy1 : post_sel_r.copy0;
+    endcase
+    post_magnitude = post_value[tol_pkg::LLR_W-1] ? (~post_value + 1'b1) : post_value;
+    if ((i_post_source == tol_pkg::SRC_BEST)
+        && (post_value[tol_pkg::LLR_W-1] != post_sel_r.best)) begin
+      post_rel = '0;
+    end else if (post_magnitude[tol_pkg::LLR_W-1]) begin
+      post_rel = 9'(tol_pkg::LLR_MAX);
+    end else begin
+      post_rel = post_magnitude[8:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      post_sel_valid_r <= 1'b0;
+      o_post_ret_valid <= 1'b0;
+    end else begin
+      post_sel_valid_r <= ret_post;
+      o_post_ret_valid <= post_sel_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ret_post) begin
+      post_sel_r <= post_sel;
+    end
+    if (post_sel_valid_r) begin
+      o_post_ret_hd   <= post_sel_r.best;
+      o_post_ret_rel  <= post_rel;
+      o_post_ret_word <= post_sel_r;
+    end
+  end
+
+  // writes taken by the port and not yet issued, at most three
+  assign post_take = i_post_wr_valid && o_post_wr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      post_pending_r <= '0;
+    end else begin
+      post_pending_r <= post_pending_r + 2'(post_take) - 2'(post_write);
+    end
+  end
+
+  assign o_post_wr_idle = (post_pending_r == '0);
 
   // ===========================================================================
   // Subset log and write replay
@@ -471,9 +591,26 @@ module tol_msgmem #(
 `ifndef SYNTHESIS
   property p_write_sources;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) $onehot0(
-        {ws_valid && (i_wr_valid != '0), load_write, ret_fix}
+        {ws_valid && (i_wr_valid != '0), load_write, ret_fix, post_write}
     );
   endproperty
+  // a post-processing write has exactly one lane, and writes in flight are
+  // counted without wrapping
+  property p_post_one_lane;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) (!post_write || $onehot(
+        iss_grant
+    )) && (!ret_post || $onehot(
+        stage_grant[STAGES]
+    ));
+  endproperty
+  property p_post_pending;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !(post_write && (post_pending_r == '0)) && !(post_take && (post_pending_r == '1));
+  endproperty
+  a_post_one_lane :
+  assert property (p_post_one_lane);
+  a_post_pending :
+  assert property (p_post_pending);
   property p_words_without_replay;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) (i_wr_valid != '0) |-> ws_valid;
   endproperty

@@ -14,11 +14,13 @@ package tol_msgmem_pkg;
   // ===========================================================================
   // Operations through the bank arbiter
   // ===========================================================================
-  typedef enum logic [1:0] {
-    KIND_SLOT = 2'd0,  // engine slot from tol_graph
-    KIND_LOAD = 2'd1,  // load beat
-    KIND_READ = 2'd2,  // readout beat
-    KIND_FIX  = 2'd3   // restart fix of one word
+  typedef enum logic [2:0] {
+    KIND_SLOT       = 3'd0,  // engine slot from tol_graph
+    KIND_LOAD       = 3'd1,  // load beat
+    KIND_READ       = 3'd2,  // readout beat
+    KIND_FIX        = 3'd3,  // restart fix of one word
+    KIND_POST_READ  = 3'd4,  // post-processing read of one word
+    KIND_POST_WRITE = 3'd5   // post-processing write of one word
   } op_kind_e;
 
   // load data of one lane

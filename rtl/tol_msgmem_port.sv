@@ -35,6 +35,15 @@ module tol_msgmem_port #(
     input  logic                [tol_pkg::QUBIT_W-1:0] i_rd_req_base,
     input  tol_pkg::state_src_e                        i_rd_source,
 
+    // post-processing words, one variable each
+    input  logic                i_post_rd_valid,
+    output logic                o_post_rd_ready,
+    input  tol_pkg::osd_var_t   i_post_rd_var,
+    input  logic                i_post_wr_valid,
+    output logic                o_post_wr_ready,
+    input  tol_pkg::osd_var_t   i_post_wr_var,
+    input  tol_pkg::post_word_t i_post_wr_word,
+
     // check map, one cycle latency
     output logic                                              o_cmap_rd_en,
     output logic [tol_pkg::CHECK_W-1:0]                       o_cmap_rd_word,
@@ -48,6 +57,7 @@ module tol_msgmem_port #(
     output tol_pkg::lane_req_t         [NLANE-1:0] o_op_lane,
     output tol_msgmem_pkg::load_data_t [NLANE-1:0] o_op_data,
     output tol_pkg::state_src_e                    o_op_source,
+    output tol_pkg::post_word_t                    o_op_word,
 
     // readout words back from the banks
     input logic                            i_ret_valid,
@@ -87,6 +97,7 @@ module tol_msgmem_port #(
   typedef struct packed {
     tol_msgmem_pkg::op_kind_e kind;
     tol_pkg::state_src_e      source;
+    tol_pkg::post_word_t      word;
     port_lane_t [NLANE-1:0]   lane;
   } op_t;
 
@@ -103,13 +114,24 @@ module tol_msgmem_port #(
   // popped in this cycle counts as free. Two entries then keep one beat per
   // cycle, and the FIFO stays below the 4,096-bit limit for flop arrays. The
   // beat fields are selected by the request valid alone, so that the room
-  // test drives only the enables.
+  // test drives only the enables. Post-processing words come last, writes
+  // before reads, and use one lane of a beat.
   logic                     [$clog2(OP_DEPTH+1)-1:0] fifo_level;
   logic                                              fifo_pop;
   logic                                              room;
   logic                                              take_read;
   logic                                              take_load;
+  logic                                              post_free;
+  logic                                              take_post_wr;
+  logic                                              take_post_rd;
   logic                                              take;
+  // the row position is not needed, the check map gives it
+  /* verilator lint_off UNUSEDSIGNAL */
+  tol_pkg::osd_var_t                                 post_var;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     [         LANE_BITS-1:0] post_lane;
+  logic                     [         LANE_BITS-1:0] b_post_lane_r;
+  tol_pkg::post_word_t                               b_word_r;
   logic                                              b_valid_r;
   tol_msgmem_pkg::op_kind_e                          b_kind_r;
   logic                                              b_meas_r;
@@ -124,16 +146,39 @@ module tol_msgmem_port #(
   logic                     [  tol_pkg::ROUND_W-1:0] round;
   logic                     [  tol_pkg::QUBIT_W-1:0] base;
 
-  assign fifo_pop       = o_op_valid && i_op_ready;
-  assign room           = (32'(fifo_level) + 32'(b_valid_r)) < (OP_DEPTH + 32'(fifo_pop));
-  assign o_rd_req_ready = room;
-  assign o_ld_ready     = room && !i_rd_req_valid;
-  assign take_read      = room && i_rd_req_valid;
-  assign take_load      = room && i_ld_valid && !i_rd_req_valid;
-  assign take           = take_read || take_load;
-  assign meas           = i_rd_req_valid ? i_rd_req_meas : i_ld_meas;
-  assign round          = i_rd_req_valid ? i_rd_req_round : i_ld_round;
-  assign base           = i_rd_req_valid ? i_rd_req_base : i_ld_base;
+  assign fifo_pop        = o_op_valid && i_op_ready;
+  assign room            = (32'(fifo_level) + 32'(b_valid_r)) < (OP_DEPTH + 32'(fifo_pop));
+  assign o_rd_req_ready  = room;
+  assign o_ld_ready      = room && !i_rd_req_valid;
+  assign take_read       = room && i_rd_req_valid;
+  assign take_load       = room && i_ld_valid && !i_rd_req_valid;
+  assign post_free       = room && !i_rd_req_valid && !i_ld_valid;
+  assign take_post_wr    = post_free && i_post_wr_valid;
+  assign take_post_rd    = post_free && !i_post_wr_valid && i_post_rd_valid;
+  assign take            = take_read || take_load || take_post_wr || take_post_rd;
+  assign o_post_wr_ready = post_free;
+  assign o_post_rd_ready = post_free && !i_post_wr_valid;
+
+  // a measurement variable is lane j mod NLANE of the beat of its check
+  assign post_var        = i_post_wr_valid ? i_post_wr_var : i_post_rd_var;
+  assign post_lane       = post_var.meas ? LANE_BITS'(post_var.index) : '0;
+
+  always_comb begin
+    if (i_rd_req_valid) begin
+      meas  = i_rd_req_meas;
+      round = i_rd_req_round;
+      base  = i_rd_req_base;
+    end else if (i_ld_valid) begin
+      meas  = i_ld_meas;
+      round = i_ld_round;
+      base  = i_ld_base;
+    end else begin
+      meas  = post_var.meas;
+      round = post_var.round;
+      base  = post_var.meas ? (post_var.index & ~tol_pkg::QUBIT_W'(NLANE - 1)) : post_var.index;
+    end
+  end
+
   assign o_cmap_rd_en   = take && meas;
   assign o_cmap_rd_word = tol_pkg::CHECK_W'(base >> LANE_BITS);
 
@@ -147,7 +192,15 @@ module tol_msgmem_port #(
 
   always_ff @(posedge i_clk) begin
     if (take) begin
-      b_kind_r   <= i_rd_req_valid ? tol_msgmem_pkg::KIND_READ : tol_msgmem_pkg::KIND_LOAD;
+      if (i_rd_req_valid) begin
+        b_kind_r <= tol_msgmem_pkg::KIND_READ;
+      end else if (i_ld_valid) begin
+        b_kind_r <= tol_msgmem_pkg::KIND_LOAD;
+      end else if (i_post_wr_valid) begin
+        b_kind_r <= tol_msgmem_pkg::KIND_POST_WRITE;
+      end else begin
+        b_kind_r <= tol_msgmem_pkg::KIND_POST_READ;
+      end
       b_meas_r   <= meas;
       b_round_r  <= round;
       b_base_r   <= base;
@@ -156,6 +209,8 @@ module tol_msgmem_port #(
       b_det_r    <= i_ld_det;
       b_lane_r   <= i_ld_lane;
       b_source_r <= i_rd_source;
+      b_post_lane_r <= post_lane;
+      b_word_r   <= i_post_wr_word;
     end
   end
 
@@ -174,6 +229,7 @@ module tol_msgmem_port #(
   always_comb begin
     op.kind   = b_kind_r;
     op.source = b_source_r;
+    op.word   = b_word_r;
     for (int unsigned l = 0; l < NLANE; l++) begin
       logic [LIN_W-1:0] linear;
       logic [ADR_W-1:0] group_word;
@@ -189,6 +245,9 @@ module tol_msgmem_port #(
       end
       if (b_kind_r == tol_msgmem_pkg::KIND_LOAD) begin
         op.lane[l].valid = b_lane_r[l];
+      end else if ((b_kind_r == tol_msgmem_pkg::KIND_POST_READ)
+          || (b_kind_r == tol_msgmem_pkg::KIND_POST_WRITE)) begin
+        op.lane[l].valid = (b_post_lane_r == LANE_BITS'(l));
       end else begin
         op.lane[l].valid = (32'(b_base_r) + l) < 32'(count);
       end
@@ -222,6 +281,7 @@ module tol_msgmem_port #(
   always_comb begin
     o_op_kind   = head.kind;
     o_op_source = head.source;
+    o_op_word   = head.word;
     for (int unsigned l = 0; l < NLANE; l++) begin
       o_op_lane[l].valid    = head.lane[l].valid;
       o_op_lane[l].bank     = head.lane[l].bank;
@@ -276,6 +336,13 @@ module tol_msgmem_port #(
   property p_cmap_aligned;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) o_cmap_rd_en |-> ((32'(base) % NLANE) == 0);
   endproperty
+  property p_post_range;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (take_post_wr || take_post_rd) |-> (32'(post_var.round) < W_MAX)
+          && (post_var.meas || (32'(post_var.index) < N_MAX));
+  endproperty
+  a_post_range :
+  assert property (p_post_range);
   a_no_overflow :
   assert property (p_no_overflow);
   a_cmap_aligned :

@@ -207,7 +207,8 @@ package tol_pkg;
     TAB_GROUP = 3'd2,
     TAB_LAYER = 3'd3,
     TAB_MASK  = 3'd4,
-    TAB_NOISE = 3'd5
+    TAB_NOISE = 3'd5,
+    TAB_COL   = 3'd6
   } tab_sel_e;
 
   // row table entry: two words per (group, position)

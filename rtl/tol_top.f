@@ -29,6 +29,7 @@ rtl/tol_window_queue.sv
 rtl/tol_window_readout.sv
 rtl/tol_window.sv
 rtl/tol_graph_tables.sv
+rtl/tol_graph_columns.sv
 rtl/tol_graph_walk.sv
 rtl/tol_graph_hazard.sv
 rtl/tol_graph_seq.sv

@@ -210,11 +210,14 @@ module tol_top #(
   logic                                 mask_busy;
 
   // Outputs that no unit takes yet, because tol_window has no input for the
-  // engines' idle state or for the record stamp.
+  // engines' idle state, the record stamp or the post-processing results.
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                 idle_x;
   logic                                 idle_z;
   logic         [     CYCLE_W-1:0]      record_stamp;
+
+  osd_result_t                          osd_x;
+  osd_result_t                          osd_z;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -514,7 +517,9 @@ module tol_top #(
       .o_rd_valid      (rdx_answer_valid),
       .o_rd_bits       (rdx_bits),
       .i_release       (release_engines),
-      .o_iter_len      (iter_len_x)
+      .o_iter_len      (iter_len_x),
+      .i_commit        (cfg.c),
+      .o_osd           (osd_x)
   );
 
   tol_bp_engine #(
@@ -567,7 +572,9 @@ module tol_top #(
       .o_rd_valid      (rdz_answer_valid),
       .o_rd_bits       (rdz_bits),
       .i_release       (release_engines),
-      .o_iter_len      (iter_len_z)
+      .o_iter_len      (iter_len_z),
+      .i_commit        (cfg.c),
+      .o_osd           (osd_z)
   );
 
   // ===========================================================================

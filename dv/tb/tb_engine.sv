@@ -28,6 +28,7 @@ module tb_engine;
   // log file, one result a line:
   //   Q sel index copy data(hex)
   //   D start done iterations restarts converged limited stalls iter_len
+  //   O satisfied corrected failed reason          after D, with +osd=1 only
   //   B meas round base bits(hex)
   //   F event count first last                    i_run low from first to last
   //   P kind cycle                                R restart, N restart refused,
@@ -83,6 +84,8 @@ module tb_engine;
   logic              [              NLANE-1:0] bits;
   logic                                        release_engine;
   logic              [                   15:0] iter_len;
+  tol_pkg::osd_result_t                        osd_result;
+  logic                                        osd_enable;
 
   // Inputs change at the falling edge and a handshake is sampled one time
   // unit before the rising edge, so the testbench never races the design.
@@ -140,7 +143,9 @@ module tb_engine;
       .o_rd_valid      (bits_valid),
       .o_rd_bits       (bits),
       .i_release       (release_engine),
-      .o_iter_len      (iter_len)
+      .o_iter_len      (iter_len),
+      .i_commit        (cfg.c),
+      .o_osd           (osd_result)
   );
 
   // ===========================================================================
@@ -165,6 +170,7 @@ module tb_engine;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) begin
       max_cycles = 20_000_000;
     end
+    osd_enable = $test$plusargs("osd=1");
     program_file = $fopen(program_name, "r");
     log_file     = $fopen(log_name, "w");
     if (program_file == 0 || log_file == 0) begin
@@ -349,6 +355,7 @@ module tb_engine;
     cfg.tail_cost    = 16'(v[12]);
     cfg.backlog_step = 16'(v[13]);
     cfg.zero_cost    = 16'(v[14]);
+    cfg.osd          = osd_enable;
   endtask
 
   task automatic do_table(input logic write);
@@ -453,6 +460,10 @@ module tb_engine;
     end
     $fwrite(log_file, "D %0d %0d %0d %0d %0d %0d %0d %0d\n", start_cycle, cycle, iterations,
             restarts, converged, limited, u_dut.dep_stalls, iter_len);
+    if (osd_enable) begin
+      $fwrite(log_file, "O %0d %0d %0d %0d\n", osd_result.satisfied, osd_result.corrected,
+              osd_result.failed, osd_result.reason);
+    end
   endtask
 
   task automatic do_read();

@@ -78,6 +78,16 @@ module tb_msgmem;
   tol_pkg::cand_t                                                   fix_cand;
   tol_pkg::state_src_e                                              fix_copy;
   logic                                                             fix_done;
+  // the post-processing port is idle in these tests
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                             post_rd_ready;
+  logic                                                             post_ret_valid;
+  logic                                                             post_ret_hd;
+  logic                [                 8:0]                       post_ret_rel;
+  tol_pkg::post_word_t                                              post_ret_word;
+  logic                                                             post_wr_ready;
+  logic                                                             post_wr_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   initial begin
     clk = 1'b0;
@@ -136,7 +146,20 @@ module tb_msgmem;
       .i_fix_cand      (fix_cand),
       .i_fix_copy      (fix_copy),
       .i_fix_keep      (1'b0),
-      .o_fix_done      (fix_done)
+      .o_fix_done      (fix_done),
+      .i_post_rd_valid (1'b0),
+      .o_post_rd_ready (post_rd_ready),
+      .i_post_rd_var   ('0),
+      .i_post_source   (tol_pkg::SRC_PRIOR),
+      .o_post_ret_valid(post_ret_valid),
+      .o_post_ret_hd   (post_ret_hd),
+      .o_post_ret_rel  (post_ret_rel),
+      .o_post_ret_word (post_ret_word),
+      .i_post_wr_valid (1'b0),
+      .o_post_wr_ready (post_wr_ready),
+      .i_post_wr_var   ('0),
+      .i_post_wr_word  ('0),
+      .o_post_wr_idle  (post_wr_idle)
   );
 
   // ===========================================================================

@@ -8,6 +8,8 @@ iter_flag      iter_flag      flag
 restart_flag   restart_flag   flag
 iter_fits      iter_fits      fits
 restart_fits   restart_fits   fits
+osd_flag       osd_flag       flag
+osd_fits       osd_fits       fits
 cover          cover
 
 [options]
@@ -33,6 +35,8 @@ iter_flag:     `define CHECK_ITER_FLAG
 restart_flag:  `define CHECK_RESTART_FLAG
 iter_fits:     `define CHECK_ITER_FITS
 restart_fits:  `define CHECK_RESTART_FITS
+osd_flag:      `define CHECK_OSD_FLAG
+osd_fits:      `define CHECK_OSD_FITS
 cover:         `define COVER_BUDGET
 
 [files]

@@ -11,13 +11,15 @@ module tol_iterctl_budget_formal (
     input logic [                15:0] i_tail,
     input logic [                15:0] i_step,
     input logic [                15:0] i_iter_len,
-    input logic [                15:0] i_write_len
+    input logic [                15:0] i_write_len,
+    input logic                        i_osd
 );
 
   localparam int unsigned CYCLE_W = tol_pkg::CYCLE_W;
   localparam int unsigned SETTLE = 3;
   localparam int unsigned NEAR = 1 << 28;  // cycles between now and a limit
   localparam logic [CYCLE_W-1:0] RESTART_SETTLE = CYCLE_W'(tol_pkg::RESTART_SETTLE);
+  localparam logic [CYCLE_W-1:0] OSD_COST = CYCLE_W'(tol_pkg::OSD_COST);
 
   // modular a <= b for cycle numbers less than 2^31 apart
   function automatic logic not_after(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
@@ -61,6 +63,7 @@ module tol_iterctl_budget_formal (
   logic valid;
   logic iter_ok;
   logic restart_ok;
+  logic osd_ok;
 
   tol_iterctl_budget u_dut (
       .i_clk        (i_clk),
@@ -73,9 +76,11 @@ module tol_iterctl_budget_formal (
       .i_step       (i_step),
       .i_iter_len   (i_iter_len),
       .i_write_len  (i_write_len),
+      .i_osd        (i_osd),
       .o_valid      (valid),
       .o_iter_ok    (iter_ok),
-      .o_restart_ok (restart_ok)
+      .o_restart_ok (restart_ok),
+      .o_osd_ok     (osd_ok)
   );
 
   // ===========================================================================
@@ -107,13 +112,14 @@ module tol_iterctl_budget_formal (
   logic [HISTORY:1][       15:0] step_r;
   logic [HISTORY:1][       15:0] iter_len_r;
   logic [HISTORY:1][       15:0] write_len_r;
+  logic [HISTORY:1]              osd_r;
   logic [HISTORY:1][       20:0] product_r;
   logic [      3:0]              same_r;
   logic                          same;
 
   assign same = (i_deadline == deadline_r[1]) && (i_queue_limit == queue_limit_r[1])
       && (i_backlog == backlog_r[1]) && (i_tail == tail_r[1]) && (i_step == step_r[1])
-      && (i_iter_len == iter_len_r[1]) && (i_write_len == write_len_r[1]);
+      && (i_iter_len == iter_len_r[1]) && (i_write_len == write_len_r[1]) && (i_osd == osd_r[1]);
 
   always_ff @(posedge i_clk) begin
     deadline_r    <= {deadline_r[HISTORY-1:1], i_deadline};
@@ -123,6 +129,7 @@ module tol_iterctl_budget_formal (
     step_r        <= {step_r[HISTORY-1:1], i_step};
     iter_len_r    <= {iter_len_r[HISTORY-1:1], i_iter_len};
     write_len_r   <= {write_len_r[HISTORY-1:1], i_write_len};
+    osd_r         <= {osd_r[HISTORY-1:1], i_osd};
     product_r     <= {product_r[HISTORY-1:1], 21'(i_backlog) * 21'(i_step)};
     if (!i_rst_n || !same) begin
       same_r <= '0;
@@ -141,10 +148,15 @@ module tol_iterctl_budget_formal (
   // 2. The valid property makes both the same whenever the flags count.
   // The BACKLOG x STEP product is taken in the cycle of its inputs and then
   // delayed, because the solvers cannot match a product of delayed inputs
-  // with the design's delayed product.
+  // with the design's delayed product. With post-processing on, an
+  // iteration and a restart keep L_osd = I + P + OSD_COST in reserve, and
+  // the post-processing run itself needs L_osd.
+  logic [CYCLE_W-1:0] osd_len;
+  logic [CYCLE_W-1:0] reserve;
   logic [CYCLE_W-1:0] room;
   logic [CYCLE_W-1:0] iter_end;
   logic [CYCLE_W-1:0] restart_end;
+  logic [CYCLE_W-1:0] osd_end;
   logic [CYCLE_W-1:0] past_deadline_tail;
   logic [CYCLE_W-1:0] past_queue_tail;
   logic [CYCLE_W-1:0] past_nearest;
@@ -153,10 +165,16 @@ module tol_iterctl_budget_formal (
   logic [CYCLE_W-1:0] past_drain;
   logic [CYCLE_W-1:0] past_iter_end;
   logic [CYCLE_W-1:0] past_restart_end;
+  logic [CYCLE_W-1:0] past_osd_len;
+  logic [CYCLE_W-1:0] past_reserve;
+  logic [CYCLE_W-1:0] past_osd_end;
 
-  assign room = 2 * CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + RESTART_SETTLE;
-  assign iter_end = cycle_r + CYCLE_W'(i_iter_len);
+  assign osd_len = CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + OSD_COST;
+  assign reserve = i_osd ? osd_len : '0;
+  assign room = 2 * CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + RESTART_SETTLE + reserve;
+  assign iter_end = cycle_r + CYCLE_W'(i_iter_len) + reserve;
   assign restart_end = cycle_r + room;
+  assign osd_end = cycle_r + osd_len;
 
   assign past_deadline_tail = deadline_r[4] - CYCLE_W'(tail_r[4]);
   assign past_queue_tail = queue_limit_r[4] - CYCLE_W'(tail_r[4]);
@@ -165,9 +183,14 @@ module tol_iterctl_budget_formal (
   ) ? past_deadline_tail : past_queue_tail;
   assign past_product = product_r[4];
   assign past_limit = past_nearest - CYCLE_W'(past_product);
-  assign past_drain = CYCLE_W'(iter_len_r[4]) + CYCLE_W'(write_len_r[4]) + RESTART_SETTLE;
-  assign past_iter_end = cycle_2ago_r + (CYCLE_W'(iter_len_r[3]) + 2);
+  assign past_drain = osd_r[4] ? CYCLE_W'((19'(iter_len_r[4]) << 1) + (19'(write_len_r[4]) << 1)
+      + 19'(RESTART_SETTLE) + 19'(OSD_COST)) : CYCLE_W'(iter_len_r[4]) + CYCLE_W'(write_len_r[4])
+      + RESTART_SETTLE;
+  assign past_osd_len = CYCLE_W'(19'(iter_len_r[4]) + 19'(write_len_r[4]) + 19'(OSD_COST));
+  assign past_reserve = osd_r[4] ? past_osd_len : '0;
+  assign past_iter_end = cycle_2ago_r + (CYCLE_W'(iter_len_r[3]) + past_reserve + 2);
   assign past_restart_end = cycle_2ago_r + (CYCLE_W'(iter_len_r[3]) + past_drain + 2);
+  assign past_osd_end = cycle_2ago_r + (past_osd_len + 2);
 
   // ===========================================================================
   // Properties
@@ -183,13 +206,16 @@ module tol_iterctl_budget_formal (
                          backlog_r[4] == i_backlog && tail_r[4] == i_tail &&
                          step_r[4] == i_step && iter_len_r[3] == i_iter_len &&
                          iter_len_r[4] == i_iter_len && write_len_r[4] == i_write_len &&
-                         cycle_2ago_r + 2 == cycle_r));
+                         osd_r[4] == i_osd && cycle_2ago_r + 2 == cycle_r));
 `endif
 `ifdef CHECK_ITER_FLAG
       a_iter_flag : assert (!valid || iter_ok == not_after(past_iter_end, past_limit));
 `endif
 `ifdef CHECK_RESTART_FLAG
       a_restart_flag : assert (!valid || restart_ok == not_after(past_restart_end, past_limit));
+`endif
+`ifdef CHECK_OSD_FLAG
+      a_osd_flag : assert (!valid || osd_ok == not_after(past_osd_end, past_limit));
 `endif
 `ifdef CHECK_ITER_FITS
       // an allowed iteration ends by the deadline less TAIL
@@ -198,6 +224,10 @@ module tol_iterctl_budget_formal (
 `ifdef CHECK_RESTART_FITS
       // an allowed restart drains and runs its first iteration by then too
       a_restart_fits : assert (!(valid && restart_ok) || not_after(restart_end, deadline_tail));
+`endif
+`ifdef CHECK_OSD_FITS
+      // an allowed post-processing run ends by then too
+      a_osd_fits : assert (!(valid && osd_ok) || not_after(osd_end, deadline_tail));
 `endif
     end
   end
@@ -208,6 +238,7 @@ module tol_iterctl_budget_formal (
       c_iter_ok : cover (valid && iter_ok && !restart_ok);
       c_iter_refused : cover (valid && !iter_ok);
       c_restart_ok : cover (valid && restart_ok && i_backlog != '0);
+      c_osd_ok : cover (valid && i_osd && osd_ok && !iter_ok);
     end
   end
 `endif

@@ -4,13 +4,17 @@
 
 [tasks]
 settle   settle
+cover    cover
 
 [options]
 settle: mode bmc
 settle: depth 40
+cover: mode cover
+cover: depth 40
 
 [engines]
 settle: abc bmc3
+cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --single-unit --top tol_iterctl_formal check.svh tol_pkg.sv tol_iterctl_budget.sv tol_iterctl.sv tol_iterctl_formal.sv
@@ -18,6 +22,7 @@ prep -top tol_iterctl_formal
 
 [file check.svh]
 settle:  `define CHECK_SETTLE
+cover:   `define COVER_OSD
 
 [files]
 ../../rtl/tol_pkg.sv

@@ -6,6 +6,8 @@ module tol_iterctl_formal #(
     parameter int unsigned NCP       = 2,
     parameter int unsigned ITER_MAX  = 8,
     parameter int unsigned FIX_MAX   = 8,
+    parameter int unsigned OSD_MAX   = 8,
+    parameter int unsigned OSD_COST  = 16,
     parameter int unsigned K_END     = 24
 ) (
     input logic                                 i_clk,
@@ -25,7 +27,8 @@ module tol_iterctl_formal #(
     input logic                                 i_changed,
     input logic                                 i_cand_found,
     input tol_pkg::cand_t                       i_cand,
-    input logic                                 i_fix_end
+    input logic                                 i_fix_end,
+    input logic                                 i_osd_end
 );
 
   localparam int unsigned CYCLE_W = tol_pkg::CYCLE_W;
@@ -45,7 +48,11 @@ module tol_iterctl_formal #(
   // budget lets it. It issues for 1 to I cycles and reports its row count,
   // decision changes and candidate together in one cycle at most I cycles
   // after it began, in begin order. The pipeline is idle when nothing is
-  // issuing or unreported. A restart fix takes 1 to FIX_MAX cycles.
+  // issuing or unreported. A restart fix takes 1 to FIX_MAX cycles. A sweep
+  // is an iteration like the others, reported with its sweep flag, and the
+  // post-processing after it takes 1 to OSD_MAX cycles. Its cost in the
+  // budget is OSD_COST here, below the design's, because the cost only moves
+  // how far ahead a deadline must lie for post-processing to fit.
   logic                     idle;
   logic                     done;
   logic                     converged;
@@ -64,6 +71,13 @@ module tol_iterctl_formal #(
   tol_pkg::cand_t           fix_cand;
   tol_pkg::state_src_e      fix_copy;
   logic                     fix_keep;
+  logic                     osd_start;
+  logic                     sweep_done;
+  logic                     osd_run_r;
+  logic [  AGE_W-1:0]       osd_age_r;
+  logic                     osd_done;
+  logic                     pend_sweep_r;
+  logic [            1:0]   queue_sweep_r;
 
   logic                     pend_r;
   logic [ ITER_W-1:0]       pend_iter_r;
@@ -93,6 +107,7 @@ module tol_iterctl_formal #(
   assign report     = queue_valid_r[0] && (i_report || (16'(queue_age_r[0]) >= iter_limit));
   assign fix_done   = fixing_r && (i_fix_end || (32'(fix_age_r) + 1 >= FIX_MAX));
   assign pipe_idle  = !issuing_r && (queue_valid_r == '0);
+  assign osd_done   = osd_run_r && (i_osd_end || (32'(osd_age_r) + 1 >= OSD_MAX));
   assign row_valid  = report ? NCP'(1) : '0;
 
   always_comb begin
@@ -100,6 +115,7 @@ module tol_iterctl_formal #(
     report_info.iter      = queue_iter_r[0];
     report_info.iter_last = 1'b1;
     report_info.last_slot = 1'b1;
+    report_info.sweep     = queue_sweep_r[0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -109,10 +125,12 @@ module tol_iterctl_formal #(
       issued_r      <= 1'b0;
       queue_valid_r <= '0;
       fixing_r      <= 1'b0;
+      osd_run_r     <= 1'b0;
     end else begin
       if (iter_start) begin
-        pend_r      <= 1'b1;
-        pend_iter_r <= iter_info.iter;
+        pend_r       <= 1'b1;
+        pend_iter_r  <= iter_info.iter;
+        pend_sweep_r <= iter_info.sweep;
       end else if (iter_begin || iter_cancel) begin
         pend_r <= 1'b0;
       end
@@ -135,17 +153,20 @@ module tol_iterctl_formal #(
         queue_age_r[q] <= queue_age_r[q] + AGE_W'(queue_valid_r[q]);
       end
       if (report) begin
-        queue_valid_r   <= {1'b0, queue_valid_r[1]};
-        queue_iter_r[0] <= queue_iter_r[1];
+        queue_valid_r    <= {1'b0, queue_valid_r[1]};
+        queue_sweep_r[0] <= queue_sweep_r[1];
+        queue_iter_r[0]  <= queue_iter_r[1];
         queue_age_r[0]  <= queue_age_r[1] + AGE_W'(queue_valid_r[1]);
       end
       if (iter_begin) begin
         if (report ? !queue_valid_r[1] : !queue_valid_r[0]) begin
           queue_valid_r[0] <= 1'b1;
+          queue_sweep_r[0] <= pend_sweep_r;
           queue_iter_r[0]  <= pend_iter_r;
           queue_age_r[0]   <= AGE_W'(1);
         end else begin
           queue_valid_r[1] <= 1'b1;
+          queue_sweep_r[1] <= pend_sweep_r;
           queue_iter_r[1]  <= pend_iter_r;
           queue_age_r[1]   <= AGE_W'(1);
         end
@@ -159,11 +180,21 @@ module tol_iterctl_formal #(
       end else if (fixing_r) begin
         fix_age_r <= fix_age_r + 1'b1;
       end
+
+      if (sweep_done) begin
+        osd_run_r <= 1'b1;
+        osd_age_r <= '0;
+      end else if (osd_done) begin
+        osd_run_r <= 1'b0;
+      end else if (osd_run_r) begin
+        osd_age_r <= osd_age_r + 1'b1;
+      end
     end
   end
 
   tol_iterctl #(
-      .NCP(NCP)
+      .NCP       (NCP),
+      .OSD_CYCLES(OSD_COST)
   ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -210,7 +241,10 @@ module tol_iterctl_formal #(
       .o_fix_cand      (fix_cand),
       .o_fix_copy      (fix_copy),
       .o_fix_keep      (fix_keep),
-      .i_fix_done      (fix_done)
+      .i_fix_done      (fix_done),
+      .o_osd_start     (osd_start),
+      .o_sweep_done    (sweep_done),
+      .i_osd_done      (osd_done)
   );
 
   // ===========================================================================
@@ -292,15 +326,15 @@ module tol_iterctl_formal #(
   // ===========================================================================
   // Cycle budget
   // ===========================================================================
-  // Once the engine is quiet (nothing issuing, unreported or being fixed)
-  // the controller either begins another iteration or signals done within
-  // K_END cycles, so done comes at most K_END cycles after the last report
-  // or fix.
+  // Once the engine is quiet (nothing issuing, unreported, being fixed or
+  // post-processed) the controller either begins another iteration or
+  // signals done within K_END cycles, so done comes at most K_END cycles
+  // after the last report, fix or post-processing run.
   logic                      quiet;
   logic [              5:0]  quiet_age_r;
 
   assign quiet = open_r && !done_seen_r && !issuing_r && (queue_valid_r == '0) && !fixing_r
-      && !fix_valid && !iter_begin;
+      && !fix_valid && !iter_begin && !osd_run_r && !sweep_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run || i_start || !quiet) begin
@@ -310,10 +344,25 @@ module tol_iterctl_formal #(
     end
   end
 
+  // a window that ran post-processing
+  logic osd_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || i_start) begin
+      osd_seen_r <= 1'b0;
+    end else if (osd_done) begin
+      osd_seen_r <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (i_rst_n && i_run && !init_r) begin
 `ifdef CHECK_SETTLE
       a_settle : assert (32'(quiet_age_r) <= K_END);
+`endif
+`ifdef COVER_OSD
+      c_osd_done : cover (done && osd_seen_r);
+      c_osd_limited : cover (done && budget_limited && i_cfg.osd);
 `endif
     end
   end

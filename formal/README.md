@@ -99,6 +99,16 @@ iteration begins only when it ends by the deadline less TAIL, which
 `a_iter_fits` checks in simulation, done then comes at most 8 + 24 cycles
 after the deadline less TAIL, and TAIL must cover that and the readout.
 
+The abstract engine also runs the post-processing of an unconverged window
+when `CFG_ALGO.OSD` is set: the sweep is an iteration like the others,
+reported with its sweep flag, and `tol_osd` takes 1 to 8 cycles after the
+sweep. The engine is not quiet while `tol_osd` runs, because that run is
+bounded by L_osd in simulation (`a_osd_length`), not here. With OSD set the
+deadline may lie up to 2,048 cycles ahead and the queue limit up to 2,560,
+so that L_osd, which holds `OSD_COST` (800), can fit. The `cover` task shows
+a window that ran post-processing and one that was budget-limited with OSD
+set.
+
 The budget arithmetic itself is proved on `tol_iterctl_budget` alone
 (`formal/budget/`). The harness drives the cycle number from a counter that
 starts anywhere and counts every cycle, leaves the other inputs free, and
@@ -110,13 +120,14 @@ properties are:
 1. `o_valid` is high exactly when the inputs have not changed for the last
    four cycles and the current one, and the inputs the pipeline sampled are
    then the current ones,
-2. while `o_valid` is high, `o_iter_ok` equals now + I <= limit and
-   `o_restart_ok` equals now + 2 I + P + SETTLE <= limit, with the limit of
-   section 6.6 of the specification computed from the inputs the pipeline
-   sampled,
-3. while `o_valid` is high, an allowed iteration ends by D - TAIL, and an
+2. while `o_valid` is high, `o_iter_ok` equals now + I + R <= limit,
+   `o_restart_ok` equals now + 2 I + P + SETTLE + R <= limit and `o_osd_ok`
+   equals now + L_osd <= limit, with the limit of section 6.6 of the
+   specification computed from the inputs the pipeline sampled, L_osd = I +
+   P + OSD_COST, and the reserve R = L_osd when OSD is set and 0 otherwise,
+3. while `o_valid` is high, an allowed iteration ends by D - TAIL less R, an
    allowed restart ends its drain and the first iteration of the new run by
-   D - TAIL.
+   D - TAIL less R, and an allowed post-processing run ends by D - TAIL.
 
 The flags are compared with the formula on the inputs the pipeline sampled,
 and property 1 makes these the current inputs in every cycle that the flags
