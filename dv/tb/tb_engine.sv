@@ -86,6 +86,7 @@ module tb_engine;
   logic              [                   15:0] iter_len;
   tol_pkg::osd_result_t                        osd_result;
   logic                                        osd_enable;
+  logic              [   tol_pkg::ROUND_W-1:0] commit;
 
   // Inputs change at the falling edge and a handshake is sampled one time
   // unit before the rising edge, so the testbench never races the design.
@@ -144,7 +145,7 @@ module tb_engine;
       .o_rd_bits       (bits),
       .i_release       (release_engine),
       .o_iter_len      (iter_len),
-      .i_commit        (cfg.c),
+      .i_commit        (commit),
       .o_osd           (osd_result)
   );
 
@@ -444,6 +445,7 @@ module tb_engine;
     start_cycle = cycle;
     start       = 1'b1;
     length      = tol_pkg::ROUND_W'(rounds);
+    commit      = (tol_pkg::ROUND_W'(rounds) < cfg.w) ? tol_pkg::ROUND_W'(rounds) : cfg.c;
     deadline    = cycle + 32'(rel_deadline);
     queue_limit = cycle + 32'(rel_queue);
     backlog     = 5'(rounds_behind);
@@ -514,6 +516,7 @@ module tb_engine;
     ld_lane        = '0;
     start          = 1'b0;
     length         = '0;
+    commit         = '0;
     deadline       = '0;
     queue_limit    = '0;
     backlog        = '0;

@@ -95,7 +95,7 @@ hide live code. A `function` row is used only for a constant function, one
 that sizes an instance at elaboration and is never called while a testbench
 runs. Verilator still places points in it. A pattern row takes the `default`
 arm of a state machine only where no value of the register can select it. In
-`tol_commit`, `tol_csr_table` (writes) and `tol_graph_tables` every encoding
+`tol_commit`, `tol_csr_table` (writes), `tol_graph_tables` and `tol_graph_columns` every encoding
 of the state is a named state with its own arm. In `tol_iterctl` the case is
 clocked in the block that resets the state, so it never sees the value from
 before reset. The other `default` arms of state machines are left in, because
