@@ -361,6 +361,7 @@ package tol_pkg;
   } lane_req_t;
 
   typedef struct packed {
+    logic                 sweep;        // check-only sweep before post-processing
     logic [MSGADR_W-1:0]  msg_addr;     // slot number within the iteration
     logic [2:0]           slot;         // slot index within the row
     logic                 first_slot;   // first slot of the layer
