@@ -61,6 +61,7 @@ SPLIT_REQUEST_TRAVEL = 17 + 32
 
 CTRL_ENABLE, CTRL_FLUSH, CTRL_DRAIN, CTRL_SWAP, CTRL_CRC_CLEAR = 1, 2, 4, 8, 16
 ALGO_FLOODING = 2
+ALGO_OSD = 4
 
 OKAY, SLVERR, DECERR = bx.OKAY, bx.SLVERR, bx.DECERR
 
@@ -151,13 +152,17 @@ class Image:
 
 def make_image(name="gross", w=12, c=6, sigma=0.30, extra=()):
     """Image of a registered code, with extra staged registers appended."""
-    code = code_of(name)
-    tx, tz = tables_of(name, w, c)
+    return image_of(code_of(name), tables_of(name, w, c), w, c, sigma, extra)
+
+
+def image_of(code, tables, w=12, c=6, sigma=0.30, extra=()):
+    """Image of a code object and its compiled (X, Z) tables."""
+    tx, tz = tables
     sigmas = [stim.sigma_array(code, p, sigma, sigma) for p in (0, 1)]
     writes = image.build_image(tx, tz, sigmas[0], sigmas[1])
     crc = image.crc_of(writes)
     registers = image.register_values(tx, tz, crc=crc) + list(extra)
-    return Image(name, w, c, sigma, writes, registers, crc)
+    return Image(code.name, w, c, sigma, writes, registers, crc)
 
 
 def stream(name, rounds, seed, sigma=0.30, start=START, **options):
@@ -405,10 +410,10 @@ class TopModel(bx.BlockModel):
     """
 
     def __init__(self, params=None, budget=None, timed=False, overflow=None,
-                 drain_start=None):
+                 drain_start=None, osd_fits=None):
         self.timed = timed
         super().__init__(params, budget=budget, overflow=overflow,
-                         drain_start=drain_start)
+                         drain_start=drain_start, osd_fits=osd_fits)
 
     def reset(self):
         super().reset()
@@ -569,7 +574,17 @@ def header(beats):
                 erased=(h1 >> 24) & 0xF, conv_x=(h1 >> 28) & 1,
                 conv_z=(h1 >> 29) & 1, unconv_x=(h1 >> 30) & 1,
                 unconv_z=(h1 >> 31) & 1, budget_x=(h1 >> 32) & 1,
-                budget_z=(h1 >> 33) & 1)
+                budget_z=(h1 >> 33) & 1, osd_corr_x=(h1 >> 34) & 1,
+                osd_corr_z=(h1 >> 35) & 1, osd_fail_x=(h1 >> 36) & 1,
+                osd_fail_z=(h1 >> 37) & 1, osd_reason_x=(h1 >> 38) & 3,
+                osd_reason_z=(h1 >> 40) & 3, sweep_sat_x=(h1 >> 42) & 1,
+                sweep_sat_z=(h1 >> 43) & 1)
+
+
+def osd_ran(h, ptype):
+    """True when the record shows that OSD ran for type ptype."""
+    name = "xz"[ptype]
+    return bool(h[f"osd_corr_{name}"] or h[f"osd_fail_{name}"] or h[f"sweep_sat_{name}"])
 
 
 def header_text(beats):
@@ -578,7 +593,11 @@ def header_text(beats):
             f" final {h['final']} iter {h['iter_x']}/{h['iter_z']}"
             f" restarts {h['restart_x']}/{h['restart_z']} erased {h['erased']}"
             f" conv {h['conv_x']}{h['conv_z']} unconv {h['unconv_x']}{h['unconv_z']}"
-            f" budget {h['budget_x']}{h['budget_z']}")
+            f" budget {h['budget_x']}{h['budget_z']}"
+            + (f" osd corrected {h['osd_corr_x']}{h['osd_corr_z']} failed "
+               f"{h['osd_fail_x']}{h['osd_fail_z']} reason {h['osd_reason_x']}"
+               f"{h['osd_reason_z']} satisfied {h['sweep_sat_x']}{h['sweep_sat_z']}"
+               if osd_ran(h, 0) or osd_ran(h, 1) else ""))
 
 
 # =============================================================================
@@ -698,24 +717,34 @@ def pair_windows(records, views):
     return pairs
 
 
+def osd_starts(h):
+    """(X, Z) OSD start of a budget-limited record: False where OSD did not
+    run although the window stopped unconverged, which the model can only
+    take from the design. The model reads it only with CFG_ALGO.OSD set."""
+    return tuple(not (h[f"budget_{name}"] and not h[f"conv_{name}"] and not osd_ran(h, p))
+                 for p, name in enumerate("xz"))
+
+
 def replay_with_budget(log, span, timed=False, passes=6, **hooks):
     """Replay, taking the iteration counts of budget-limited windows from
-    the design as the model's budget input (see the model's notes)."""
-    budget = {}
+    the design as the model's budget input (see the model's notes), and
+    the OSD starts of those windows (osd_starts)."""
+    budget, fits = {}, {}
     model = None
     dut = [r for r in records_in(log, span) if r.complete]
     for _ in range(passes):
-        model = replay(log, span, timed, budget or None, **hooks)
-        wanted = {}
+        model = replay(log, span, timed, budget or None, osd_fits=fits or None, **hooks)
+        wanted, starts = {}, {}
         for record, view in pair_windows(dut, model.windows):
             h = header(record.beats)
             if h["budget_x"] or h["budget_z"]:
                 wanted[(view.stream, view.number)] = (
                     h["iter_x"] if h["budget_x"] else None,
                     h["iter_z"] if h["budget_z"] else None)
-        if wanted == budget:
+                starts[(view.stream, view.number)] = osd_starts(h)
+        if wanted == budget and starts == fits:
             break
-        budget = wanted
+        budget, fits = wanted, starts
     return model, budget
 
 
@@ -1187,7 +1216,9 @@ def check_budget_stops(outcome):
                 length = max(length, (found[-1][2] >> (16 * p)) & 0xFFFF)
             # a stop may be a refused restart, which needs its drain as well,
             # with the write phase at its bound before measurement
-            need = decoder.restart_room(length) if cfg.decode.restarts else length
+            osd = cfg.decode.osd
+            need = (decoder.restart_room(length, osd=osd) if cfg.decode.restarts
+                    else decoder.iteration_room(length, osd=osd))
             if t + need <= limit:
                 outcome.fail(f"{outcome.name}: window {view.number} type {'XZ'[p]} "
                              f"flagged budget-limited after "
@@ -1250,6 +1281,53 @@ def converged_windows_reproduce(outcome, code):
                 outcome.fail(f"{outcome.name}: window {view.number} type {'XZ'[p]}: the "
                              f"record's net correction and boundary flips miss the "
                              f"committed detectors")
+            checked += 1
+    return checked
+
+
+def osd_windows_reproduce(outcome, code):
+    """Every window type flagged OSD_CORRECTED solves its committed detectors.
+
+    Two checks per corrected type over GF(2). The model's committed state
+    (e and f after the flips) satisfies every detector of rounds 0 to R-1,
+    and the record's own net correction and boundary flips give the xor of
+    those detectors, H net + f(R-1) = sum over t < R of d(t). Later rounds
+    are not constrained by OSD. Returns the number of types checked.
+    """
+    field2 = galois.GF(2)
+    checked = 0
+    for segment, i, record, view, model in outcome.matched:
+        h = header(record.beats)
+        cfg = model.config
+        nx = -(-cfg.n // 64)
+        offsets = [2, 2 + nx]
+        boundary_at = [2 + 2 * nx, 2 + 2 * nx + -(-cfg.m[0] // 64)]
+        for p in (0, 1):
+            if not (h["osd_corr_x"], h["osd_corr_z"])[p]:
+                continue
+            where = f"{outcome.name}: window {view.number} type {'XZ'[p]}"
+            m = cfg.m[p]
+            commit = view.commit
+            matrix = field2(code.h(p))
+            types = view.types[p]
+            detectors = np.asarray(types["detectors"], dtype=np.uint8)
+            e = np.asarray(types["e"], dtype=np.uint8)
+            f = np.asarray(types["f"], dtype=np.uint8)
+            for t in range(commit):
+                parity = np.asarray(matrix @ field2(e[t]), dtype=np.uint8) ^ f[t]
+                if t > 0:
+                    parity ^= f[t - 1]
+                if not np.array_equal(parity, detectors[t]):
+                    outcome.fail(f"{where} flagged OSD_CORRECTED, but the model's state "
+                                 f"misses a detector of committed round {t}")
+                    break
+            net = unpack(record.beats[offsets[p]:offsets[p] + nx], cfg.n)
+            boundary = unpack(record.beats[boundary_at[p]:boundary_at[p] + -(-m // 64)], m)
+            folded = np.bitwise_xor.reduce(detectors[:commit], axis=0)
+            parity = np.asarray(matrix @ field2(net), dtype=np.uint8) ^ boundary
+            if not np.array_equal(parity, folded):
+                outcome.fail(f"{where}: the record's net correction and boundary flips "
+                             f"miss the committed detectors after OSD")
             checked += 1
     return checked
 
@@ -1488,24 +1566,25 @@ def design_budget(iterations, restarts):
 def replay_with_design_budget(log, span, timed=False, passes=6, **hooks):
     """replay_with_budget() that also takes the restart counts of budget-limited
     windows from the design."""
-    wanted_last = {}
+    wanted_last, fits = {}, {}
     model = None
     dut = [r for r in records_in(log, span) if r.complete]
     for _ in range(passes):
         budget = {key: tuple(None if value is None else design_budget(*value)
                              for value in pair)
                   for key, pair in wanted_last.items()}
-        model = replay(log, span, timed, budget or None, **hooks)
-        wanted = {}
+        model = replay(log, span, timed, budget or None, osd_fits=fits or None, **hooks)
+        wanted, starts = {}, {}
         for record, view in pair_windows(dut, model.windows):
             h = header(record.beats)
             if h["budget_x"] or h["budget_z"]:
                 wanted[(view.stream, view.number)] = (
                     (h["iter_x"], h["restart_x"]) if h["budget_x"] else None,
                     (h["iter_z"], h["restart_z"]) if h["budget_z"] else None)
-        if wanted == wanted_last:
+                starts[(view.stream, view.number)] = osd_starts(h)
+        if wanted == wanted_last and starts == fits:
             break
-        wanted_last = wanted
+        wanted_last, fits = wanted, starts
     return model, wanted_last
 
 
