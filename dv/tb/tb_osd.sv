@@ -240,12 +240,12 @@ module tb_osd;
     end
     row_pipe[0] <= row_rd_en ? row_lookup(int'(row_rd_group), int'(row_rd_pos))
                              : row_entry_t'($bits(row_entry_t)'(noise()));
-    if (cmap_rd_en && !cmap_table.exists(int'(cmap_rd_check))) begin
+    if (rst_n && cmap_rd_en && !cmap_table.exists(int'(cmap_rd_check))) begin
       fail($sformatf("check map read of check %0d, not in the table", cmap_rd_check));
     end
     cmap_pipe[0] <= (cmap_rd_en && cmap_table.exists(int'(cmap_rd_check)))
         ? cmap_table[int'(cmap_rd_check)] : cmap_entry_t'($bits(cmap_entry_t)'(noise()));
-    if (col_rd_en && !col_table.exists(int'(col_rd_qubit))) begin
+    if (rst_n && col_rd_en && !col_table.exists(int'(col_rd_qubit))) begin
       fail($sformatf("column table read of qubit %0d, not in the table", col_rd_qubit));
     end
     col_pipe[0] <= (col_rd_en && col_table.exists(int'(col_rd_qubit)))
