@@ -294,8 +294,8 @@ def iteration_counts(outcome):
 # =============================================================================
 
 SCHEDULES = {"layered": ALGO_OSD, "flooding": ALGO_OSD | te.ALGO_FLOODING}
-NOISY = dict(sigma=0.37, rounds=48)
-RESTARTS = dict(sigma=0.34, rounds=36, restarts=3, osc=3)
+NOISY = dict(sigma=0.30, rounds=48)
+RESTARTS = dict(sigma=0.32, rounds=48, restarts=3, osc=3)
 
 
 @functools.lru_cache(maxsize=None)
@@ -443,10 +443,22 @@ def test_limits(sims, code_name):
 # 3 Weight-8 columns with noise
 # =============================================================================
 
+# The X samples of the paired block, data and ancilla, are noisier than the
+# rest, so that its weight-8 columns reach the clusters.
+WEIGHT8 = dict(sigma=0.30, block_sigma=0.40, rounds=36)
+
+
 @functools.lru_cache(maxsize=None)
 def plan_weight8():
-    img = code_image("paired", 0.36, [(bx.REG_CFG_ALGO, ALGO_OSD)])
-    source = code_stream("paired", 36, stim.SEEDS["nominal"], 0.36)
+    w = WEIGHT8
+    code = paired_code()
+    img = code_image("paired", w["sigma"], [(bx.REG_CFG_ALGO, ALGO_OSD)])
+    sigma_x = np.full(code.n + code.m(0), w["sigma"])
+    gross = codes.get("gross")
+    sigma_x[gross.n:code.n] = w["block_sigma"]
+    sigma_x[code.n + gross.m(0):] = w["block_sigma"]
+    source = stim.generate(code, w["rounds"], stim.SEEDS["nominal"], sigma_x=sigma_x,
+                           sigma_z=w["sigma"], start_cycle=te.START)
     script = osd_start(te.Script(), img)
     osd_finish(script)
     return [te.Plan("osd_weight8", script, source.beats)]
@@ -611,9 +623,12 @@ def test_drain_last_round(sims):
 # 7 Flush and swap request during OSD
 # =============================================================================
 
-# A base run gives the first record beat of window 1. Further runs place a
+# A base run gives the first record beat of window 3. Further runs place a
 # flush or a swap request that many cycles before it, which in a
-# zero-iteration window with a full-size cluster falls in the OSD run.
+# zero-iteration window with a cluster near OSD_VARS falls in the OSD run.
+# The other image (OSD off, another noise table) is staged early, because its
+# writes take about 3,000 cycles.
+BESIDE_WINDOW = 3
 BESIDE_OFFSETS = (150, 300, 450, 600)
 
 
@@ -621,7 +636,7 @@ def beside_source():
     code = te.code_of("gross")
     errors = set()
     picker = random.Random(21)
-    for number in range(4):
+    for number in range(BESIDE_WINDOW + 2):
         errors |= errors_of_size(code, 0, picker, 6 * number, (VARS - 6, VARS), (0, CHECKS))
     source = te.stream("gross", 36, stim.SEEDS["small"], 0.0)
     return inject(source, code, 0, errors)
@@ -636,7 +651,7 @@ def beside_plan(kind=None, at=None):
         script.until(at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
         script.wait(200).reg(bx.REG_CTRL, CTRL_ENABLE)
     elif kind == "swap":
-        script.until(at - 2000).stage(other)
+        script.stage(other)
         script.until(at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
     osd_finish(script)
     name = "osd_beside_base" if kind is None else f"osd_beside_{kind}_{at}"
@@ -691,9 +706,10 @@ def observed_replay(log, span, timed=False, **hooks):
 def test_flush_and_swap(sims):
     (base_plan,) = plan_flush_and_swap()
     base = sims.run(base_plan, latency_limit=ZERO_LATENCY)
-    firsts = [record.first for _, _, record, view, _ in base.matched if view.number == 1]
+    firsts = [record.first for _, _, record, view, _ in base.matched
+              if view.number == BESIDE_WINDOW]
     if not firsts:
-        base.fail("the base run left no record of window 1")
+        base.fail(f"the base run left no record of window {BESIDE_WINDOW}")
         check(base)
     plans = [beside_plan(kind, firsts[0] - base.log.go - offset)
              for kind in ("flush", "swap") for offset in BESIDE_OFFSETS]
@@ -708,18 +724,19 @@ def test_flush_and_swap(sims):
         te.note(outcome.summary())
         numbers = [view.number for _, _, _, view, _ in outcome.matched if view.stream == 0]
         if "flush" in plan.name:
-            if 1 in numbers:
-                te.note(f"{plan.name}: window 1 finished before the flush")
+            if BESIDE_WINDOW in numbers:
+                te.note(f"{plan.name}: window {BESIDE_WINDOW} finished before the flush")
             else:
                 abandoned += 1
             if not any(view.stream == 1 for _, _, _, view, _ in outcome.matched):
                 outcome.fail(f"{plan.name}: no record of the stream after the flush")
-        elif 1 not in numbers:
-            outcome.fail(f"{plan.name}: window 1 left no record around the swap request")
+        elif BESIDE_WINDOW not in numbers:
+            outcome.fail(f"{plan.name}: window {BESIDE_WINDOW} left no record around the "
+                         f"swap request")
         check_osd(outcome, "gross")
         failures += outcome.failures
     if not abandoned:
-        failures.append("no flush abandoned window 1")
+        failures.append(f"no flush abandoned window {BESIDE_WINDOW}")
     assert not failures, "\n".join(failures[:40])
 
 
