@@ -843,3 +843,31 @@ def test_worst_case(sims):
             f"iterations X/Z per window {iteration_counts(outcome)}")
     check_osd(outcome, "gross", expect_corrected=False)
     check(outcome, dict(largest_latency=largest, iterations=iteration_counts(outcome)))
+
+
+# =============================================================================
+# 10 The GF(2) check itself
+# =============================================================================
+
+def test_checker_catches_osd_faults():
+    """An ideal log passes the OSD check, and one flipped correction bit fails it."""
+    (plan,) = plan_schedules("layered")
+    img = te.make_image("gross", 12, 6, NOISY["sigma"], [(bx.REG_CFG_ALGO, ALGO_OSD)])
+    ideal = te.synthetic_log(img, plan.beats)
+    outcome = te.evaluate("osd_checker_ideal", ideal)
+    checked = te.osd_windows_reproduce(outcome, te.code_of("gross"))
+    assert not outcome.failures, outcome.report()
+    assert checked, "no OSD-corrected window in the ideal log"
+
+    # flip qubit 0 of the X net correction of the first OSD-corrected record
+    target = next(i for i, (_, _, record, _, _) in enumerate(outcome.matched)
+                  if te.header(record.beats)["osd_corr_x"])
+    record = outcome.matched[target][2]
+    planted = te.Record(list(record.beats), record.first, record.last, True)
+    planted.beats[2] ^= 1
+    entry = outcome.matched[target]
+    outcome.matched[target] = (entry[0], entry[1], planted, entry[3], entry[4])
+    outcome.failures = []
+    te.osd_windows_reproduce(outcome, te.code_of("gross"))
+    assert any("miss the committed detectors" in text for text in outcome.failures), \
+        outcome.failures
