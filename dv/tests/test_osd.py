@@ -662,6 +662,10 @@ def test_ties(binary):
         program.run(make_window(GROSS, 12, commit, errors, rng, rel=lambda v, level=level:
                                 level if rng.random() < 0.9 else rng.randint(0, 20)))
     results, failures = simulate(binary, "ties", program)
+    tied = [e for e, _ in results if e.corrected
+            and len(set(e.reliability)) < len(e.reliability) and len(e.flips)]
+    if not tied:
+        failures.append("ties: no corrected system had equal reliabilities")
     report("ties", results, failures)
 
 
@@ -689,8 +693,13 @@ def test_first_and_last_round(binary):
         errors = spread_errors(GROSS, rng, rounds, rng.randint(1, 2), (1, 1))
         program.run(make_window(GROSS, 12, commit, errors, rng))
     results, failures = simulate(binary, "first_and_last_round", program)
-    if not any(e.corrected for e, _ in results):
-        failures.append("first_and_last_round: no run was corrected")
+    windows = [run["window"] for run in program.runs]
+    first = [e for e, _ in results if e.corrected and any(t == 0 for _, t in e.seeds)]
+    last = [e for (e, _), w in zip(results, windows)
+            if e.corrected and any(t == w.commit - 1 for _, t in e.seeds)]
+    if not first or not last:
+        failures.append(f"first_and_last_round: {len(first)} corrected runs with seeds in "
+                        f"round 0 and {len(last)} with seeds in the last committed round")
     report("first_and_last_round", results, failures)
 
 
