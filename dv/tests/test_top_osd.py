@@ -38,12 +38,12 @@ OSD_COUNTERS = [bx.REG_COUNTER0 + 4 * bx.FAULT[name] for name in bx.OSD_EVENTS]
 REFUSAL_OSD = 4
 COLW_LSB = 12
 
-# Zero-iteration budget: with I = 5,000 an OSD start needs at most
-# I + P + C_osd = 12,844 cycles (P unmeasured), while an iteration needs L_osd
-# more than that. BOUND leaves about 9,300 cycles after a window has loaded,
-# whatever write phase has been measured.
+# Zero-iteration budget. With I = 5,000 and P not yet measured (I + 44, no
+# iteration runs), L_osd is 10,844 cycles and an iteration needs 15,844.
+# BOUND leaves about 13,300 cycles after a window has loaded, so OSD starts
+# and no iteration does.
 ZERO_ITER = 5000
-ZERO_BOUND = 9800
+ZERO_BOUND = 13800
 ZERO_BUDGET = 0 | (160 << 16)
 ZERO_LATENCY = ZERO_BOUND
 
