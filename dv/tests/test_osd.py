@@ -185,10 +185,6 @@ def make_window(code, length, commit, errors, rng, rel=None, low_errors=True):
     return window
 
 
-def data_error(code, q, t):
-    return {(DATA, t, q)}
-
-
 def meas_error(j, t):
     return {(MEAS, t, j)}
 
