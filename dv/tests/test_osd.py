@@ -199,6 +199,7 @@ class Program:
         self.rng = rng
         self.code = None
         self.runs = []
+        self.late_aborts = 0
 
     def tables(self, code):
         if self.code is code:
@@ -421,6 +422,7 @@ def simulate(binary, name, program, seed=1, rd_ready=100, wr_ready=100,
 
         # a flush after the sweep either aborts the run or comes after o_done
         if planned.get("late_flush") and not seen["results"]:
+            program.late_aborts += 1
             continue
         expected = check_run(name, number, planned["window"], seen, failures, cost_bound)
         results.append((expected, seen))
@@ -740,4 +742,6 @@ def test_flush_and_reset(binary):
                                  ret_spread=4, cost_bound=False)
     if len(results) < 4:
         failures.append(f"flush_and_reset: only {len(results)} runs completed")
+    if not program.late_aborts:
+        failures.append("flush_and_reset: no flush after the sweep came before o_done")
     report("flush_and_reset", results, failures)
