@@ -17,7 +17,8 @@ Tests are pytest files in ``dv/tests`` that build Verilator testbenches from
 ``dv/tb`` with assertions on, run them from a random initial state on fixed
 seeds, and compare. ``make test`` runs them all and fails on any mismatch,
 assertion or cycle watchdog. Unit testbenches exist for the hardest units
-only: ``tol_gkp_llr`` (accuracy sweep), ``tol_cnp`` and ``tol_msgmem``. The
+only: ``tol_gkp_llr`` (accuracy sweep), ``tol_cnp``, ``tol_msgmem`` and
+``tol_osd``. The
 engine has its own testbench because it is the largest unit. Everything else
 is tested at the top level.
 
@@ -58,6 +59,16 @@ that runs them.
      - ``make test``
    * - ``test_cnp``
      - check processors against the model in both check rules
+     - ``make test``
+   * - ``test_osd``
+     - post-processing unit against the model's OSD core: consistent,
+       inconsistent, rank-deficient and empty systems, clusters of exactly
+       OSD_VARS variables and OSD_CHECKS checks and one past each, more than
+       OSD_CHECKS seeds, weight-8 columns, equal reliabilities, measurement
+       variables, seeds in round 0 and in round R-1, random codes with
+       posterior and write backpressure, flushes and resets in a run; every
+       corrected run solves its cluster and its committed checks over GF(2),
+       and no run takes more than OSD_COST cycles after the sweep
      - ``make test``
    * - ``test_msgmem``
      - conflict in every slot, odd and even holds, odd slot counts, replay,
@@ -116,6 +127,17 @@ that runs them.
        governor under a fast round rate and with a queued window, and a
        worst-case latency run, each against the model, the latency bound and
        GF(2)
+     - ``make test``
+   * - ``test_top_osd``
+     - post-processing against the model in both schedules and with
+       restarts, zero-iteration windows at the OSD_VARS and OSD_CHECKS limits
+       and one past them, a weight-8 column table, a best state older than
+       the newest posterior, a committed residual beside uncommitted ones,
+       errors in erased rounds, a drain's final window with a seed in its
+       last round, a flush and a swap request during OSD, a swap with column
+       weight 9, the worst-case latency run, the OSD counters and interrupt
+       bits; every OSD-corrected window type is checked over GF(2) against
+       its committed detectors
      - ``make test``
    * - ``test_top_budget``
      - a restart followed by a fall of the budget limit, from a closed round

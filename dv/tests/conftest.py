@@ -29,7 +29,7 @@ KNOWN_ISSUES = {}
 
 # Files with the longest build and run first, so xdist starts them first
 FIRST = ["test_top.py", "test_top_modes.py", "test_engine.py", "test_top_budget.py", "test_top_resync.py",
-         "test_top_collide.py",
+         "test_top_collide.py", "test_top_osd.py",
          "test_frontend_unit.py", "test_msgmem.py", "test_cnp.py", "test_csr_unit.py"]
 
 
