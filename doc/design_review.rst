@@ -324,6 +324,15 @@ The following table lists every finding.
      - The joined netlist of each engine has a combinational path from
        ``i_backlog`` to ``o_tab_ready`` through ``tol_iterctl`` and
        ``tol_graph`` (36 levels, -186.1 ps against the SDC's port budgets).
+       The budget check's input test feeds the iteration grant, the grant
+       the sequencer's row-table read, and that read the free-port test of
+       the table port.
      - medium
-     - None yet, listed in the known issues.
-     - OpenSTA on the joined engine netlists of ``make synth``, by hand
+     - ``tol_graph_tables`` takes a read, a partial write or a check map
+       write into a register at once and borrows the RAM port in a later
+       free cycle, so ``o_tab_ready`` comes from flops. A read of the active
+       copy still waits only for a free port cycle.
+     - A Yosys cone check of ``tol_bp_engine`` at the lint size, by hand,
+       ``test_engine.py``, ``test_top_collide.py::test_tables_beside_windows``
+       and ``a_one_read_user`` and ``a_merge_shadow`` of
+       ``tol_graph_tables``. The engines were not timed again

@@ -126,7 +126,10 @@ module tol_graph_tables #(
   // Full-strobe writes of the row and layer tables and every group table
   // write go straight in. Reads, partial writes and check map writes borrow
   // the read port of their RAM in a cycle the sequencer or the message
-  // memory leaves free, then answer or merge one cycle later.
+  // memory leaves free, then answer or merge one cycle later. Such a request
+  // is taken at once and held while the port is busy, so that the ready
+  // comes from a flop and never waits on the sequencer's read, whose cone
+  // reaches back to the budget inputs of tol_iterctl.
   op_state_e                            op_state_r;
   op_state_e                            op_state_nxt;
   // the type bit was resolved by tol_csr
@@ -140,7 +143,13 @@ module tol_graph_tables #(
   logic              [LAYER_ADDR_W-1:0] op_layer_addr_r;
   logic                                 port_free;
   logic                                 direct;
-  logic                                 tab_ready;
+  logic                                 op_take;
+  logic                                 op_wait_r;
+  tol_pkg::tab_sel_e                    host_sel;
+  logic              [       POS_W-1:0] host_pos;
+  logic              [  ROW_ADDR_W-1:0] host_row_addr;
+  logic              [ CMAP_ADDR_W-1:0] host_cmap_addr;
+  logic              [LAYER_ADDR_W-1:0] host_layer_addr;
   logic                                 op_start;
   logic                                 op_read_row;
   logic                                 op_read_cmap;
@@ -152,12 +161,19 @@ module tol_graph_tables #(
   logic                                 merge_cmap;
   logic                                 merge_layer;
 
+  // port of the new or the held request
+  assign host_sel = op_wait_r ? op_req_r.sel : i_tab.sel;
+  assign host_pos = op_wait_r ? op_pos_r : req_pos;
+  assign host_row_addr = op_wait_r ? op_row_addr_r : req_row_addr;
+  assign host_cmap_addr = op_wait_r ? op_cmap_addr_r : req_cmap_addr;
+  assign host_layer_addr = op_wait_r ? op_layer_addr_r : req_layer_addr;
+
   always_comb begin
-    if (i_tab.sel == tol_pkg::TAB_ROW) begin
+    if (host_sel == tol_pkg::TAB_ROW) begin
       port_free = !i_row_rd_en && !i_row_hold;
-    end else if (i_tab.sel == tol_pkg::TAB_CMAP) begin
+    end else if (host_sel == tol_pkg::TAB_CMAP) begin
       port_free = !i_cmap_rd_en;
-    end else if (i_tab.sel == tol_pkg::TAB_LAYER) begin
+    end else if (host_sel == tol_pkg::TAB_LAYER) begin
       port_free = !i_layer_rd_en;
     end else begin
       port_free = 1'b1;
@@ -166,18 +182,16 @@ module tol_graph_tables #(
         || (req_full && (i_tab.sel != tol_pkg::TAB_CMAP)));
   end
 
+  assign op_take = i_tab_valid && o_tab_ready && !direct;
+
   always_comb begin
-    tab_ready    = 1'b0;
     op_start     = 1'b0;
     op_state_nxt = op_state_r;
     case (op_state_r)
       OP_IDLE: begin
-        if (direct) begin
-          tab_ready = 1'b1;
-        end else begin
-          tab_ready = port_free;
-          op_start  = i_tab_valid && port_free;
-          if (op_start) begin
+        if (op_wait_r || op_take) begin
+          op_start = port_free;
+          if (port_free) begin
             op_state_nxt = OP_ACCESS;
           end
         end
@@ -187,18 +201,20 @@ module tol_graph_tables #(
     endcase
   end
 
-  assign o_tab_ready = tab_ready && i_rst_n;
+  assign o_tab_ready = (op_state_r == OP_IDLE) && !op_wait_r && i_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       op_state_r <= OP_IDLE;
+      op_wait_r  <= 1'b0;
     end else begin
       op_state_r <= op_state_nxt;
+      op_wait_r  <= (op_wait_r || op_take) && !op_start;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (op_start) begin
+    if (op_take) begin
       op_req_r        <= i_tab;
       op_pos_r        <= req_pos;
       op_row_addr_r   <= req_row_addr;
@@ -208,9 +224,9 @@ module tol_graph_tables #(
     end
   end
 
-  assign op_read_row = op_start && (i_tab.sel == tol_pkg::TAB_ROW);
-  assign op_read_cmap = op_start && (i_tab.sel == tol_pkg::TAB_CMAP);
-  assign op_read_layer = op_start && (i_tab.sel == tol_pkg::TAB_LAYER);
+  assign op_read_row = op_start && (host_sel == tol_pkg::TAB_ROW);
+  assign op_read_cmap = op_start && (host_sel == tol_pkg::TAB_CMAP);
+  assign op_read_layer = op_start && (host_sel == tol_pkg::TAB_LAYER);
 
   assign direct_row   = i_tab_valid && o_tab_ready && direct && !req_empty
       && (i_tab.sel == tol_pkg::TAB_ROW);
@@ -250,7 +266,7 @@ module tol_graph_tables #(
     logic host_hit;
     logic write_hit;
 
-    assign host_hit  = op_read_row && (req_pos == POS);
+    assign host_hit  = op_read_row && (host_pos == POS);
     assign write_hit = (direct_row && (req_pos == POS)) || (merge_row && (op_pos_r == POS));
 
     tol_ram_1r1w #(
@@ -259,7 +275,7 @@ module tol_graph_tables #(
     ) u_ram (
         .i_clk    (i_clk),
         .i_rd_en  (i_row_rd_en || host_hit),
-        .i_rd_addr(i_row_rd_en ? seq_row_addr : req_row_addr),
+        .i_rd_addr(i_row_rd_en ? seq_row_addr : host_row_addr),
         .o_rd_data(row_data[k]),
         .i_wr_en  (write_hit),
         .i_wr_addr(merge_row ? op_row_addr_r : req_row_addr),
@@ -311,7 +327,7 @@ module tol_graph_tables #(
   ) u_cmap (
       .i_clk    (i_clk),
       .i_rd_en  (i_cmap_rd_en || op_read_cmap),
-      .i_rd_addr(i_cmap_rd_en ? seq_cmap_addr : req_cmap_addr),
+      .i_rd_addr(i_cmap_rd_en ? seq_cmap_addr : host_cmap_addr),
       .o_rd_data(cmap_data),
       .i_wr_en  (merge_cmap),
       .i_wr_addr(op_cmap_addr_r),
@@ -360,7 +376,7 @@ module tol_graph_tables #(
   ) u_layer (
       .i_clk    (i_clk),
       .i_rd_en  (i_layer_rd_en || op_read_layer),
-      .i_rd_addr(i_layer_rd_en ? seq_layer_addr : req_layer_addr),
+      .i_rd_addr(i_layer_rd_en ? seq_layer_addr : host_layer_addr),
       .o_rd_data(layer_data),
       .i_wr_en  (direct_layer || merge_layer),
       .i_wr_addr(merge_layer ? op_layer_addr_r : req_layer_addr),
@@ -550,8 +566,14 @@ module tol_graph_tables #(
   assert property (p_index_range);
   a_request_stable :
   assert property (p_request_stable);
+  property p_merge_shadow;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (merge_row || merge_cmap || merge_layer) |-> (op_req_r.copy != i_active_copy);
+  endproperty
   a_one_read_user :
   assert property (p_one_read_user);
+  a_merge_shadow :
+  assert property (p_merge_shadow);
 
   // the tree sum against a plain count of the staged groups
   logic [9:0] counted_slots;

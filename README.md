@@ -204,9 +204,18 @@ The joined netlists of each engine, timed by hand with OpenSTA against the
 SDC's port budgets (not a make target), gave a worst register path of +313 ps
 and hold +12.1 ps, and one failing path of -186.1 ps from the port
 `i_backlog` to `o_tab_ready`, 36 levels through `tol_iterctl` and
-`tol_graph` with no register. The stitched `tol_top` was not timed, because
-one engine took 8.2 GB in OpenSTA (known issues). `tol_bp_engine`'s own logic
-is glue without a register, which `make synth` reports as a failed unit.
+`tol_graph` with no register. That path ran from the budget inputs through the
+iteration grant and the sequencer's row-table read to the free-port test of
+the table port. The table port now takes a request into a register at once
+and borrows the RAM port in a later free cycle, so `o_tab_ready` comes from
+flops. A Yosys cone check at the lint size (`select %ci*` stopped at flops,
+not a make target) finds no engine input left in its cone, and the only
+combinational path from an engine input to an engine output is from
+`i_rd_valid` to `o_ld_ready`, one gate inside `tol_msgmem_port`. The engines
+were not synthesized or timed again after this change. The stitched `tol_top`
+was not timed, because one engine took 8.2 GB in OpenSTA (known issues).
+`tol_bp_engine`'s own logic is glue without a register, which `make synth`
+reports as a failed unit.
 
 ## Known issues
 
@@ -218,7 +227,7 @@ CI runs both and reports them.
 
 | Item | Reason |
 |---|---|
-| Full-size timing of `tol_top` | `make synth` times every unit alone with no negative slack except that `tol_bp_engine`'s own glue has no register path, which the flow reports as a failure. The stitched `tol_top` was not timed, because one engine's joined netlist took 8.2 GB in OpenSTA and the whole design would need about 18 GB beside the other work of the machine. Timed by hand, each engine's netlist has one failing path of -186.1 ps, combinational from `i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`, against the SDC's port budgets. In `tol_top` both ends of that path are inside the block, so whether it fails there is not known. |
+| Full-size timing of `tol_top` | `make synth` times every unit alone with no negative slack except that `tol_bp_engine`'s own glue has no register path, which the flow reports as a failure. The stitched `tol_top` was not timed, because one engine's joined netlist took 8.2 GB in OpenSTA and the whole design would need about 18 GB beside the other work of the machine. Timed by hand, each engine's netlist had one failing path of -186.1 ps, combinational from `i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`, against the SDC's port budgets. The table port's ready now comes from flops, but the engines have not been timed again. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` pass. `tol_ingest` stops after clock tree synthesis, because its hold repair reaches the flow's buffer limit (section 9.1 of `doc/verification.rst`). The other units were not run. |
