@@ -286,8 +286,6 @@ wr_subset_last                        vnp
 wr_valid[NLANE], wr_word[NLANE],      vnp,       new words and damped messages,
 wr_msg[NLANE], wr_changed             msgmem,    VNP_WR_LATENCY after the replay
                                       iterctl    cycle; a hard decision changed
-write_kill                            iterctl,   drop writes of the iteration in
-                                      vnp        flight (flooding convergence)
 iter_start, iter_info                 iterctl,   issue one iteration
                                       graph
 iter_issued, iter_cycles              graph,     last slot issued, iteration length

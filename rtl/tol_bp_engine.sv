@@ -286,7 +286,6 @@ module tol_bp_engine #(
       .i_wr_replay      (wr_replay),
       .i_wr_info        (wr_info),
       .i_wr_subset_last (wr_subset_last),
-      .i_write_kill     (1'b0),
       .o_wr_valid       (wr_valid),
       .o_wr_word        (wr_word),
       .o_wr_msg         (wr_msg),

@@ -53,7 +53,6 @@ module tol_vnp #(
     input tol_pkg::slot_info_t             i_wr_info,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                            i_wr_subset_last,
-    input logic                            i_write_kill,
 
     // new words and messages
     output logic                [NLANE-1:0] o_wr_valid,
@@ -307,12 +306,11 @@ module tol_vnp #(
     end
   end
 
-  // A killed replay still pops its delay line entries.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       wr_valid_r <= '0;
     end else begin
-      wr_valid_r <= i_write_kill ? '0 : i_wr_replay;
+      wr_valid_r <= i_wr_replay;
     end
   end
 

@@ -341,7 +341,6 @@ module tb_msgmem;
       .i_wr_replay      (wr_replay),
       .i_wr_info        (wr_info),
       .i_wr_subset_last (wr_subset_last),
-      .i_write_kill     (1'b0),
       .o_wr_valid       (vnp_valid),
       .o_wr_word        (vnp_word),
       .o_wr_msg         (vnp_msg),

@@ -101,11 +101,9 @@ clocked in the block that resets the state, so it never sees the value from
 before reset. The other `default` arms of state machines are left in, because
 a combinational case can see the random state from before the first reset
 edge. Those of `tol_csr`, `tol_gkp_llr`, `tol_window` and `tol_commit`
-(sections) were reached that way. Two arms are excluded by their kind. The
-kill arm of `tol_vnp` is never taken because `tol_bp_engine` ties
-`i_write_kill` to 0, and the saturation of the stale count in `tol_iterctl`
-cannot be reached because a run of at most 255 decisions leaves the count at
-253 or less when it is read. One row takes a line by its number, the implicit
+(sections) were reached that way. One arm is excluded by its kind. The
+saturation of the stale count in `tol_iterctl` cannot be reached because a
+run of at most 255 decisions leaves the count at 253 or less when it is read. One row takes a line by its number, the implicit
 `else` of `if (accept_in)` inside `if (create)` in `tol_ingest`, because the
 same text appears on a line whose `else` is reached. `accept_in` is set
 whenever `create` is.
