@@ -310,9 +310,9 @@ resynchronization candidate and a round-token bucket.
 The digitizer sends the beats of a round in ascending (type, index) order, X
 before Z, and the rules below rely on that order. Each well-formed beat is
 checked in the order below. GAP is CFG_INGEST.GAP (1 to 15), CONFIRM is
-CFG_INGEST.CONFIRM (1 to 15), and d is the tag of the beat minus the current
-tag, modulo 2^16, read as a signed 16-bit value. The position of a beat is
-(type, index) with X before Z.
+CFG_INGEST.CONFIRM (1 to 15, where a written 0 is taken as 1), and d is the
+tag of the beat minus the current tag, modulo 2^16, read as a signed 16-bit
+value. The position of a beat is (type, index) with X before Z.
 
 1. A beat whose type is 2 or 3, whose index is not a multiple of 8, or whose
    index is at or beyond N+M of its type is dropped and counted as MALFORMED.
@@ -807,7 +807,8 @@ while RVALID is high. The following table lists the registers.
    * - 0x044
      - CFG_INGEST
      - RW
-     - [3:0] GAP (reset 8), [7:4] CONFIRM (reset 3), [23:8] IDLE (reset 256)
+     - [3:0] GAP (reset 8), [7:4] CONFIRM (reset 3), [23:8] IDLE (reset 256).
+       CONFIRM 0 reads back as 0 and acts as CONFIRM 1 (section 4.3).
    * - 0x048
      - CFG_RATE
      - RW

@@ -124,6 +124,11 @@ that runs them.
        refused, the restart counted and the best earlier state committed,
        each against the model
      - ``make test``
+   * - ``test_top_resync``
+     - a counter restart whose resynchronization the round-token bucket
+       refuses until a refill, and the same with CONFIRM written as 0, which
+       must act as CONFIRM 1, each against the model
+     - ``make test``
    * - ``test_top_collide``
      - requests that meet in one cycle and one cycle apart on each side: a
        register read and write, a counter clear or W1C and its event, ENABLE

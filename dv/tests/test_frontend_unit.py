@@ -989,12 +989,13 @@ class IngestModel:
                 elif cand[0] != tag:
                     cand = (tag, min(cand[1] + 1, 15))
                 self.candidate = cand
-                if cand[1] < self.confirm:
+                confirm = max(self.confirm, 1)      # CONFIRM 0 acts as 1
+                if cand[1] < confirm:
                     self.count("CORRUPT_TAG", 2)
                     return
                 # every candidate round before this one is filled, also after
                 # attempts that the bucket refused
-                need, erased, resync = self.confirm, cand[1] - 1, True
+                need, erased, resync = confirm, cand[1] - 1, True
         if self.tokens < need:
             self.count("CORRUPT_TAG", 2)
             return

@@ -814,7 +814,8 @@ class BlockModel:
 
         ingest = self.regs[REG_CFG_INGEST]
         gap = ingest & 0xF
-        confirm = (ingest >> 4) & 0xF
+        # CONFIRM reads back as written, and 0 acts as 1
+        confirm = max((ingest >> 4) & 0xF, 1)
         tag = beat["tag"]
         resync = False
         if d is None:

@@ -234,7 +234,6 @@ CI runs both and reports them.
 | Hold buffers on registered ports | The SDC takes port delays from the ideal clock edge, so every port that meets a flop directly misses hold by the insertion delay of the unit's clock tree after clock tree synthesis. The flow pads these ports with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate`), which the assembled `tol_top` would not need. Port delays taken from the clock at a flop of the unit (`-reference_pin`) remove most of them but are not yet in the SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | CI time | CI took 65 minutes (above) against about 30, with the suite run on coverage builds. The testbench builds compile through ccache, which cut a mutant's `tb_engine` build from 557 s to 83 s, but the suite's coverage builds are compiled cold once in every CI run. |
-| `CFG_INGEST.CONFIRM` of 0 | The specification defines CONFIRM from 1 to 15. The design takes 0 as 1 and the model as 0, and no test writes 0. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
