@@ -319,6 +319,18 @@ The following table lists every finding.
      - ``tol_iterctl`` flags a fix that precedes the copy of a priors best
        state, the fix write of ``tol_msgmem`` stores the old prior sign as
        the word's best bit, and the copy in ``tol_vnp`` passes over that word.
+       The general cure, a restart drain that first runs one iteration to
+       copy the priors, was tried and not kept. Its drain took 217 cycles
+       from the decision to the first begin of the new run in this test,
+       against I + P + SETTLE = 144 + 44 + 26 = 214 (section 6.6 of the
+       specification), because the copy iteration begins two cycles after
+       the decision and issues for a whole iteration, where the iteration in
+       flight began before it. SETTLE would have to grow to at least 29 cycles in
+       the specification, ``tol_pkg`` and the model. A trial with 28 moved
+       the restart edges of ``test_budget.py::test_restart_at_budget_edge``,
+       whose ``osc`` and ``flooding`` cases then found the last write one
+       cycle after D - TAIL + P, and the ``osc`` case is layered, where the
+       copy never runs.
      - ``test_cover_engine.py::test_cover_engine[cover_flooding_prior_best]``
    * - C-17
      - The joined netlist of each engine has a combinational path from

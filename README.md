@@ -237,5 +237,6 @@ CI runs both and reports them.
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
+| Last write at the budget edge | An iteration that begins exactly at D - TAIL - I accepts its last slot I cycles later, and the write phase P is measured from the cycle after that, so its last write can land at D - TAIL + P + 1. `test_budget.py` checks D - TAIL + P and passes with SETTLE at 26 cycles, but a trial with SETTLE at 28 put its `osc` and `flooding` cases on that cycle. TAIL has to cover that cycle as well. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
 | Outcomes where requests meet | `test_top_collide` was written against the specification before sections 8.1 to 8.3 gave the outcome of a table beat in the cycle of the SWAP write (kept), a table beat in the cycle of a CRC_CLEAR write (written, not in the CRC), the read delay of an event's count (four cycles) and a LATENCY_MAX clear beside a latency, so for these it checks only that the outcome is consistent, and the design's outcome agrees with the new text. Still not specified: whether DRAIN and FLUSH in one write set the DRAIN interrupt bit, a swap requested between the close of a window's last round and the window's start (the design gives it to that window up to 16 cycles after the close), and whether a flush one cycle before a record's first accepted beat lets the record complete (the design completes it). |
