@@ -146,6 +146,11 @@ that runs them.
        refused, the restart counted and the best earlier state committed,
        each against the model
      - ``make test``
+   * - ``test_top_resync``
+     - a counter restart whose resynchronization the round-token bucket
+       refuses until a refill, and the same with CONFIRM written as 0, which
+       must act as CONFIRM 1, each against the model
+     - ``make test``
    * - ``test_top_collide``
      - requests that meet in one cycle and one cycle apart on each side: a
        register read and write, a counter clear or W1C and its event, ENABLE
@@ -550,9 +555,6 @@ The following table lists them.
      - the case is clocked in the block that resets the state and assigns it
        only named states, so no clock edge after reset selects the arm, and
        the report fails if it is reached
-   * - the write-kill arm of ``tol_vnp``
-     - ``tol_bp_engine`` ties ``i_write_kill`` to 0, because no flooding
-       iteration is in flight when a flooding convergence is decided
    * - the saturation of the stale count of ``tol_iterctl``
      - the count is cleared when a window or a run starts and grows by at
        most one a decision, and a run has at most CAP (255 or less)
