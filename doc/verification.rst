@@ -685,7 +685,8 @@ test of ``test_top`` with ``TOL_LONG=1``, ``make model`` and ``make synth``.
 ``make pnr`` runs the stock OpenROAD flow on ASAP7 once for every unit in
 ``PNR_UNITS``, each in ``build/pnr/<unit>``, from ``syn/pnr/config.mk`` and
 the constraints of ``syn/tol_top.sdc`` (2,604 ps, separate minimum and
-maximum delays on every port, no timing exceptions). The unit is chosen by
+maximum delays on every port taken from the clock at a flop of the design,
+section 9.1.1, no timing exceptions). The unit is chosen by
 ``TOL_UNIT`` in the config. Synthesis uses the slang frontend with
 ``-noabc`` and the ABC area script, and every step is timed at the WC and BC
 corners. The RAM macros named in ``rtl/`` are given to the flow as LEF and
@@ -803,30 +804,32 @@ at the flow's buffer limit (``RSZ-0060``) with 2,626 buffers inserted and
 -86.9 ps of hold slack left, so the flow ends before routing. A second run
 with the core sized for 55 % did not help (756 endpoints below zero, 2,567
 buffers, the same stop), so the setting was not kept. The cause is given in
-the next section. The other units, and ``tol_top`` as a whole, have no layout.
+section 9.1.1. The other units, and ``tol_top`` as a whole, have no layout.
 
-9.1.1 Hold repair of registered ports
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+9.1.1 Port delays and the clock tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The port delays of the SDC are taken from the ideal clock edge, while the
-unit's own flops see the propagated clock after the insertion delay of its
-tree. An input that goes straight to a flop therefore misses hold by about
-that delay, and the flow repairs it with delay buffers on the port. In
-``tol_ingest`` the insertion delay is 288 ps at WC and 195 ps at BC, its
-worst hold slack after clock tree synthesis is -242 ps at WC, and 599
-endpoints are below zero. The same repair inserted 973 buffers in
-``tol_iterctl`` and 1,010 in ``tol_decimate``, which pass with them. In
-``tol_top`` the flops that drive and receive these ports hang on the same
-balanced tree, so the buffers would not be needed there.
+Every port delay of the SDC is taken from the clock pin of one flop of the
+design being timed (``-reference_pin`` of ``set_input_delay`` and
+``set_output_delay``), the standard-cell flop that comes first by instance
+name. Before clock tree synthesis that pin sees the ideal edge, so
+``make synth`` and the early layout steps time the ports exactly as with the
+edge itself. After clock tree synthesis the port delays move with the
+insertion delay at that pin, as they would in ``tol_top``, where the flops
+that drive and receive a unit's ports hang on the same balanced tree. A
+design without a standard-cell flop keeps the clock edge, and macros are
+never the reference because they are placed apart from the logic.
 
-A port delay taken from the clock at one of the unit's flops
-(``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``) follows
-the tree at each corner. Applied to the placed ``tol_ingest`` before clock
-tree synthesis, it left 174 endpoints below zero, which the flow repaired with
-203 buffers. A whole run of ``tol_ingest`` with it passed global routing with
-no setup or hold violation, and had 2,699 violations left after the first pass
-of detailed routing when the work stopped. The SDC does not use it yet,
-because every unit would have to be laid out again with it.
+With the port delays taken from the ideal edge, every input that goes
+straight to a flop missed hold by the insertion delay after clock tree
+synthesis, and the flow padded it with delay buffers (973 in
+``tol_iterctl``, 1,010 in ``tol_decimate``). In ``tol_ingest`` the insertion
+delay was 288 ps at WC and 195 ps at BC, 599 endpoints were below zero, and
+the hold repair stopped at the flow's buffer limit. The skew between the
+reference flop and the other flops of the tree is what remains for the
+hold repair at the ports. The layouts of ``tol_crc32``, ``tol_iterctl``,
+``tol_decimate`` and ``tol_csr`` in the table above were run with the port
+delays taken from the ideal edge.
 
 9.2 Gate level
 --------------

@@ -222,7 +222,7 @@ CI runs both and reports them.
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` pass. `tol_ingest` stops after clock tree synthesis, because its hold repair reaches the flow's buffer limit (section 9.1 of `doc/verification.rst`). The other units were not run. |
-| Hold buffers on registered ports | The SDC takes port delays from the ideal clock edge, so every port that meets a flop directly misses hold by the insertion delay of the unit's clock tree after clock tree synthesis. The flow pads these ports with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate`), which the assembled `tol_top` would not need. Port delays taken from the clock at a flop of the unit (`-reference_pin`) remove most of them but are not yet in the SDC. |
+| Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | CI time | CI took 65 minutes (above) against about 30, with the suite run on coverage builds. The testbench builds compile through ccache, which cut a mutant's `tb_engine` build from 557 s to 83 s, but the suite's coverage builds are compiled cold once in every CI run. |
 | `CFG_INGEST.CONFIRM` of 0 | The specification defines CONFIRM from 1 to 15. The design takes 0 as 1 and the model as 0, and no test writes 0. |
