@@ -20,7 +20,11 @@ module tol_ram_1r1w #(
   // Macro choice
   // ===========================================================================
   // Arrays above FLOP_BITS_MAX use the platform's register-file macros. The
-  // macro that needs the fewest tiles is taken, then the least total area.
+  // macro of least total footprint is taken, each tile counted with the 2 um
+  // placement halo of the layout, then the one of fewest tiles. A choice by
+  // tile count first left shallow arrays (tol_cnp results, tol_graph column
+  // map) on under half of their macro bits. The halo keeps a much larger
+  // number of small tiles from winning by a fraction of a square micrometre.
   localparam int unsigned FLOP_BITS_MAX = 4096;
   localparam bit USE_MACRO = DEPTH * WIDTH > FLOP_BITS_MAX;
 
@@ -45,12 +49,12 @@ module tol_ram_1r1w #(
     endcase
   endfunction
 
-  // Liberty area in thousandths of a square micrometre
+  // LEF outline grown by the halo, in thousandths of a square micrometre
   function automatic int unsigned macro_area(int unsigned kind);
     case (kind)
-      MACRO_128X64: return 275188;
-      MACRO_64X64:  return 229324;
-      default:      return 82413;
+      MACRO_128X64: return 464736;
+      MACRO_64X64:  return 395520;
+      default:      return 209664;
     endcase
   endfunction
 
@@ -63,10 +67,14 @@ module tol_ram_1r1w #(
   endfunction
 
   function automatic bit better_macro(int unsigned kind, int unsigned best);
-    if (tiles(kind) != tiles(best)) begin
-      return tiles(kind) < tiles(best);
+    logic [63:0] kind_area;
+    logic [63:0] best_area;
+    kind_area = 64'(tiles(kind)) * 64'(macro_area(kind));
+    best_area = 64'(tiles(best)) * 64'(macro_area(best));
+    if (kind_area != best_area) begin
+      return kind_area < best_area;
     end
-    return 64'(tiles(kind)) * 64'(macro_area(kind)) < 64'(tiles(best)) * 64'(macro_area(best));
+    return tiles(kind) < tiles(best);
   endfunction
 
   function automatic int unsigned best_macro();

@@ -17,7 +17,8 @@ module tb_ram;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // one-read one-write: flops, 2 columns, 3 rows, 5 columns, 32x46 tiles
+  // one-read one-write: flops, 64x64 columns, 128x64 rows, 32x46 columns,
+  // small 32x46 tiles
   tb_ram_1r1w_check #(
       .DEPTH (8),
       .WIDTH (16),
