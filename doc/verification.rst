@@ -922,8 +922,8 @@ among its instances. The two engines differ in ``TYPE``, so ``tol_bp_engine``,
 module name (``tol_graph_TYPE1``). After synthesis every black-box instance
 is matched to its copy, and the flow fails if an instance carries any
 parameter, derived ones included, that differs from that copy. The instance
-is then renamed to its copy and its parameters are dropped, so the stitched
-netlist defines every module exactly once.
+is then renamed to its copy and its parameters are dropped, so every
+module is defined exactly once.
 
 Synthesis uses the platform's ABC area script and maps adders without
 full-adder extraction, as the layout flow does. RAM arrays above 4,096 bits
@@ -943,8 +943,7 @@ capacitance) and ``repair_timing -hold``. Without ``-pre_placement``,
 ``repair_design`` only resizes gates on an unplaced netlist and inserts no
 buffer, which left one gate of ``tol_commit`` on 288 macro address pins. The
 units below are linked through generated LEF and Liberty views that hold only
-their pins, each input with the capacitance of its port buffer. The repaired netlists of all units are
-stitched into ``tol_top`` and timed as one design.
+their pins, each input with the capacitance of its port buffer.
 
 No wire is modelled at this stage. Every net has pin capacitance only, so
 the slacks are those of an ideal layout with ideal clocks, and the layout flow
@@ -953,7 +952,39 @@ timed alone, with the SDC's port budgets at its own ports, by OpenROAD before
 repair and by OpenSTA after it. ``build/synth/summary.txt`` gives both
 results per unit and the worst paths.
 
-10.3 Pass criteria
+10.3 Timing over unit models
+----------------------------
+
+The whole design is timed bottom-up on timing models rather than on one
+stitched netlist, which took 8.2 GB in OpenSTA for one engine alone. Each
+repaired unit is read by OpenSTA with the cell and macro libraries of both
+corners and the models of the units below it, and ``write_timing_model``
+gives its model at SS and at FF (``syn/model.tcl``). A model holds a setup
+and a hold check on the clock pin for every input that reaches a flop or a
+macro, a clock-to-output arc over the output load for every output driven by
+one, and a combinational arc for every input-to-output path. Macros count as
+registers, with the checks and clock-to-output arcs of their Liberty views.
+The model is written with the SDC read under ``tol_model_ports``, which gives
+the inputs a 10 ps edge instead of the driving cell, because the parent
+times the driver into the model's pins on its own net. The clock is ideal in
+the model, as in the rest of ``make synth``.
+
+Every unit with units below it (``tol_cnp``, ``tol_msgmem_bank``,
+``tol_msgmem``, ``tol_bp_engine``, ``tol_top``) is then timed over their
+models at SS for setup and FF for hold (``sta_models``). A path between two
+units is timed at the level of their nearest common parent, where both are
+models and the path runs through the parent's own netlist. In ``tol_top``
+these are the paths between the top-level units and through the top's own
+logic. The port-to-port arcs of every model are listed in the summary by
+bus, with the units that each was traced through, and the ones that pass
+two units or more are listed apart.
+
+The summary also lists every RAM wrapper instance of each unit with the bits
+of its array beside the bits of the macros under it, read from the
+elaborated instance parameters and the macro instances of the repaired
+netlist, and names the arrays that use less than half of their macro bits.
+
+10.4 Pass criteria
 ------------------
 
 ``make synth`` fails on any of the following, after it has written the
@@ -965,4 +996,7 @@ table:
 3. an array above 4,096 bits left as a memory,
 4. a combinational loop,
 5. negative setup slack at the slow corner or negative hold slack at the fast
-   corner after repair, in any unit or in the stitched ``tol_top``.
+   corner after repair, in any unit timed alone or over the models of the
+   units below it,
+6. a missing model or model report of any unit, or a macro outside a RAM
+   wrapper.

@@ -2,8 +2,9 @@
 # sta.tcl : OpenSTA setup and hold at the slow and fast corners
 # =============================================================================
 # Environment: STA_TOP, STA_NETLISTS, STA_SDC, STA_SLOW_LIBS, STA_FAST_LIBS,
-# STA_MACRO_LIBS, STA_ABSTRACTS (Liberty views of units left as black boxes)
-# and STA_OUT.
+# STA_MACRO_LIBS, STA_ABSTRACTS (Liberty views of units left as black boxes),
+# STA_MODELS (timing model stems of units below, each with a _slow.lib and a
+# _fast.lib) and STA_OUT.
 
 set out $::env(STA_OUT)
 
@@ -33,6 +34,12 @@ foreach lib $::env(STA_MACRO_LIBS) {
 foreach lib $::env(STA_ABSTRACTS) {
   read_liberty -corner slow $lib
   read_liberty -corner fast $lib
+}
+
+# A unit timed with the units below it sees them through their models
+foreach stem $::env(STA_MODELS) {
+  read_liberty -corner slow ${stem}_slow.lib
+  read_liberty -corner fast ${stem}_fast.lib
 }
 
 # every instance must resolve to a cell or a module

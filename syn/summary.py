@@ -2,13 +2,13 @@
 # =============================================================================
 # summary.py : synthesis, repair and timing results table
 # =============================================================================
-"""Collect the reports of every unit and of the stitched tol_top in one table.
+"""Collect the reports of every unit and of its timing over unit models.
 
 Usage: summary.py OUTDIR. Reads OUTDIR/variants.txt and writes
 OUTDIR/summary.txt. Exits non-zero when a report or a report section is
-missing or cannot be read, when a repaired setup or hold slack is negative,
-or when an array still inferred as a memory is larger than the flow's
-memory limit.
+missing or cannot be read, when a repaired setup or hold slack is negative
+alone or over the models of the units below, or when an array still
+inferred as a memory is larger than the flow's memory limit.
 """
 
 import re
@@ -192,6 +192,156 @@ def describe(path):
 
 
 
+# =============================================================================
+# Arrays and the macros they map to
+# =============================================================================
+def macro_instances(path):
+    """Macro instances of a netlist as (instance name, macro, bits)."""
+    found = []
+    for line in read(path).splitlines():
+        match = INSTANCE_LINE.match(line)
+        if not match:
+            continue
+        macro = MACRO_NAME.match(match.group(1).lstrip("\\"))
+        if macro:
+            found.append((match.group(2).lstrip("\\"), match.group(1).lstrip("\\"),
+                          int(macro.group(1)) * int(macro.group(2))))
+    return found
+
+
+def array_figures(folder, name):
+    """Each RAM wrapper instance with its bits and the macros under it."""
+    arrays = []
+    ended = False
+    for line in read(folder / "arrays.txt").splitlines():
+        fields = line.split()
+        if ended:
+            raise ReportError(f"{name}: line after end in arrays.txt: {line!r}")
+        if fields == ["end"]:
+            ended = True
+        elif len(fields) == 5 and fields[0] == "array" and fields[3].isdigit() \
+                and fields[4].isdigit():
+            arrays.append({"path": fields[1], "wrapper": fields[2], "depth": int(fields[3]),
+                           "width": int(fields[4]), "macros": {}, "macro_bits": 0})
+        else:
+            raise ReportError(f"{name}: unparsed line in arrays.txt: {line!r}")
+    if not ended:
+        raise ReportError(f"{name}: arrays.txt has no end line")
+    claimed = 0
+    macros = macro_instances(folder / "repaired.v")
+    for array in arrays:
+        prefix = array["path"] + ".g_macro."
+        for instance, macro, bits in macros:
+            if instance.startswith(prefix):
+                array["macros"][macro] = array["macros"].get(macro, 0) + 1
+                array["macro_bits"] += bits
+                claimed += 1
+    if claimed != len(macros):
+        raise ReportError(f"{name}: {len(macros) - claimed} macros outside a RAM wrapper")
+    return arrays
+
+
+def array_lines(name, arrays):
+    """Arrays of one unit grouped by shape, and the ones on under half their bits."""
+    groups = {}
+    for array in arrays:
+        if not array["macros"]:
+            continue
+        key = (array["wrapper"], array["depth"], array["width"],
+               tuple(sorted(array["macros"].items())), array["macro_bits"])
+        groups.setdefault(key, []).append(array["path"])
+    lines = []
+    sparse = []
+    for (wrapper, depth, width, macros, macro_bits), paths in sorted(groups.items()):
+        bits = depth * width
+        tiles = " ".join(f"{macro} x{count}" for macro, count in macros)
+        text = (f"{name}: {paths[0]}" + (f" and {len(paths) - 1} more" if len(paths) > 1 else "")
+                + f", {wrapper} {depth} x {width}, {bits} bits on {tiles}, {macro_bits} bits, "
+                f"{100.0 * bits / macro_bits:.0f} %")
+        lines.append(text)
+        if 2 * bits < macro_bits:
+            sparse.append(text)
+    return lines, sparse
+
+
+# =============================================================================
+# Port-to-port paths of the timing models
+# =============================================================================
+LIB_PIN = re.compile(r'^\s*pin\("([^"]+)"\)\s*\{')
+LIB_RELATED = re.compile(r'^\s*related_pin\s*:\s*"([^"]+)";')
+LIB_TYPE = re.compile(r'^\s*timing_type\s*:\s*(\w+);')
+
+
+def bus_of(bit):
+    return re.sub(r"\[\d+\]$", "", bit)
+
+
+def model_arcs(path):
+    """Combinational arcs of a timing model, as (input bit, output bit)."""
+    arcs = set()
+    pin = None
+    related = None
+    for line in read(path).splitlines():
+        match = LIB_PIN.match(line)
+        if match:
+            pin = match.group(1)
+            continue
+        match = LIB_RELATED.match(line)
+        if match:
+            related = match.group(1)
+            continue
+        match = LIB_TYPE.match(line)
+        if match:
+            if match.group(1) == "combinational":
+                if pin is None or related is None:
+                    raise ReportError(f"{path.name}: combinational arc without pins")
+                arcs.add((related, pin))
+            related = None
+    if "cell (" not in read(path):
+        raise ReportError(f"{path.name}: no cell")
+    return arcs
+
+
+def model_paths(folder, name):
+    """Port-to-port paths by bus, with the units they were traced through and
+    the most unit instances that one traced path passes."""
+    arcs = model_arcs(folder / f"{name}_slow.lib")
+    if model_arcs(folder / f"{name}_fast.lib") != arcs:
+        raise ReportError(f"{name}: slow and fast models differ in their port-to-port arcs")
+    traced = {}
+    ended = False
+    for line in read(folder / "through.txt").splitlines():
+        fields = line.split()
+        if ended:
+            raise ReportError(f"{name}: line after end in through.txt: {line!r}")
+        if fields == ["end"]:
+            ended = True
+        elif len(fields) >= 3 and fields[0] == "path":
+            units, most = traced.get((fields[1], fields[2]), (set(), 0))
+            traced[(fields[1], fields[2])] = (units | set(fields[3:]), max(most, len(fields) - 3))
+        else:
+            raise ReportError(f"{name}: unparsed line in through.txt: {line!r}")
+    if not ended:
+        raise ReportError(f"{name}: through.txt has no end line")
+    buses = {}
+    for start, end in sorted(arcs):
+        entry = buses.setdefault((bus_of(start), bus_of(end)),
+                                 {"bits": 0, "units": set(), "most": 0, "untraced": 0})
+        entry["bits"] += 1
+        if (start, end) in traced:
+            units, most = traced[(start, end)]
+            entry["units"].update(units)
+            entry["most"] = max(entry["most"], most)
+        else:
+            entry["untraced"] += 1
+    return buses
+
+
+def unit_names(units):
+    """Names of the units passed, one entry per unit however many instances."""
+    return sorted({unit.rsplit(":", 1)[1] for unit in units})
+
+
 def read_variants(out):
     variants = {}
     for line in read(out / "variants.txt").splitlines():
@@ -230,23 +380,42 @@ def unit_result(out, name, variants):
     cells, flops, macros = type_figures(types, units)
     children = {child: count for child, count in types.items() if child in units}
     arrays, large = parse_memories(read(folder / "memories.txt"))
-    repaired = timing(folder / "sta_repaired")
-    repair = repair_figures(folder)
-    synthesized = {"summary": repair["before"],
-                   "setup": parse_paths(read(folder / "setup_slow_before.rpt"),
-                                        f"{name}/setup_slow_before.rpt"),
-                   "seconds": 0.0, "peak": 0.0}
+    # Glue without a register (tol_bp_engine) has no path of its own and is
+    # judged over the models of its units alone.
+    def untimed(error):
+        return children and ("no timed path" in str(error) or "no paths found" in str(error))
+
+    try:
+        repaired = timing(folder / "sta_repaired")
+    except ReportError as error:
+        if not untimed(error):
+            raise
+        repaired = None
+    try:
+        repair = repair_figures(folder)
+        synthesized = {"summary": repair["before"],
+                       "setup": parse_paths(read(folder / "setup_slow_before.rpt"),
+                                            f"{name}/setup_slow_before.rpt")}
+    except ReportError as error:
+        if not untimed(error):
+            raise
+        repair = synthesized = None
     seconds = 0.0
     peak = 0.0
     for step in ("yosys", "repair"):
         step_seconds, step_peak = parse_time(read(folder / f"{step}.time"), f"{name}/{step}.time")
         seconds += step_seconds
         peak = max(peak, step_peak)
+    models = timing(folder / "sta_models") if children else None
+    combinational = model_paths(folder / "model", name)
+    memories = array_figures(folder, name)
+    timed = [result for result in (repaired, models) if result]
     return {"cells": cells, "flops": flops, "macros": macros, "children": children,
-            "arrays": arrays, "large": large, "repaired": repaired,
+            "arrays": arrays, "large": large, "repaired": repaired, "models": models,
+            "combinational": combinational, "memories": memories,
             "synthesized": synthesized, "repair": repair,
-            "seconds": seconds + repaired["seconds"] + synthesized["seconds"],
-            "peak": max(peak, repaired["peak"], synthesized["peak"])}
+            "seconds": seconds + sum(result["seconds"] for result in timed),
+            "peak": max([peak] + [result["peak"] for result in timed])}
 
 
 def totals(name, results, variants):
@@ -309,40 +478,73 @@ def main():
             table.append(row(name, variant["instances"], *["-"] * 10, "no result"))
             continue
         results[name] = result
-        repaired = result["repaired"]["summary"]
-        synthesized = result["synthesized"]["summary"]
+        synthesized = result["synthesized"]["summary"] if result["synthesized"] else None
         problems = []
-        if repaired["setup_wns_slow"] < 0:
-            problems.append("setup")
-        if repaired["hold_wns_fast"] < 0:
-            problems.append("hold")
+        if result["repaired"]:
+            repaired = result["repaired"]["summary"]
+            if repaired["setup_wns_slow"] < 0:
+                problems.append("setup")
+            if repaired["hold_wns_fast"] < 0:
+                problems.append("hold")
+            if result["repaired"]["loops"]:
+                problems.append("loop")
+            setup_text = number(repaired["setup_wns_slow"])
+            hold_text = number(repaired["hold_wns_fast"])
+        else:
+            setup_text = hold_text = "no path"
         if result["large"]:
             problems.append("memory")
-        if result["repaired"]["loops"]:
-            problems.append("loop")
+        models = result["models"]
+        if models:
+            if models["summary"]["setup_wns_slow"] < 0:
+                problems.append("setup over units")
+            if models["summary"]["hold_wns_fast"] < 0:
+                problems.append("hold over units")
+            if models["loops"]:
+                problems.append("loop over units")
         failures += [f"{name}: {problem}" for problem in problems]
         table.append(row(name, variant["instances"], result["cells"], result["flops"],
-                         *macro_figures(result["macros"]), number(repaired["setup_wns_slow"]),
-                         number(repaired["hold_wns_fast"]),
-                         number(synthesized["setup_wns_slow"]),
-                         number(synthesized["hold_wns_fast"]), f"{result['seconds']:.0f}",
+                         *macro_figures(result["macros"]), setup_text, hold_text,
+                         number(synthesized["setup_wns_slow"]) if synthesized else "no path",
+                         number(synthesized["hold_wns_fast"]) if synthesized else "no path",
+                         f"{result['seconds']:.0f}",
                          f"{result['peak']:.2f}",
-                         "FAIL " + " ".join(problems) if problems else "pass"))
+                         "FAIL " + ", ".join(problems) if problems else "pass"))
+        if models:
+            label = "tol_top, all units" if name == "tol_top" else "  over its units"
+            cells, flops, macros = ("-", "-", {})
+            if name == "tol_top":
+                try:
+                    cells, flops, macros = totals(name, results, variants)
+                except ReportError as error:
+                    failures.append(f"tol_top, all units: {error}")
+            table.append(row(label, 1 if name == "tol_top" else variant["instances"], cells,
+                             flops, *(macro_figures(macros) if macros else ("-", "-")),
+                             number(models["summary"]["setup_wns_slow"]),
+                             number(models["summary"]["hold_wns_fast"]), "-", "-",
+                             f"{models['seconds']:.0f}", f"{models['peak']:.2f}",
+                             "FAIL" if any("over units" in problem for problem in problems)
+                             else "pass"))
 
-        before = result["repair"]["before"]
-        after = result["repair"]["after"]
         details.append(name)
-        details.append(f"  repair: {after['instances'] - before['instances']:.0f} cells added, "
-                       f"setup slow {before['setup_wns_slow']:.1f} -> "
-                       f"{after['setup_wns_slow']:.1f} ps, hold fast "
-                       f"{before['hold_wns_fast']:.1f} -> {after['hold_wns_fast']:.1f} ps")
-        details.append(f"  repaired: setup TNS slow {repaired['setup_tns_slow']:.1f} ps, "
-                       f"hold TNS fast {repaired['hold_tns_fast']:.1f} ps, "
-                       f"{result['repaired']['unconstrained']} unconstrained endpoints")
-        details.append(f"  unrepaired: setup slow {synthesized['setup_wns_slow']:.1f} ps "
-                       f"(TNS {synthesized['setup_tns_slow']:.1f}), hold fast "
-                       f"{synthesized['hold_wns_fast']:.1f} ps "
-                       f"(TNS {synthesized['hold_tns_fast']:.1f})")
+        if result["repair"]:
+            before = result["repair"]["before"]
+            after = result["repair"]["after"]
+            details.append(f"  repair: {after['instances'] - before['instances']:.0f} cells "
+                           f"added, setup slow {before['setup_wns_slow']:.1f} -> "
+                           f"{after['setup_wns_slow']:.1f} ps, hold fast "
+                           f"{before['hold_wns_fast']:.1f} -> {after['hold_wns_fast']:.1f} ps")
+        if result["repaired"]:
+            details.append(f"  repaired: setup TNS slow {repaired['setup_tns_slow']:.1f} ps, "
+                           f"hold TNS fast {repaired['hold_tns_fast']:.1f} ps, "
+                           f"{result['repaired']['unconstrained']} unconstrained endpoints")
+        else:
+            details.append("  own logic has no timed path before or after repair")
+        if synthesized:
+            details.append(f"  unrepaired: setup slow {synthesized['setup_wns_slow']:.1f} ps "
+                           f"(TNS {synthesized['setup_tns_slow']:.1f}), hold fast "
+                           f"{synthesized['hold_wns_fast']:.1f} ps "
+                           f"(TNS {synthesized['hold_tns_fast']:.1f})")
         for child, count in sorted(result["children"].items()):
             details.append(f"  unit below: {child} x{count}")
         for macro, (count, bits) in sorted(result["macros"].items()):
@@ -350,53 +552,68 @@ def main():
         details.append(f"  arrays inferred as memories: {result['arrays']}")
         for array in result["large"]:
             details.append(f"  array over {MEMORY_MAX_BITS} bits left as a memory: {array}")
-        setup = sorted(result["repaired"]["setup"], key=lambda path: path["slack"])
-        hold = sorted(result["repaired"]["hold"], key=lambda path: path["slack"])
-        unrepaired = sorted(result["synthesized"]["setup"], key=lambda path: path["slack"])
-        details += path_lines("worst setup paths, slow corner, repaired", setup)
-        details += path_lines("worst hold paths, fast corner, repaired", hold)
-        details += path_lines("worst setup paths, slow corner, unrepaired", unrepaired)
+        if result["repaired"]:
+            setup = sorted(result["repaired"]["setup"], key=lambda path: path["slack"])
+            hold = sorted(result["repaired"]["hold"], key=lambda path: path["slack"])
+            details += path_lines("worst setup paths, slow corner, repaired", setup)
+            details += path_lines("worst hold paths, fast corner, repaired", hold)
+        if synthesized:
+            unrepaired = sorted(result["synthesized"]["setup"], key=lambda path: path["slack"])
+            details += path_lines("worst setup paths, slow corner, unrepaired", unrepaired)
+        if models:
+            summary = models["summary"]
+            details.append(f"  over unit models: setup slow {summary['setup_wns_slow']:.1f} ps "
+                           f"(TNS {summary['setup_tns_slow']:.1f}), hold fast "
+                           f"{summary['hold_wns_fast']:.1f} ps (TNS "
+                           f"{summary['hold_tns_fast']:.1f}), {models['unconstrained']} "
+                           f"unconstrained endpoints")
+            details += path_lines("worst setup paths between units, slow corner",
+                                  sorted(models["setup"], key=lambda path: path["slack"]))
+            details += path_lines("worst hold paths between units, fast corner",
+                                  sorted(models["hold"], key=lambda path: path["slack"]))
         details.append("")
 
-    # tol_top with every unit below it
-    try:
-        if "tol_top" not in results:
-            raise ReportError("tol_top has no unit result")
-        cells, flops, macros = totals("tol_top", results, variants)
-        whole = timing(out / "tol_top" / "sta_stitched")
-        summary = whole["summary"]
-        problems = []
-        if summary["setup_wns_slow"] < 0:
-            problems.append("setup")
-        if summary["hold_wns_fast"] < 0:
-            problems.append("hold")
-        if whole["loops"]:
-            problems.append("loop")
-        failures += [f"tol_top, all units: {problem}" for problem in problems]
-        table.append(row("tol_top, all units", 1, cells, flops, *macro_figures(macros),
-                         number(summary["setup_wns_slow"]), number(summary["hold_wns_fast"]),
-                         "-", "-", f"{whole['seconds']:.0f}", f"{whole['peak']:.2f}",
-                         "FAIL " + " ".join(problems) if problems else "pass"))
-        details.append("tol_top, all units")
-        details.append(f"  setup TNS slow {summary['setup_tns_slow']:.1f} ps, hold TNS fast "
-                       f"{summary['hold_tns_fast']:.1f} ps, {whole['unconstrained']} "
-                       f"unconstrained endpoints")
-        for macro, (count, bits) in sorted(macros.items()):
-            details.append(f"  macro {macro}: {count}, {bits} bits")
-        details += path_lines("worst setup paths, slow corner",
-                              sorted(whole["setup"], key=lambda path: path["slack"]))
-        details += path_lines("worst hold paths, fast corner",
-                              sorted(whole["hold"], key=lambda path: path["slack"]))
-        details.append("")
-    except (ReportError, ValueError) as error:
-        failures.append(f"tol_top, all units: {error}")
-        table.append(row("tol_top, all units", 1, *["-"] * 10, "no result"))
+    if "tol_top" in results and not results["tol_top"]["models"]:
+        failures.append("tol_top, all units: no timing over the unit models")
+
+    # arrays against the bits of their macros
+    details.append("Arrays on macros, bits used against macro bits")
+    sparse = []
+    for name, result in results.items():
+        lines, below = array_lines(name, result["memories"])
+        details += [f"  {line}" for line in lines]
+        sparse += below
+    details.append("Arrays on under half of their macro bits")
+    details += [f"  {text}" for text in sparse] or ["  none"]
+    details.append("")
+
+    # port-to-port combinational paths of every unit
+    details.append("Combinational paths from an input port to an output port")
+    multiple = []
+    for name, result in results.items():
+        buses = result["combinational"]
+        if not buses:
+            details.append(f"  {name}: none")
+            continue
+        for (start, end), entry in sorted(buses.items()):
+            units = unit_names(entry["units"])
+            text = (f"  {name}: {start} -> {end}, {entry['bits']} bit pairs"
+                    + (f", through {' and '.join(units)}" if units else "")
+                    + (f", {entry['untraced']} pairs not traced" if entry["untraced"] else ""))
+            details.append(text)
+            if entry["most"] >= 2:
+                multiple.append(text.strip())
+    details.append("Port-to-port paths through two units or more")
+    details += [f"  {text}" for text in multiple] or ["  none"]
+    details.append("")
 
     notes = ("Each unit is synthesized once for each parameter set of its instances (inst),\n"
              "with the units below it as black boxes, and repaired and timed alone. Its\n"
              "cells, flops and macros are its own. setup/hold slow/fast are after the\n"
-             "repair step, setup/hold syn before it. The last row is the stitched netlist\n"
-             "of every repaired unit, timed as one design; its cells include every unit.\n\n")
+             "repair step, setup/hold syn before it. A unit with units below it is timed\n"
+             "again over their timing models (over its units), which times every path\n"
+             "between them. tol_top, all units is that timing of tol_top, and its cells,\n"
+             "flops and macros include every unit.\n\n")
     text = "\n".join(table) + "\n\n" + notes + "\n".join(details)
     if failures:
         text += "\nFailures\n" + "\n".join(f"  {failure}" for failure in failures) + "\n"

@@ -2,7 +2,7 @@
 # =============================================================================
 # synth.py : bottom-up unit synthesis, repair and timing
 # =============================================================================
-"""Synthesize every unit once, stitch the netlists and time them.
+"""Synthesize every unit once, time it alone and over its units' models.
 
 Usage: synth.py OUTDIR [UNIT...]. With UNIT names only those units are
 synthesized again, and the netlists of the others are taken from OUTDIR.
@@ -53,6 +53,8 @@ UNITS = [
 ]
 CHILDREN = dict(UNITS)
 TOP = "tol_top"
+
+RAM_WRAPPERS = ("tol_ram_1r1w", "tol_ram_1p")
 
 MACROS = ["fakeregfile_128x64", "fakeregfile_64x64", "fakeregfile_32x46",
           "fakeram7_256x256", "fakeram7_64x256", "fakeram7_128x64", "fakeram7_256x32"]
@@ -303,6 +305,35 @@ def synthesize(flow, sources, name, record):
     log(f"{name}: yosys {time.time() - started:.0f} s")
 
 
+def array_shapes(flow, sources, name, record):
+    """arrays.txt: every RAM wrapper instance of the unit with its shape."""
+    folder = flow.out / name
+    folder.mkdir(parents=True, exist_ok=True)
+    module = record["module"]
+    args = " ".join(flow.blackbox_args(list(CHILDREN[module]) + list(RAM_WRAPPERS))
+                    + [f"-G {key}={value}" for key, value in record["overrides"].items()])
+    script = folder / "arrays.ys"
+    script.write_text(
+        "".join(f"read_liberty -lib {lib}\n" for lib in flow.macro_libs)
+        + "read_slang -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions "
+        + f"--unroll-limit=200000 --top {module} {args} -f {sources}\n"
+        + f"hierarchy -top {module}\n"
+        + f"write_verilog -noattr {folder / 'arrays.v'}\n")
+    flow.run(["yosys", "-q", "-s", str(script)], folder, "arrays")
+    modules = netlist.read_modules((folder / "arrays.v").read_text())
+    lines = []
+    for instance in netlist.instances(modules, set(RAM_WRAPPERS)):
+        # keep-hierarchy names each module copy after its instance path
+        parent = instance["parent"].split("$", 1)[1] if "$" in instance["parent"] else ""
+        scope = parent.split(".", 1)[1] + "." if "." in parent else ""
+        params = {key: netlist.value_of(value) for key, value in instance["params"].items()}
+        if "DEPTH" not in params or "WIDTH" not in params:
+            raise FlowError(f"{name}: {scope}{instance['path']} has no DEPTH or WIDTH")
+        lines.append(f"array {scope}{instance['path']} {instance['module']} "
+                     f"{params['DEPTH']} {params['WIDTH']}\n")
+    (folder / "arrays.txt").write_text("".join(sorted(lines)) + "end\n")
+
+
 def link(flow, variants, name):
     """linked.v: the unit's netlist with its black boxes named after their copies."""
     folder = flow.out / name
@@ -352,11 +383,12 @@ def repair(flow, name, children):
     log(f"{name}: repair {time.time() - started:.0f} s")
 
 
-def sta(flow, folder, top, netlists, label, abstracts):
+def sta(flow, folder, top, netlists, label, abstracts, models=()):
     folder.mkdir(parents=True, exist_ok=True)
     env = {"STA_TOP": top, "STA_NETLISTS": " ".join(map(str, netlists)),
            "STA_SDC": str(SYN_DIR / "tol_top.sdc"), "STA_OUT": str(folder),
            "STA_ABSTRACTS": " ".join(map(str, abstracts)),
+           "STA_MODELS": " ".join(map(str, models)),
            "STA_SLOW_LIBS": " ".join(map(str, flow.slow_libs)),
            "STA_FAST_LIBS": " ".join(map(str, flow.fast_libs)),
            "STA_MACRO_LIBS": " ".join(map(str, flow.macro_libs))}
@@ -366,6 +398,35 @@ def sta(flow, folder, top, netlists, label, abstracts):
     if "sta done" not in (folder / "sta.log").read_text():
         raise FlowError(f"sta did not finish in {folder}")
     log(f"{label}: sta {time.time() - started:.0f} s")
+
+
+def model_stem(flow, name):
+    return flow.out / name / "model" / name
+
+
+def model(flow, name, children):
+    """The unit's timing models at both corners, over the models of its children."""
+    folder = flow.out / name / "model"
+    folder.mkdir(parents=True, exist_ok=True)
+    stems = [model_stem(flow, child) for child in children]
+    env = {"MODEL_TOP": name, "MODEL_NETLIST": str(flow.out / name / "repaired.v"),
+           "MODEL_SDC": str(SYN_DIR / "tol_top.sdc"), "MODEL_OUT": str(folder),
+           "MODEL_CHILDREN": " ".join(map(str, stems)),
+           "MODEL_SLOW_LIBS": " ".join(map(str, flow.slow_libs)),
+           "MODEL_FAST_LIBS": " ".join(map(str, flow.fast_libs)),
+           "MODEL_MACRO_LIBS": " ".join(map(str, flow.macro_libs))}
+    started = time.time()
+    flow.run(["sta", "-no_splash", "-no_init", "-exit", str(SYN_DIR / "model.tcl")],
+             folder, "model", env)
+    if "model done" not in (folder / "model.log").read_text():
+        raise FlowError(f"{name}: model step did not finish")
+    for corner in ("slow", "fast"):
+        if not (folder / f"{name}_{corner}.lib").is_file():
+            raise FlowError(f"{name}: no {corner} model")
+    log(f"{name}: model {time.time() - started:.0f} s")
+    if children:
+        sta(flow, flow.out / name / "sta_models", name, [flow.out / name / "repaired.v"],
+            f"{name} with unit models", [], stems)
 
 
 # =============================================================================
@@ -420,6 +481,10 @@ def main():
         failures.update(parallel(flow, lambda name: synthesize(flow, sources, name,
                                                                variants[name]), selected))
 
+    failures.update({name + " arrays": error for name, error in parallel(
+        flow, lambda name: array_shapes(flow, sources, name, variants[name]),
+        [name for name in variants if name not in failures]).items()})
+
     links = {}
     for name in variants:
         if name in failures:
@@ -462,19 +527,34 @@ def main():
              and (name in selected or not (flow.out / name / "repaired.v").is_file())]
     failures.update(parallel(flow, unit_steps, steps))
 
-    # tol_top with every unit's repaired netlist, each defined once
-    if all(name not in failures for name in variants):
-        try:
-            stitched = out / TOP / "stitched.v"
-            with open(stitched, "w") as handle:
-                for name in variants:
-                    handle.write((out / name / "repaired.v").read_text())
-            sta(flow, out / TOP / "sta_stitched", TOP, [stitched], "tol_top stitched", [])
-        except (FlowError, OSError) as error:
-            failures[TOP + " stitched"] = str(error)
-            log(f"tol_top stitched: FAILED: {error}")
-    else:
-        failures[TOP + " stitched"] = "not timed, a unit failed"
+    # Timing models bottom-up. A unit is modelled as soon as every unit below
+    # it has a model, and timed over those models, so every path between two
+    # units is timed at the level of their common parent.
+    modelled = set()
+    pending = {name for name in variants if name in links and name not in failures}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=flow.jobs) as pool:
+        running = {}
+        while pending or running:
+            for name in sorted(pending):
+                if all(child in modelled for child in links[name]):
+                    pending.discard(name)
+                    running[pool.submit(model, flow, name, sorted(links[name]))] = name
+            if not running:
+                break
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name = running.pop(future)
+                try:
+                    future.result()
+                    modelled.add(name)
+                except (FlowError, OSError) as error:
+                    failures[name + " model"] = str(error)
+                    log(f"{name} model: FAILED: {error}")
+    for name in sorted(pending):
+        failures.setdefault(name + " model", "not modelled, a unit below has no model")
+    if TOP not in modelled:
+        failures.setdefault(TOP + " model", "tol_top not timed over the unit models")
 
     for name, error in sorted(failures.items()):
         print(f"synth {name}: {error}", file=sys.stderr)
