@@ -726,54 +726,64 @@ run times are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 25 15 15 15 15 15
 
    * - Figure
      - ``tol_crc32``
      - ``tol_iterctl``
      - ``tol_decimate``
      - ``tol_csr``
+     - ``tol_ingest``
    * - Cells after synthesis
      - 1,649
      - 6,600
      - 12,126
      - 14,918
+     - 11,731
    * - Instances after layout (with buffers, tap and fill cells)
      - 4,577
      - 18,448
      - 31,256
      - 42,483
+     - 33,519
    * - Macros
      - 0
      - 0
      - 0
      - 0
+     - 8
    * - Design area, utilization
      - 248 um2, 42 %
      - 1,037 um2, 46 %
      - 1,526 um2, 45 %
      - 2,303 um2, 46 %
+     - 2,639 um2, 42 %
    * - Setup WNS and TNS at WC
      - +1,411.1 ps, 0
      - +257.0 ps, 0
      - +290.6 ps, 0
      - +479.0 ps, 0
+     - +677.8 ps, 0
    * - Hold WNS and TNS at WC
      - +50.1 ps, 0
      - +22.1 ps, 0
      - +16.6 ps, 0
      - +21.7 ps, 0
+     - +19.9 ps, 0
    * - Setup WNS and TNS at BC
      - +1,636.5 ps, 0
      - +691.0 ps, 0
      - +1,150.0 ps, 0
      - +766.3 ps, 0
+     - +998.8 ps, 0
    * - Hold WNS and TNS at BC
      - +41.4 ps, 0
      - +20.9 ps, 0
      - +16.3 ps, 0
      - +13.7 ps, 0
+     - +4.5 ps, 0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -783,28 +793,33 @@ run times are those of a loaded machine.
      - 0 of 8,041
      - 0 of 15,335
      - 0 of 18,071
+     - 0 of 13,050
    * - Run time of the flow steps
      - 12.0 min
      - 31.3 min
      - 42.5 min
      - 74.0 min
+     - 62.3 min
    * - Peak memory of a step
      - 1.62 GB
      - 2.94 GB
      - 4.09 GB
      - 5.63 GB
+     - 4.98 GB
    * - Check
      - pass
      - pass
      - pass
      - pass
+     - pass
 
-``tol_ingest`` does not pass. Its hold repair after clock tree synthesis stops
-at the flow's buffer limit (``RSZ-0060``) with 2,626 buffers inserted and
--86.9 ps of hold slack left, so the flow ends before routing. A second run
-with the core sized for 55 % did not help (756 endpoints below zero, 2,567
-buffers, the same stop), so the setting was not kept. The cause is given in
-section 9.1.1. The other units, and ``tol_top`` as a whole, have no layout.
+``tol_ingest`` passes with the port delays of section 9.1.1. Its clock tree
+synthesis found 190 endpoints below zero hold slack and inserted 389 hold
+buffers, and global routing inserted 37 more. With the port delays taken
+from the ideal edge, its hold repair had stopped at the flow's buffer limit
+(``RSZ-0060``) after 2,626 buffers, also with the core sized for 55 %. Its
+queue is tiled on eight ``fakeregfile_32x46`` macros. The other units, and
+``tol_top`` as a whole, have no layout.
 
 9.1.1 Port delays and the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

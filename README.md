@@ -27,7 +27,7 @@ software is `sw/tol_regs.h`.
 
 This is release 1.0 (the VERSION register reads 0x0001_0000). It is released
 with the misses of the known issues below, of which the largest are that the
-stitched full-size `tol_top` has not been timed and that only four units have
+stitched full-size `tol_top` has not been timed and that only five units have
 been laid out.
 
 
@@ -134,6 +134,7 @@ it and the make target that measured each.
 | Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 8,041 nets unrouted, 0 DRC, setup +257 ps WC and +691 ps BC, hold +22.1 ps WC and +20.9 ps BC, 1,037 um2 at 46 % | `pnr` |
 | Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 15,335 nets unrouted, 0 DRC, setup +291 ps WC and +1,150 ps BC, hold +16.6 ps WC and +16.3 ps BC, 1,526 um2 at 45 % | `pnr` |
 | Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 18,071 nets unrouted, 0 DRC, setup +479 ps WC and +766 ps BC, hold +21.7 ps WC and +13.7 ps BC, 2,303 um2 at 46 % | `pnr` |
+| Layout of `tol_ingest` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 13,050 nets unrouted, 0 DRC, setup +678 ps WC and +999 ps BC, hold +19.9 ps WC and +4.5 ps BC, 2,639 um2 at 42 %, 8 macros | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 325,977 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
 `.ci/run` on a clean clone of the design ran in 65 minutes, with
@@ -221,7 +222,7 @@ CI runs both and reports them.
 | Full-size timing of `tol_top` | `make synth` times every unit alone with no negative slack except that `tol_bp_engine`'s own glue has no register path, which the flow reports as a failure. The stitched `tol_top` was not timed, because one engine's joined netlist took 8.2 GB in OpenSTA and the whole design would need about 18 GB beside the other work of the machine. Timed by hand, each engine's netlist has one failing path of -186.1 ps, combinational from `i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`, against the SDC's port budgets. In `tol_top` both ends of that path are inside the block, so whether it fails there is not known. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` pass. `tol_ingest` stops after clock tree synthesis, because its hold repair reaches the flow's buffer limit (section 9.1 of `doc/verification.rst`). The other units were not run. |
+| Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr` and `tol_ingest` pass. The other units were not run. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | CI time | CI took 65 minutes (above) against about 30, with the suite run on coverage builds. The testbench builds compile through ccache, which cut a mutant's `tb_engine` build from 557 s to 83 s, but the suite's coverage builds are compiled cold once in every CI run. |
