@@ -709,7 +709,8 @@ test of ``test_top`` with ``TOL_LONG=1``, ``make model`` and ``make synth``.
 ``make pnr`` runs the stock OpenROAD flow on ASAP7 once for every unit in
 ``PNR_UNITS``, each in ``build/pnr/<unit>``, from ``syn/pnr/config.mk`` and
 the constraints of ``syn/tol_top.sdc`` (2,604 ps, separate minimum and
-maximum delays on every port, no timing exceptions). The unit is chosen by
+maximum delays on every port taken from the clock at a flop of the design,
+section 9.1.1, no timing exceptions). The unit is chosen by
 ``TOL_UNIT`` in the config. Synthesis uses the slang frontend with
 ``-noabc`` and the ABC area script, and every step is timed at the WC and BC
 corners. The RAM macros named in ``rtl/`` are given to the flow as LEF and
@@ -749,54 +750,64 @@ run times are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 25 15 15 15 15 15
 
    * - Figure
      - ``tol_crc32``
      - ``tol_iterctl``
      - ``tol_decimate``
      - ``tol_csr``
+     - ``tol_ingest``
    * - Cells after synthesis
      - 1,649
      - 6,600
      - 12,126
      - 14,918
+     - 11,731
    * - Instances after layout (with buffers, tap and fill cells)
      - 4,577
      - 18,448
      - 31,256
      - 42,483
+     - 33,519
    * - Macros
      - 0
      - 0
      - 0
      - 0
+     - 8
    * - Design area, utilization
      - 248 um2, 42 %
      - 1,037 um2, 46 %
      - 1,526 um2, 45 %
      - 2,303 um2, 46 %
+     - 2,639 um2, 42 %
    * - Setup WNS and TNS at WC
      - +1,411.1 ps, 0
      - +257.0 ps, 0
      - +290.6 ps, 0
      - +479.0 ps, 0
+     - +677.8 ps, 0
    * - Hold WNS and TNS at WC
      - +50.1 ps, 0
      - +22.1 ps, 0
      - +16.6 ps, 0
      - +21.7 ps, 0
+     - +19.9 ps, 0
    * - Setup WNS and TNS at BC
      - +1,636.5 ps, 0
      - +691.0 ps, 0
      - +1,150.0 ps, 0
      - +766.3 ps, 0
+     - +998.8 ps, 0
    * - Hold WNS and TNS at BC
      - +41.4 ps, 0
      - +20.9 ps, 0
      - +16.3 ps, 0
      - +13.7 ps, 0
+     - +4.5 ps, 0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -806,51 +817,58 @@ run times are those of a loaded machine.
      - 0 of 8,041
      - 0 of 15,335
      - 0 of 18,071
+     - 0 of 13,050
    * - Run time of the flow steps
      - 12.0 min
      - 31.3 min
      - 42.5 min
      - 74.0 min
+     - 62.3 min
    * - Peak memory of a step
      - 1.62 GB
      - 2.94 GB
      - 4.09 GB
      - 5.63 GB
+     - 4.98 GB
    * - Check
      - pass
      - pass
      - pass
      - pass
+     - pass
 
-``tol_ingest`` does not pass. Its hold repair after clock tree synthesis stops
-at the flow's buffer limit (``RSZ-0060``) with 2,626 buffers inserted and
--86.9 ps of hold slack left, so the flow ends before routing. A second run
-with the core sized for 55 % did not help (756 endpoints below zero, 2,567
-buffers, the same stop), so the setting was not kept. The cause is given in
-the next section. The other units, and ``tol_top`` as a whole, have no layout.
+``tol_ingest`` passes with the port delays of section 9.1.1. Its clock tree
+synthesis found 190 endpoints below zero hold slack and inserted 389 hold
+buffers, and global routing inserted 37 more. With the port delays taken
+from the ideal edge, its hold repair had stopped at the flow's buffer limit
+(``RSZ-0060``) after 2,626 buffers, also with the core sized for 55 %. Its
+queue is tiled on eight ``fakeregfile_32x46`` macros. The other units, and
+``tol_top`` as a whole, have no layout.
 
-9.1.1 Hold repair of registered ports
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+9.1.1 Port delays and the clock tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The port delays of the SDC are taken from the ideal clock edge, while the
-unit's own flops see the propagated clock after the insertion delay of its
-tree. An input that goes straight to a flop therefore misses hold by about
-that delay, and the flow repairs it with delay buffers on the port. In
-``tol_ingest`` the insertion delay is 288 ps at WC and 195 ps at BC, its
-worst hold slack after clock tree synthesis is -242 ps at WC, and 599
-endpoints are below zero. The same repair inserted 973 buffers in
-``tol_iterctl`` and 1,010 in ``tol_decimate``, which pass with them. In
-``tol_top`` the flops that drive and receive these ports hang on the same
-balanced tree, so the buffers would not be needed there.
+Every port delay of the SDC is taken from the clock pin of one flop of the
+design being timed (``-reference_pin`` of ``set_input_delay`` and
+``set_output_delay``), the standard-cell flop that comes first by instance
+name. Before clock tree synthesis that pin sees the ideal edge, so
+``make synth`` and the early layout steps time the ports exactly as with the
+edge itself. After clock tree synthesis the port delays move with the
+insertion delay at that pin, as they would in ``tol_top``, where the flops
+that drive and receive a unit's ports hang on the same balanced tree. A
+design without a standard-cell flop keeps the clock edge, and macros are
+never the reference because they are placed apart from the logic.
 
-A port delay taken from the clock at one of the unit's flops
-(``-reference_pin`` of ``set_input_delay`` and ``set_output_delay``) follows
-the tree at each corner. Applied to the placed ``tol_ingest`` before clock
-tree synthesis, it left 174 endpoints below zero, which the flow repaired with
-203 buffers. A whole run of ``tol_ingest`` with it passed global routing with
-no setup or hold violation, and had 2,699 violations left after the first pass
-of detailed routing when the work stopped. The SDC does not use it yet,
-because every unit would have to be laid out again with it.
+With the port delays taken from the ideal edge, every input that goes
+straight to a flop missed hold by the insertion delay after clock tree
+synthesis, and the flow padded it with delay buffers (973 in
+``tol_iterctl``, 1,010 in ``tol_decimate``). In ``tol_ingest`` the insertion
+delay was 288 ps at WC and 195 ps at BC, 599 endpoints were below zero, and
+the hold repair stopped at the flow's buffer limit. The skew between the
+reference flop and the other flops of the tree is what remains for the
+hold repair at the ports. The layouts of ``tol_crc32``, ``tol_iterctl``,
+``tol_decimate`` and ``tol_csr`` in the table above were run with the port
+delays taken from the ideal edge.
 
 9.2 Gate level
 --------------
@@ -943,8 +961,8 @@ among its instances. The two engines differ in ``TYPE``, so ``tol_bp_engine``,
 module name (``tol_graph_TYPE1``). After synthesis every black-box instance
 is matched to its copy, and the flow fails if an instance carries any
 parameter, derived ones included, that differs from that copy. The instance
-is then renamed to its copy and its parameters are dropped, so the stitched
-netlist defines every module exactly once.
+is then renamed to its copy and its parameters are dropped, so every
+module is defined exactly once.
 
 Synthesis uses the platform's ABC area script and maps adders without
 full-adder extraction, as the layout flow does. RAM arrays above 4,096 bits
@@ -964,8 +982,7 @@ capacitance) and ``repair_timing -hold``. Without ``-pre_placement``,
 ``repair_design`` only resizes gates on an unplaced netlist and inserts no
 buffer, which left one gate of ``tol_commit`` on 288 macro address pins. The
 units below are linked through generated LEF and Liberty views that hold only
-their pins, each input with the capacitance of its port buffer. The repaired netlists of all units are
-stitched into ``tol_top`` and timed as one design.
+their pins, each input with the capacitance of its port buffer.
 
 No wire is modelled at this stage. Every net has pin capacitance only, so
 the slacks are those of an ideal layout with ideal clocks, and the layout flow
@@ -974,7 +991,39 @@ timed alone, with the SDC's port budgets at its own ports, by OpenROAD before
 repair and by OpenSTA after it. ``build/synth/summary.txt`` gives both
 results per unit and the worst paths.
 
-10.3 Pass criteria
+10.3 Timing over unit models
+----------------------------
+
+The whole design is timed bottom-up on timing models rather than on one
+stitched netlist, which took 8.2 GB in OpenSTA for one engine alone. Each
+repaired unit is read by OpenSTA with the cell and macro libraries of both
+corners and the models of the units below it, and ``write_timing_model``
+gives its model at SS and at FF (``syn/model.tcl``). A model holds a setup
+and a hold check on the clock pin for every input that reaches a flop or a
+macro, a clock-to-output arc over the output load for every output driven by
+one, and a combinational arc for every input-to-output path. Macros count as
+registers, with the checks and clock-to-output arcs of their Liberty views.
+The model is written with the SDC read under ``tol_model_ports``, which gives
+the inputs a 10 ps edge instead of the driving cell, because the parent
+times the driver into the model's pins on its own net. The clock is ideal in
+the model, as in the rest of ``make synth``.
+
+Every unit with units below it (``tol_cnp``, ``tol_msgmem_bank``,
+``tol_msgmem``, ``tol_bp_engine``, ``tol_top``) is then timed over their
+models at SS for setup and FF for hold (``sta_models``). A path between two
+units is timed at the level of their nearest common parent, where both are
+models and the path runs through the parent's own netlist. In ``tol_top``
+these are the paths between the top-level units and through the top's own
+logic. The port-to-port arcs of every model are listed in the summary by
+bus, with the units that each was traced through, and the ones that pass
+two units or more are listed apart.
+
+The summary also lists every RAM wrapper instance of each unit with the bits
+of its array beside the bits of the macros under it, read from the
+elaborated instance parameters and the macro instances of the repaired
+netlist, and names the arrays that use less than half of their macro bits.
+
+10.4 Pass criteria
 ------------------
 
 ``make synth`` fails on any of the following, after it has written the
@@ -986,4 +1035,7 @@ table:
 3. an array above 4,096 bits left as a memory,
 4. a combinational loop,
 5. negative setup slack at the slow corner or negative hold slack at the fast
-   corner after repair, in any unit or in the stitched ``tol_top``.
+   corner after repair, in any unit timed alone or over the models of the
+   units below it,
+6. a missing model or model report of any unit, or a macro outside a RAM
+   wrapper.
