@@ -27,9 +27,11 @@ import vsim
 KNOWN_ISSUES = {}
 
 
-# Files with the longest build and run first, so xdist starts them first
-FIRST = ["test_top.py", "test_top_modes.py", "test_engine.py", "test_top_budget.py", "test_top_resync.py",
-         "test_top_collide.py",
+# Files with the longest build and run first, so xdist starts them first. A
+# worker is given two files at once, so the longest simulations (test_top_modes)
+# and the other heavy testbench (test_engine) lead.
+FIRST = ["test_top_modes.py", "test_engine.py", "test_top.py", "test_top_budget.py",
+         "test_top_collide.py", "test_top_resync.py", "test_cover_top.py",
          "test_frontend_unit.py", "test_msgmem.py", "test_cnp.py", "test_csr_unit.py"]
 
 
@@ -55,6 +57,8 @@ def _controller(config):
 
 
 _COUNT = [0]
+_STARTED = [time.time()]
+_FILE_SECONDS = {}
 
 
 def _suite_record():
@@ -63,6 +67,11 @@ def _suite_record():
 
 def pytest_configure(config):
     if _controller(config):
+        # xdist orders the files by their number of tests unless told not to,
+        # which would undo FIRST.
+        if hasattr(config.option, "loadscopereorder"):
+            config.option.loadscopereorder = False
+        _STARTED[0] = time.time()
         _start_heavy_builds(config)
     if not vsim.COVERAGE or not _controller(config):
         return
@@ -83,6 +92,8 @@ def pytest_runtest_logreport(report):
     # xdist workers send their reports to the controller, one teardown a test
     if vsim.COVERAGE and report.when == "teardown":
         _COUNT[0] += 1
+    name = report.nodeid.split("::")[0]
+    _FILE_SECONDS[name] = _FILE_SECONDS.get(name, 0.0) + report.duration
 
 
 def pytest_sessionfinish(session, exitstatus):
@@ -149,3 +160,26 @@ def _start_heavy_builds(config):
         thread = threading.Thread(target=build, args=(call,), daemon=True)
         thread.start()
         _BUILDERS.append(thread)
+
+
+# =============================================================================
+# Time of the run
+# =============================================================================
+def pytest_terminal_summary(terminalreporter, config):
+    """Time of every test file and of every testbench build of this run."""
+    if not _controller(config) or not _FILE_SECONDS:
+        return
+    write = terminalreporter.write_line
+    terminalreporter.section("time per test file")
+    for name, seconds in sorted(_FILE_SECONDS.items(), key=lambda item: -item[1]):
+        write(f"{seconds:8.0f} s  {name}")
+    builds = []
+    for done in vsim.CACHE.glob("*/built.json"):
+        if done.stat().st_mtime >= _STARTED[0]:
+            entry = json.loads(done.read_text())
+            builds.append((entry.get("seconds", 0), entry.get("cpu_seconds", 0),
+                           done.parent.name, entry["build_name"]))
+    if builds:
+        terminalreporter.section("testbench builds")
+        for seconds, cpu, folder, name in sorted(builds, reverse=True):
+            write(f"{seconds:8.0f} s {cpu:8.0f} s cpu  {folder}  ({name})")

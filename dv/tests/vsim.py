@@ -272,6 +272,14 @@ def _compile_env(log):
     return env
 
 
+def _run_counted(cmd, log, cwd, env):
+    """Run a build; return its exit code and the processor seconds of its processes."""
+    process = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=cwd, env=env)
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime
+
+
 def _install(binary, target):
     """Link (or copy) the cached binary to target, replacing it atomically."""
     temporary = target.with_name(f".{target.name}.{uuid.uuid4().hex[:8]}")
@@ -323,9 +331,11 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
             log = entry / "build.log"
             with _first_build(top), _heavy_slot(top), open(log, "w") as handle:
                 env = _compile_env(handle)
-                result = subprocess.run(cmd, stdout=handle, stderr=subprocess.STDOUT,
-                                        cwd=obj, env=env)
-            if result.returncode != 0:
+                started = time.time()
+                returncode, cpu = _run_counted(cmd, handle, obj, env)
+                seconds = time.time() - started
+                handle.write(f"build took {seconds:.0f} s, {cpu:.0f} s of processor time\n")
+            if returncode != 0:
                 text = log.read_text()
                 failed = entry.with_name(entry.name + ".failed.log")
                 failed.write_text(text)
@@ -337,7 +347,8 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
             shutil.rmtree(obj)
             _cached_marker(top).touch()
             done.write_text(json.dumps({"top": top, "build_name": build_name, "cmd": cmd,
-                                        "read": read}, indent=1))
+                                        "read": read, "seconds": round(seconds),
+                                        "cpu_seconds": round(cpu)}, indent=1))
 
     out = out_dir(build_name)
     out.mkdir(parents=True, exist_ok=True)
