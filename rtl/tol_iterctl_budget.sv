@@ -62,6 +62,8 @@ module tol_iterctl_budget #(
   logic               osd_ok_r;
   logic [       18:0] osd_len_r;
   logic [       18:0] reserve;
+  logic [       18:0] drain_plain;
+  logic [       18:0] drain_osd;
   logic               osd_r;
 
   always_ff @(posedge i_clk) begin
@@ -78,22 +80,22 @@ module tol_iterctl_budget #(
   // I + P + RESTART_SETTLE, and the first iteration of the next run. With
   // post-processing on, both keep L_osd = I + P + OSD_COST in reserve, the
   // restart inside its drain, and the post-processing run itself needs L_osd.
-  assign reserve = osd_r ? osd_len_r : '0;
-
+  assign reserve     = osd_r ? osd_len_r : '0;
+  assign drain_plain = 19'(i_iter_len) + 19'(i_write_len) + RESTART_SETTLE;
+  assign drain_osd   = (19'(i_iter_len) << 1) + (19'(i_write_len) << 1) + RESTART_SETTLE + OSD_COST;
 
   always_ff @(posedge i_clk) begin
-    osd_len_r <= 19'(i_iter_len) + 19'(i_write_len) + OSD_COST;
-    drain_r        <= i_osd ? (19'(i_iter_len) << 1) + (19'(i_write_len) << 1) + RESTART_SETTLE
-        + OSD_COST : 19'(i_iter_len) + 19'(i_write_len) + RESTART_SETTLE;
-    iter_add_r <= CYCLE_W'(i_iter_len) + CYCLE_W'(reserve) + ITER_AHEAD;
-    osd_add_r <= CYCLE_W'(osd_len_r) + ITER_AHEAD;
-    restart_add_r <= CYCLE_W'(i_iter_len) + CYCLE_W'(drain_r) + ITER_AHEAD;
-    iter_need_r <= i_cycle + iter_add_r;
+    osd_len_r      <= 19'(i_iter_len) + 19'(i_write_len) + OSD_COST;
+    drain_r        <= i_osd ? drain_osd : drain_plain;
+    iter_add_r     <= CYCLE_W'(i_iter_len) + CYCLE_W'(reserve) + ITER_AHEAD;
+    osd_add_r      <= CYCLE_W'(osd_len_r) + ITER_AHEAD;
+    restart_add_r  <= CYCLE_W'(i_iter_len) + CYCLE_W'(drain_r) + ITER_AHEAD;
+    iter_need_r    <= i_cycle + iter_add_r;
     restart_need_r <= i_cycle + restart_add_r;
-    osd_need_r <= i_cycle + osd_add_r;
-    iter_ok_r <= not_after(iter_need_r, limit_r);
-    restart_ok_r <= not_after(restart_need_r, limit_r);
-    osd_ok_r <= not_after(osd_need_r, limit_r);
+    osd_need_r     <= i_cycle + osd_add_r;
+    iter_ok_r      <= not_after(iter_need_r, limit_r);
+    restart_ok_r   <= not_after(restart_need_r, limit_r);
+    osd_ok_r       <= not_after(osd_need_r, limit_r);
   end
 
   // ===========================================================================

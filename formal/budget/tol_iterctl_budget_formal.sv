@@ -169,9 +169,11 @@ module tol_iterctl_budget_formal (
   logic [CYCLE_W-1:0] past_reserve;
   logic [CYCLE_W-1:0] past_osd_end;
 
-  assign osd_len = CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + OSD_COST;
+  assign osd_len = CYCLE_W'(19'(i_iter_len) + 19'(i_write_len) + 19'(OSD_COST));
   assign reserve = i_osd ? osd_len : '0;
-  assign room = 2 * CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + RESTART_SETTLE + reserve;
+  assign room = CYCLE_W'(i_iter_len) + (i_osd ? CYCLE_W'((19'(i_iter_len) << 1)
+      + (19'(i_write_len) << 1) + 19'(RESTART_SETTLE) + 19'(OSD_COST))
+      : CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + RESTART_SETTLE);
   assign iter_end = cycle_r + CYCLE_W'(i_iter_len) + reserve;
   assign restart_end = cycle_r + room;
   assign osd_end = cycle_r + osd_len;

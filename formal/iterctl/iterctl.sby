@@ -3,8 +3,9 @@
 # =============================================================================
 
 [tasks]
-settle   settle
-cover    cover
+settle       settle
+settle_osd   settle
+cover        cover
 
 [options]
 settle: mode bmc
@@ -21,8 +22,10 @@ read_slang -D SYNTHESIS --single-unit --top tol_iterctl_formal check.svh tol_pkg
 prep -top tol_iterctl_formal
 
 [file check.svh]
-settle:  `define CHECK_SETTLE
-cover:   `define COVER_OSD
+settle:      `define CHECK_SETTLE
+settle_osd:  `define OSD_ON
+cover:       `define COVER_OSD
+cover:       `define OSD_ON
 
 [files]
 ../../rtl/tol_pkg.sv

@@ -305,6 +305,11 @@ module tol_iterctl_formal #(
     assume ((i_cfg.iter_cycles >= 1) && (32'(i_cfg.iter_cycles) <= ITER_MAX));
     assume (i_cfg.tail_cost <= 16'd64);
     assume (i_cfg.backlog_step <= 16'd8);
+`ifdef OSD_ON
+    assume (i_cfg.osd);
+`else
+    assume (!i_cfg.osd);
+`endif
     if (i_start) begin
       assume (i_run && !open_r && idle);
       assume ((distance(i_cycle, i_deadline) >= -32'sd64)

@@ -103,10 +103,13 @@ The abstract engine also runs the post-processing of an unconverged window
 when `CFG_ALGO.OSD` is set: the sweep is an iteration like the others,
 reported with its sweep flag, and `tol_osd` takes 1 to 8 cycles after the
 sweep. The engine is not quiet while `tol_osd` runs, because that run is
-bounded by L_osd in simulation (`a_osd_length`), not here. With OSD set the
-deadline may lie up to 2,048 cycles ahead and the queue limit up to 2,560,
-so that L_osd, which holds `OSD_COST` (800), can fit. The `cover` task shows
-a window that ran post-processing and one that was budget-limited with OSD
+bounded by L_osd in simulation (`a_osd_length`), not here. The controller is
+built with a post-processing cost of 16 cycles in place of `OSD_COST` (800,
+parameter `OSD_CYCLES`), because the cost only moves how far ahead a
+deadline must lie for post-processing to fit. The property is proved with
+OSD clear (`settle`) and set (`settle_osd`) as two tasks, because one task
+over both took over 900 s on a loaded machine. The `cover` task shows a
+window that ran post-processing and one that was budget-limited with OSD
 set.
 
 The budget arithmetic itself is proved on `tol_iterctl_budget` alone
@@ -185,11 +188,15 @@ and the cover tasks show what that depth reaches.
 | swap | `tol_csr` | small | the active copy and the configuration change only with `o_swap_done`, which comes only while the grant is held | `a_swap_point` | unbounded | PASS |
 | cover | `tol_csr` | small | an accepted swap flips the active copy | | cover, depth 20 | PASS |
 | settle | `tol_iterctl` | NCP 2 | with the engine quiet, an iteration begins or done comes within 24 cycles | `a_settle`, `a_iter_fits` | bounded, depth 40 | PASS |
+| settle_osd | `tol_iterctl` | NCP 2, OSD set | as settle, with post-processing | `a_settle`, `a_iter_fits`, `a_osd_length` | bounded, depth 40 | PASS |
+| cover | `tol_iterctl` | NCP 2 | a window budget-limited with OSD set (step 10) and a window that ran post-processing (step 16) | | cover, depth 40 | PASS |
 | valid | `tol_iterctl_budget` | design widths | `o_valid` exactly after five cycles of steady inputs, with the sampled inputs equal to the current ones | | unbounded, k-induction depth 6 | PASS |
 | iter_flag | `tol_iterctl_budget` | design widths | `o_iter_ok` equals now + I <= limit | `a_iter_flag` | unbounded, k-induction depth 6 | PASS |
 | restart_flag | `tol_iterctl_budget` | design widths | `o_restart_ok` equals now + 2 I + P + SETTLE <= limit | `a_restart_flag` | unbounded, k-induction depth 6 | PASS |
 | iter_fits | `tol_iterctl_budget` | design widths | an allowed iteration ends by D - TAIL | `a_iter_fits` | unbounded, k-induction depth 6 | PASS |
 | restart_fits | `tol_iterctl_budget` | design widths | an allowed restart ends its drain and next iteration by D - TAIL | `a_restart_fits` | unbounded, k-induction depth 6 | PASS |
+| osd_flag | `tol_iterctl_budget` | design widths | `o_osd_ok` equals now + L_osd <= limit | `a_osd_flag` | unbounded, k-induction depth 6 | PASS |
+| osd_fits | `tol_iterctl_budget` | design widths | an allowed post-processing run ends by D - TAIL | `a_osd_fits` | unbounded, k-induction depth 6 | PASS |
 | cover | `tol_iterctl_budget` | design widths | an iteration allowed without a restart, an iteration refused and a restart allowed with a backlog (each at step 5) | | cover, depth 10 | PASS |
 | rounds | `tol_ingest` | small | rounds in consecutive slots, later beats in the round's slot, CLOSE only for an open round, no round into a full ring | | bounded, depth 14 | PASS |
 | noise | `tol_ingest` | small | every later beat of a round reads the noise copy the round opened with | | bounded, depth 16 | PASS |
@@ -329,3 +336,5 @@ loaded bank idle.
 | iterctl_settle | iterctl.settle | the drain after a run waits for a restart | `a_settle` |
 | budget_nearest | budget.iter_fits | the later of D - TAIL and Q - TAIL is taken as the nearest limit | `a_iter_fits` |
 | budget_restart_run | budget.restart_fits | a restart's room leaves out the first iteration of the new run | `a_restart_fits` |
+| budget_osd_write | budget.osd_fits | L_osd leaves out the write phase | `a_osd_fits` |
+| iterctl_osd_wait | iterctl.settle | the post-processing decision waits for a restart | `a_settle` |
