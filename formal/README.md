@@ -238,6 +238,30 @@ shared machine with two tasks in parallel.
 | budget.restart_fits | PASS | k-induction, bitwuzla | 6 | 105 s |
 | budget.cover | PASS | cover, smtbmc | 10 | 1 s |
 
+The tasks of `tol_iterctl` and `tol_iterctl_budget` with post-processing
+were run one by one with `sby`, three at a time, on a machine with a load
+average near 40, with the following results. The five faults of these two
+units in section 8 each ended in FAIL on the listed assertion in that run.
+
+| Task | Result | Kind | Depth | Time |
+|---|---|---|---|---|
+| iterctl.settle | PASS | bounded, abc bmc3 | 40 | 468 s |
+| iterctl.settle_osd | PASS | bounded, abc bmc3 | 40 | 665 s |
+| iterctl.cover | PASS | cover, smtbmc | 40 | 89 s |
+| budget.valid | PASS | k-induction, yices | 6 | 8 s |
+| budget.iter_flag | PASS | k-induction, yices | 6 | 17 s |
+| budget.restart_flag | PASS | k-induction, yices | 6 | 35 s |
+| budget.osd_flag | PASS | k-induction, yices | 6 | 12 s |
+| budget.iter_fits | PASS | k-induction, bitwuzla | 6 | 509 s |
+| budget.restart_fits | PASS | k-induction, bitwuzla | 6 | 363 s |
+| budget.osd_fits | PASS | k-induction, bitwuzla | 6 | 164 s |
+| budget.cover | PASS | cover, smtbmc | 10 | 3 s |
+
+The reference of the budget harness writes L_osd and the restart drain in
+the widths and the form of the design (19-bit sums, the drain as a choice
+between two sums). With L_osd in 32 bits and the drain plus a separate
+reserve, yices left `restart_flag` undecided after ten minutes.
+
 Before the two `tol_ingest` tasks were added, `make formal` ran all 44 proof
 tasks to PASS and all 22 faults of section 8 to FAIL in 5 min 27 s with two
 parallel tasks (`FORMAL_JOBS=2`), and in 7 min 4 s with one. The two
