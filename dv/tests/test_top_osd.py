@@ -241,7 +241,12 @@ def check_osd(outcome, code_name, expect_corrected=True):
     heads = headers(outcome)
     corrected = sum(1 for h in heads if h["osd_corr_x"] or h["osd_corr_z"])
     failed = sum(1 for h in heads if h["osd_fail_x"] or h["osd_fail_z"])
-    if outcome.log.done and len(outcome.models) == 1:
+    if len(outcome.models) == 1:
+        missing = [addr for addr in OSD_COUNTERS + [bx.REG_IRQ_STATUS] if not outcome.reads(addr)]
+        if missing:
+            outcome.fail(f"{outcome.name}: no final read of "
+                         f"{', '.join(te.register_name(addr) for addr in missing)}")
+            return checked
         for addr, want in zip(OSD_COUNTERS, (corrected, failed)):
             seen = outcome.last_read(addr)
             if seen != want:
