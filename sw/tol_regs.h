@@ -67,6 +67,7 @@
 #define TOL_REFUSAL_CRC         1u
 #define TOL_REFUSAL_GEOMETRY    2u
 #define TOL_REFUSAL_CHANGE      3u
+#define TOL_REFUSAL_COLUMN      4u /* OSD on and COLW above 8 */
 
 /* CODE_N */
 #define TOL_CODE_N_SHIFT        0
@@ -75,6 +76,8 @@
 /* CODE_X and CODE_Z */
 #define TOL_CODE_M_SHIFT        0
 #define TOL_CODE_M_MASK         0x3FFu
+#define TOL_CODE_COLW_SHIFT     12
+#define TOL_CODE_COLW_MASK      0xFu
 #define TOL_CODE_G_SHIFT        16
 #define TOL_CODE_G_MASK         0x3Fu
 #define TOL_CODE_K_SHIFT        24
@@ -89,6 +92,7 @@
 /* CFG_ALGO */
 #define TOL_ALGO_SP             (1u << 0)
 #define TOL_ALGO_FLOODING       (1u << 1)
+#define TOL_ALGO_OSD            (1u << 2)
 #define TOL_ALGO_ALPHA_SHIFT    4
 #define TOL_ALGO_ALPHA_MASK     0x1Fu
 #define TOL_ALGO_BETA_SHIFT     12
@@ -169,11 +173,16 @@
 #define TOL_FAULT_FLUSHED       14
 #define TOL_FAULT_NUM           15
 
-/* IRQ_STATUS and IRQ_ENABLE bits above the fault classes */
+/* IRQ_STATUS and IRQ_ENABLE bits above the fault classes, no counter */
 #define TOL_IRQ_WINDOW          15
 #define TOL_IRQ_SWAP_DONE       16
 #define TOL_IRQ_DRAIN           17
-#define TOL_IRQ_ALL             0x3FFFFu
+
+/* Post-processing classes: counter TOL_REG_COUNTER(i) and IRQ bit i */
+#define TOL_EVENT_OSD_CORRECTED 18
+#define TOL_EVENT_OSD_FAILED    19
+
+#define TOL_IRQ_ALL             0xFFFFFu
 
 /* =============================================================================
  * Table map, AXI4 byte address
@@ -191,6 +200,7 @@
 #define TOL_TAB_LAYER           3u
 #define TOL_TAB_MASK            4u
 #define TOL_TAB_NOISE           5u
+#define TOL_TAB_COL             6u
 
 #define TOL_TAB_ADDR(copy, type, table, index)                                    \
   ((((unsigned)(copy) & 1u) << TOL_TAB_COPY_SHIFT) |                             \
@@ -205,6 +215,7 @@
 #define TOL_TAB_LAYER_WORDS(g_max, w_max)  (((g_max) * (w_max) + 3u) / 4u)
 #define TOL_TAB_MASK_WORDS(k_max, n_max)   ((k_max) * (((n_max) + 63u) / 64u))
 #define TOL_TAB_NOISE_WORDS(n_max, m_max)  (((n_max) + (m_max) + 3u) / 4u)
+#define TOL_TAB_COL_WORDS(n_max)           (2u * (n_max))
 
 /* Row table, word 0 and word 1 */
 #define TOL_ROW_CHECK_SHIFT     0
@@ -232,6 +243,15 @@
 #define TOL_LAYER_GROUP_SHIFT   8
 #define TOL_LAYER_GROUP_MASK    0x3Fu
 
+/* Column table, words 2q and 2q+1 for data column q, checks in ascending order */
+#define TOL_COL_COUNT_SHIFT     0
+#define TOL_COL_COUNT_MASK      0xFu
+#define TOL_COL_CHECKS_MAX      8u
+#define TOL_COL_CHECK_WORD(i)   ((unsigned)(i) < 6u ? 0u : 1u)
+#define TOL_COL_CHECK_SHIFT(i)                                                    \
+  ((unsigned)(i) < 6u ? 4u + 10u * (unsigned)(i) : 10u * ((unsigned)(i) - 6u))
+#define TOL_COL_CHECK_MASK      0x3FFu
+
 /* Noise table, four 16-bit Q8.8 entries a word, stored clamped */
 #define TOL_NOISE_C_MIN         1986u
 #define TOL_NOISE_C_MAX         17872u
@@ -252,28 +272,50 @@
 #define TOL_REC0_FINAL_MASK       0x1u
 
 /* beat 1 */
-#define TOL_REC1_ITER_X_SHIFT     0
-#define TOL_REC1_ITER_X_MASK      0xFFu
-#define TOL_REC1_ITER_Z_SHIFT     8
-#define TOL_REC1_ITER_Z_MASK      0xFFu
-#define TOL_REC1_RESTARTS_X_SHIFT 16
-#define TOL_REC1_RESTARTS_X_MASK  0xFu
-#define TOL_REC1_RESTARTS_Z_SHIFT 20
-#define TOL_REC1_RESTARTS_Z_MASK  0xFu
-#define TOL_REC1_ERASED_SHIFT     24
-#define TOL_REC1_ERASED_MASK      0xFu
-#define TOL_REC1_CONV_X_SHIFT     28
-#define TOL_REC1_CONV_X_MASK      0x1u
-#define TOL_REC1_CONV_Z_SHIFT     29
-#define TOL_REC1_CONV_Z_MASK      0x1u
-#define TOL_REC1_UNCONV_X_SHIFT   30
-#define TOL_REC1_UNCONV_X_MASK    0x1u
-#define TOL_REC1_UNCONV_Z_SHIFT   31
-#define TOL_REC1_UNCONV_Z_MASK    0x1u
-#define TOL_REC1_BUDGET_X_SHIFT   32
-#define TOL_REC1_BUDGET_X_MASK    0x1u
-#define TOL_REC1_BUDGET_Z_SHIFT   33
-#define TOL_REC1_BUDGET_Z_MASK    0x1u
+#define TOL_REC1_ITER_X_SHIFT            0
+#define TOL_REC1_ITER_X_MASK             0xFFu
+#define TOL_REC1_ITER_Z_SHIFT            8
+#define TOL_REC1_ITER_Z_MASK             0xFFu
+#define TOL_REC1_RESTARTS_X_SHIFT        16
+#define TOL_REC1_RESTARTS_X_MASK         0xFu
+#define TOL_REC1_RESTARTS_Z_SHIFT        20
+#define TOL_REC1_RESTARTS_Z_MASK         0xFu
+#define TOL_REC1_ERASED_SHIFT            24
+#define TOL_REC1_ERASED_MASK             0xFu
+#define TOL_REC1_CONV_X_SHIFT            28
+#define TOL_REC1_CONV_X_MASK             0x1u
+#define TOL_REC1_CONV_Z_SHIFT            29
+#define TOL_REC1_CONV_Z_MASK             0x1u
+#define TOL_REC1_UNCONV_X_SHIFT          30
+#define TOL_REC1_UNCONV_X_MASK           0x1u
+#define TOL_REC1_UNCONV_Z_SHIFT          31
+#define TOL_REC1_UNCONV_Z_MASK           0x1u
+#define TOL_REC1_BUDGET_X_SHIFT          32
+#define TOL_REC1_BUDGET_X_MASK           0x1u
+#define TOL_REC1_BUDGET_Z_SHIFT          33
+#define TOL_REC1_BUDGET_Z_MASK           0x1u
+#define TOL_REC1_OSD_CORRECTED_X_SHIFT   34
+#define TOL_REC1_OSD_CORRECTED_X_MASK    0x1u
+#define TOL_REC1_OSD_CORRECTED_Z_SHIFT   35
+#define TOL_REC1_OSD_CORRECTED_Z_MASK    0x1u
+#define TOL_REC1_OSD_FAILED_X_SHIFT      36
+#define TOL_REC1_OSD_FAILED_X_MASK       0x1u
+#define TOL_REC1_OSD_FAILED_Z_SHIFT      37
+#define TOL_REC1_OSD_FAILED_Z_MASK       0x1u
+#define TOL_REC1_OSD_REASON_X_SHIFT      38
+#define TOL_REC1_OSD_REASON_X_MASK       0x3u
+#define TOL_REC1_OSD_REASON_Z_SHIFT      40
+#define TOL_REC1_OSD_REASON_Z_MASK       0x3u
+#define TOL_REC1_SWEEP_SATISFIED_X_SHIFT 42
+#define TOL_REC1_SWEEP_SATISFIED_X_MASK  0x1u
+#define TOL_REC1_SWEEP_SATISFIED_Z_SHIFT 43
+#define TOL_REC1_SWEEP_SATISFIED_Z_MASK  0x1u
+
+/* beat 1 OSD_REASON */
+#define TOL_OSD_REASON_NONE         0u
+#define TOL_OSD_REASON_VARS         1u /* more than OSD_VARS cluster variables */
+#define TOL_OSD_REASON_CHECKS       2u /* more than OSD_CHECKS seeds or cluster checks */
+#define TOL_OSD_REASON_INCONSISTENT 3u
 
 /* beats of one record for N qubits and M_X, M_Z checks */
 #define TOL_REC_WORDS(count)      (((count) + 63u) / 64u)

@@ -57,14 +57,14 @@ REGISTERS = {
     CTRL: ("CTRL", 0, 0),
     STATUS: ("RO", 0, 0),
     IRQ_STATUS: ("W1C", 0, 0),
-    IRQ_ENABLE: ("RW", 0, 0x3FFFF),
+    IRQ_ENABLE: ("RW", 0, 0xFFFFF),
     CRC_EXPECT: ("RW", 0, 0xFFFFFFFF),
     CRC_VALUE: ("RO", 0, 0),
     CODE_N: ("RW", 0, 0x7FF),
-    CODE_X: ("RW", 0, 0x7F3F03FF),
-    CODE_Z: ("RW", 0, 0x7F3F03FF),
+    CODE_X: ("RW", 0, 0x7F3FF3FF),
+    CODE_Z: ("RW", 0, 0x7F3FF3FF),
     CFG_WINDOW: ("RW", 0, 0x0F0F),
-    CFG_ALGO: ("RW", 12 << 4, 0x71F3),
+    CFG_ALGO: ("RW", 12 << 4, 0x71F7),
     CFG_ITER: ("RW", 24, 0xF0FFF),
     CFG_LATENCY: ("RW", 4608, 0xFFFF),
     CFG_BUDGET: ("RW", 144 | 160 << 16, 0xFFFFFFFF),
@@ -76,27 +76,38 @@ REGISTERS = {
     LATENCY_MAX: ("CLEAR", 0, 0),
     ITER_LEN: ("RO", 0, 0),
 }
-for _class in range(15):
+# counters of the fault classes and the two OSD classes, none behind IRQ bits 15 to 17
+COUNTED = list(range(15)) + [18, 19]
+for _class in COUNTED:
     REGISTERS[COUNTER0 + 4 * _class] = ("CLEAR", 0, 0)
 
 FAULT = dict(CLIPPED=0, LEAK=1, MISSING=2, LATE=3, DUP_BEAT=4, MALFORMED=5, CORRUPT_TAG=6,
              RESYNC=7, OVERFLOW=8, CLAMPED=9, CRC=10, SWAP_REFUSE=11, UNCONVERGED=12,
              TABLE_WRITE=13, FLUSHED=14)
 IRQ_WINDOW, IRQ_SWAP_DONE, IRQ_DRAIN = 15, 16, 17
-EVENT_LATENCY, EVENT_RECORD, EVENT_ROUNDS, EVENT_DRAIN_DONE = 15, 16, 17, 18
+OSD_CORRECTED, OSD_FAILED = 18, 19
+IRQ_ALL = (1 << 20) - 1
+# testbench event numbers of the inputs that are not classes
+EVENT_LATENCY, EVENT_RECORD, EVENT_ROUNDS, EVENT_DRAIN_DONE = 32, 33, 34, 35
 
 # reset values of the active configuration, in the order of the CFG log line
-CFG_FIELDS = ("n m_x m_z k_x k_z g_x g_z w c sp flooding alpha beta cap restarts osc bound "
+CFG_FIELDS = ("n m_x m_z k_x k_z g_x g_z w c sp flooding osd alpha beta cap restarts osc bound "
               "step iter zero tail").split()
 CFG_RESET = dict(n=0, m_x=0, m_z=0, k_x=0, k_z=0, g_x=0, g_z=0, w=0, c=0, sp=0, flooding=0,
-                 alpha=12, beta=0, cap=24, restarts=0, osc=0, bound=4608, step=144, iter=144,
-                 zero=256, tail=160)
+                 osd=0, alpha=12, beta=0, cap=24, restarts=0, osc=0, bound=4608, step=144,
+                 iter=144, zero=256, tail=160)
+
+# post-processing: CFG_ALGO.OSD, CODE_X/Z.COLW and the largest column weight it allows
+ALGO_OSD = 1 << 2
+COLW_SHIFT = 12
+COLW_LIMIT = 8
+REFUSAL_COLUMN = 4
 
 # tables: number, words at the full size, owner in the testbench (3 = tol_commit)
-TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_MASK, TAB_NOISE = range(6)
+TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_MASK, TAB_NOISE, TAB_COL = range(7)
 TABLE_WORDS = {TAB_ROW: 2 * G_MAX * NCP, TAB_CMAP: M_MAX // 4, TAB_GROUP: G_MAX,
                TAB_LAYER: G_MAX * W_MAX // 4, TAB_MASK: K_MAX * NXW,
-               TAB_NOISE: (N_MAX + M_MAX) // 4}
+               TAB_NOISE: (N_MAX + M_MAX) // 4, TAB_COL: 2 * N_MAX}
 INCR, FIXED, WRAP = 1, 0, 2
 
 
@@ -125,8 +136,8 @@ def strobe_mask(strb, lanes):
     return sum(0xFF << (8 * lane) for lane in range(lanes) if strb >> lane & 1)
 
 
-def code_word(m, g, k):
-    return m | g << 16 | k << 24
+def code_word(m, g, k, colw=0):
+    return m | colw << COLW_SHIFT | g << 16 | k << 24
 
 
 # =============================================================================
@@ -383,10 +394,10 @@ def status_word(tables_valid=0, swap_pending=0, refused=0, refusal=0, drain=0, b
 GOOD_GEOMETRY = dict(n=144, m_x=72, m_z=72, g_x=4, g_z=4, k_x=12, k_z=12, w=12, c=6)
 
 
-def stage_geometry(script, n, m_x, m_z, g_x, g_z, k_x, k_z, w, c):
+def stage_geometry(script, n, m_x, m_z, g_x, g_z, k_x, k_z, w, c, colw_x=0, colw_z=0):
     script.write(CODE_N, n)
-    script.write(CODE_X, code_word(m_x, g_x, k_x))
-    script.write(CODE_Z, code_word(m_z, g_z, k_z))
+    script.write(CODE_X, code_word(m_x, g_x, k_x, colw_x))
+    script.write(CODE_Z, code_word(m_z, g_z, k_z, colw_z))
     script.write(CFG_WINDOW, w | c << 8)
 
 
@@ -400,7 +411,7 @@ def test_reset_values_and_access(binary):
 
     for addr, (access, reset, _) in REGISTERS.items():
         script.read(addr, reset, what=f"reset value {addr:#05x}")
-    for addr in (0x001, 0x00A, 0x05C, 0x060, 0x0FC, 0x13C, 0x140, 0x107, 0x200, 0xFFC):
+    for addr in (0x001, 0x00A, 0x05C, 0x060, 0x0FC, 0x13C, 0x140, 0x144, 0x107, 0x200, 0xFFC):
         script.read(addr, 0, DECERR, what=f"unmapped read {addr:#05x}")
         script.write(addr, 0xFFFFFFFF, resp=DECERR, what=f"unmapped write {addr:#05x}")
     script.write(0x021, 0x7FF, resp=DECERR, what="unaligned write to CODE_N")
@@ -433,9 +444,19 @@ def test_reset_values_and_access(binary):
     script.write(CRC_EXPECT, 0x12345678, strb=0b0101)
     script.read(CRC_EXPECT, 0x00340078, what="strobes 0101")
     script.write(CFG_ALGO, 0xFFFFFFFF, strb=0b0010)
-    script.read(CFG_ALGO, merge(0x71F3, 0xFFFFFFFF, 0b0010) & 0x71F3, what="strobe 0010")
+    script.read(CFG_ALGO, merge(0x71F7, 0xFFFFFFFF, 0b0010) & 0x71F7, what="strobe 0010")
     script.write(CODE_N, 0x1234, strb=0)
     script.read(CODE_N, 0x7FF, what="no strobe writes nothing")
+
+    # post-processing fields on their own
+    script.write(CODE_X, code_word(0, 0, 0, colw=0xA))
+    script.read(CODE_X, 0xA << COLW_SHIFT, what="CODE_X.COLW")
+    script.write(CODE_Z, 0x5 << COLW_SHIFT, strb=0b0010)
+    script.read(CODE_Z, merge(REGISTERS[CODE_Z][2], 0x5 << COLW_SHIFT, 0b0010)
+                & REGISTERS[CODE_Z][2], what="CODE_Z.COLW through byte 1")
+    script.write(CFG_ALGO, ALGO_OSD)
+    script.read(CFG_ALGO, ALGO_OSD, what="CFG_ALGO.OSD")
+    script.cfg("OSD and COLW are staged", **CFG_RESET)
 
     # a read and a write of one register in the same cycle see the old value
     script.read_write(CRC_EXPECT, 0x00340078, CRC_EXPECT, 0xAAAA5555)
@@ -488,10 +509,10 @@ def test_reset_values_and_access(binary):
 def test_interrupt_and_counters(binary):
     script = Script()
     script.reset()
-    script.write(IRQ_ENABLE, 0x3FFFF)
+    script.write(IRQ_ENABLE, IRQ_ALL)
     script.peek("no interrupt out of reset", irq=0)
 
-    counts = [0] * 15
+    counts = [0] * 20
     script.event(FAULT["LATE"], 2)
     counts[3] += 2
     script.event(FAULT["CLIPPED"], 31)
@@ -503,10 +524,15 @@ def test_interrupt_and_counters(binary):
     counts[12] += 1
     script.event(FAULT["FLUSHED"], 17)
     counts[14] += 17
-    for event_class in range(15):
+    script.event(OSD_CORRECTED, 1)
+    script.event(OSD_CORRECTED, 1)
+    counts[18] += 2
+    script.event(OSD_FAILED, 1)
+    counts[19] += 1
+    for event_class in COUNTED:
         script.read(COUNTER0 + 4 * event_class, counts[event_class],
                     what=f"counter {event_class}")
-    irq = 1 << 0 | 1 << 3 | 1 << 9 | 1 << 12 | 1 << 14
+    irq = 1 << 0 | 1 << 3 | 1 << 9 | 1 << 12 | 1 << 14 | 1 << 18 | 1 << 19
     script.read(IRQ_STATUS, irq, what="IRQ_STATUS set by events")
     script.peek("interrupt raised", irq=1)
 
@@ -514,7 +540,10 @@ def test_interrupt_and_counters(binary):
     script.write(IRQ_STATUS, 1 << 3)
     irq &= ~(1 << 3)
     script.read(IRQ_STATUS, irq, what="W1C one bit")
-    script.write(IRQ_STATUS, 0x3FFFF)
+    script.write(IRQ_STATUS, 1 << 19)
+    irq &= ~(1 << 19)
+    script.read(IRQ_STATUS, irq, what="W1C of OSD_FAILED")
+    script.write(IRQ_STATUS, IRQ_ALL)
     script.read(IRQ_STATUS, 0, what="W1C every bit")
     script.peek("interrupt cleared", irq=0)
 
@@ -543,9 +572,18 @@ def test_interrupt_and_counters(binary):
     script.write_events(COUNTER0 + 4 * 8, 0, 0, FAULT["OVERFLOW"], 2, 2, 2)
     counts[8] += 6
     script.read(COUNTER0 + 4 * 8, counts[8], what="write with no strobe keeps the count")
+    script.write_events(COUNTER0 + 4 * OSD_CORRECTED, 0, 0x8, OSD_CORRECTED, 1, 1, 1)
+    counts[18] = 2
+    script.read(COUNTER0 + 4 * OSD_CORRECTED, counts[18],
+                what="OSD_CORRECTED clear with events around it")
+    script.write_events(IRQ_STATUS, 1 << 19, 0xF, OSD_FAILED, 0, 1, 0)
+    counts[19] += 1
+    script.read(IRQ_STATUS, 1 << 4 | 1 << 5 | 1 << 7 | 1 << 8 | 1 << 18 | 1 << 19,
+                what="OSD_FAILED event and W1C in one cycle")
+    script.write(IRQ_STATUS, 1 << 18 | 1 << 19)
     script.write(COUNTER0 + 4 * 0, 0)
     counts[0] = 0
-    for event_class in range(15):
+    for event_class in COUNTED:
         script.read(COUNTER0 + 4 * event_class, counts[event_class],
                     what=f"counter {event_class} after clears")
 
@@ -559,7 +597,7 @@ def test_interrupt_and_counters(binary):
     script.read(COUNTER0 + 4, 0, what="saturated counter cleared")
 
     # WINDOWS, ROUNDS, LATENCY_MAX and the other interrupt bits
-    script.write(IRQ_STATUS, 0x3FFFF)
+    script.write(IRQ_STATUS, IRQ_ALL)
     for _ in range(3):
         script.pulse("record_done")
     for _ in range(2):
@@ -597,7 +635,7 @@ def test_table_port(binary):
     script.reset()
 
     # one burst into every table of both types, shadow copy
-    for table in (TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_NOISE):
+    for table in (TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER, TAB_NOISE, TAB_COL):
         for typ in (0, 1):
             index = rng.randrange(TABLE_WORDS[table] - 8)
             table_write(script, tables, rng.randrange(16), table_address(0, typ, table, index),
@@ -609,8 +647,8 @@ def test_table_port(binary):
     # a burst running past the end of a table: DECERR, the mapped beats written
     table_write(script, tables, 3, table_address(0, 1, TAB_ROW, TABLE_WORDS[TAB_ROW] - 2),
                 random_beats(rng, 4), what="burst past the end of the row table")
-    table_write(script, tables, 4, table_address(0, 0, 6, 0), random_beats(rng, 2),
-                what="table 6")
+    table_write(script, tables, 4, table_address(0, 0, TAB_COL, TABLE_WORDS[TAB_COL] - 1),
+                random_beats(rng, 3), what="burst past the end of the column table")
     table_write(script, tables, 5, table_address(0, 1, 7, 3), random_beats(rng, 1),
                 what="table 7")
     table_write(script, tables, 6, table_address(0, 0, TAB_NOISE, TABLE_WORDS[TAB_NOISE]),
@@ -627,7 +665,7 @@ def test_table_port(binary):
                 size=2, what="32-bit beats")
     table_write(script, tables, 11, table_address(0, 0, TAB_GROUP, 2, byte=4),
                 random_beats(rng, 1), what="unaligned start")
-    table_write(script, tables, 12, table_address(0, 0, 6, 0), random_beats(rng, 2),
+    table_write(script, tables, 12, table_address(0, 0, 7, 0), random_beats(rng, 2),
                 burst=FIXED, what="bad burst to an unmapped table")
 
     # a long burst with random strobes
@@ -650,7 +688,9 @@ def test_table_port(binary):
     table_read(script, tables, 4, table_address(1, 0, TAB_NOISE, 0), 4, what="active copy read")
     table_read(script, tables, 5, table_address(0, 1, TAB_ROW, TABLE_WORDS[TAB_ROW] - 3), 5,
                what="read past the end")
-    table_read(script, tables, 6, table_address(0, 0, 6, 0), 3, what="unmapped read")
+    table_read(script, tables, 6, table_address(0, 0, 7, 0), 3, what="unmapped read")
+    table_read(script, tables, 12, table_address(0, 1, TAB_COL, TABLE_WORDS[TAB_COL] - 2), 3,
+               what="column table read past the end")
     table_read(script, tables, 7, table_address(0, 0, TAB_GROUP, 0), 3, burst=FIXED,
                what="FIXED read")
     table_read(script, tables, 8, table_address(0, 0, TAB_GROUP, 0), 2, size=2,
@@ -727,8 +767,8 @@ def test_swap(binary):
     beats = random_beats(rng, 4)
     table_write(script, tables, 1, table_address(0, 0, TAB_GROUP, 0), beats)
     table_write(script, tables, 2, table_address(0, 1, TAB_NOISE, 8), random_beats(rng, 2))
-    stage_geometry(script, **GOOD_GEOMETRY)
-    script.write(CFG_ALGO, 1 | 1 << 1 | 9 << 4 | 5 << 12)
+    stage_geometry(script, **GOOD_GEOMETRY, colw_x=COLW_LIMIT, colw_z=3)
+    script.write(CFG_ALGO, 1 | 1 << 1 | ALGO_OSD | 9 << 4 | 5 << 12)
     script.write(CFG_ITER, 40 | 3 << 8 | 6 << 16)
     script.write(CFG_LATENCY, 3000)
     script.write(CFG_BUDGET, 100 | 200 << 16)
@@ -754,7 +794,7 @@ def test_swap(binary):
     script.read(CRC_VALUE, 0, what="CRC restarted by the swap")
     script.pulses(1, 1, 0, "swap done and noise swap pulses")
     script.cfg("latched configuration", n=144, m_x=72, m_z=72, k_x=12, k_z=12, g_x=4, g_z=4,
-               w=12, c=6, sp=1, flooding=1, alpha=9, beta=5, cap=40, restarts=3, osc=6,
+               w=12, c=6, sp=1, flooding=1, osd=1, alpha=9, beta=5, cap=40, restarts=3, osc=6,
                bound=3000, step=100, iter=150, zero=300, tail=200)
 
     # both copies read back: the new active copy holds the writes made before the swap
@@ -856,6 +896,24 @@ def test_swap(binary):
         script.set(name, value)
         crc_count, refuse_count = swap_refused(script, tables, 2, crc_count, refuse_count, what)
         script.set(name, 1 if name.startswith("ok") else MSG_WORDS // 12)
+
+    # OSD staged on with a column weight beyond the column table, lower reasons first
+    for what, change in (("X column weight 9", dict(colw_x=COLW_LIMIT + 1)),
+                         ("Z column weight 15", dict(colw_z=15)),
+                         ("both column weights 9", dict(colw_x=9, colw_z=9))):
+        stage_geometry(script, **{**GOOD_GEOMETRY, **change})
+        crc_count, refuse_count = swap_refused(script, tables, REFUSAL_COLUMN, crc_count,
+                                               refuse_count, what)
+    for what, reason, change in (("column weight and N changed", 3, dict(colw_x=9, n=145)),
+                                 ("column weight and C = 0", 2, dict(colw_z=12, c=0))):
+        stage_geometry(script, **{**GOOD_GEOMETRY, **change})
+        crc_count, refuse_count = swap_refused(script, tables, reason, crc_count, refuse_count,
+                                               what)
+    stage_geometry(script, **GOOD_GEOMETRY, colw_x=15)
+    script.write(CRC_EXPECT, 0x1234)
+    crc_count, refuse_count = swap_refused(script, tables, 1, crc_count, refuse_count,
+                                           "column weight and CRC mismatch")
+    script.write(CRC_EXPECT, 0)
     for what, change in (("N changed", dict(n=145)), ("M_X changed", dict(m_x=70)),
                          ("M_Z changed", dict(m_z=71)), ("K_X changed", dict(k_x=10)),
                          ("K_Z changed", dict(k_z=11))):
@@ -866,14 +924,17 @@ def test_swap(binary):
     script.cfg("configuration kept after refusals", n=144, k_x=12, w=12, c=6)
     script.peek("copy kept after refusals", active_copy=0)
 
-    # the same change is accepted during a flush, which clears SWAP_REFUSED
+    # the same change is accepted during a flush, which clears SWAP_REFUSED, and the
+    # column weight is not checked with OSD off
+    script.write(CFG_ALGO, 1 | 1 << 1 | 9 << 4 | 5 << 12)
+    script.write(CODE_X, code_word(72, 4, 12, colw=15))
     script.write(CTRL, ENABLE | FLUSH)
     script.write(CTRL, ENABLE | FLUSH | SWAP)
     tables.swap_attempt(True)
     script.idle(10)
     script.read(STATUS, status_word(tables_valid=1, refusal=3),
                 what="accepted during a flush, REFUSAL kept")
-    script.cfg("N changed during a flush", n=144, k_z=11)
+    script.cfg("N changed during a flush", n=144, k_z=11, osd=0)
     script.peek("copy flipped", active_copy=1)
 
     failures, owner_log = run(binary, "swap", script, ready_pct=80)
@@ -952,11 +1013,24 @@ class CommitModel:
         self.frame = [np.zeros(self.n, dtype=np.uint8), np.zeros(self.n, dtype=np.uint8)]
 
 
-def header_beats(window, tag, committed, length, final, erased, iters, restarts, conv, budget):
+NO_OSD = dict(satisfied=0, corrected=0, failed=0, reason=0)
+
+
+def osd_field(result):
+    """OSD result of one engine as the testbench packs it: satisfied, corrected, failed, reason."""
+    return (result["satisfied"] << 4 | result["corrected"] << 3 | result["failed"] << 2
+            | result["reason"])
+
+
+def header_beats(window, tag, committed, length, final, erased, iters, restarts, conv, budget,
+                 osd=(NO_OSD, NO_OSD)):
     beat0 = window | tag << 32 | committed << 48 | length << 52 | final << 56
     beat1 = (iters[0] | iters[1] << 8 | restarts[0] << 16 | restarts[1] << 20 | erased << 24
              | conv[0] << 28 | conv[1] << 29 | (1 - conv[0]) << 30 | (1 - conv[1]) << 31
              | budget[0] << 32 | budget[1] << 33)
+    for typ in (0, 1):
+        beat1 |= (osd[typ]["corrected"] << (34 + typ) | osd[typ]["failed"] << (36 + typ)
+                  | osd[typ]["reason"] << (38 + 2 * typ) | osd[typ]["satisfied"] << (42 + typ))
     return [beat0, beat1]
 
 
@@ -969,7 +1043,7 @@ def write_masks(script, tables, model, masks):
 
 
 def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), offset=50,
-                  middle=None, after=None):
+                  middle=None, after=None, osd=(NO_OSD, NO_OSD)):
     """One window through tol_commit.
 
     middle() adds commands halfway through its words, after() adds commands
@@ -979,7 +1053,7 @@ def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), 
     tag = 0x100 + number
     script.add(f"hdr {number:x} {tag:x} {committed:x} {committed + 3:x} 0 1 {offset:x} "
                f"{10 + number:x} {20 + number:x} 1 2 {conv[0]:x} {conv[1]:x} "
-               f"{budget[0]:x} {budget[1]:x}")
+               f"{budget[0]:x} {budget[1]:x} {osd_field(osd[0]):x} {osd_field(osd[1]):x}")
     start = {}
 
     def capture_start(line, start=start):
@@ -994,7 +1068,7 @@ def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), 
         after()
     script.add("rec")
     expected = header_beats(number, tag, committed, committed + 3, 0, 1,
-                            (10 + number, 20 + number), (1, 2), conv, budget) + beats
+                            (10 + number, 20 + number), (1, 2), conv, budget, osd) + beats
     last = {}
     for beat, value in enumerate(expected):
         final = int(beat == len(expected) - 1)
@@ -1035,10 +1109,20 @@ def test_commit_record(binary):
     script.write(CTRL, ENABLE)
 
     commit_window(script, model, 0, committed=6)
-    commit_window(script, model, 1, committed=3, conv=(0, 1), budget=(1, 0))
-    commit_window(script, model, 2, committed=1, conv=(1, 0))
-    script.read(WINDOWS, 3, what="WINDOWS from the records")
-    script.read(COUNTER0 + 4 * FAULT["UNCONVERGED"], 2, what="UNCONVERGED from the records")
+    commit_window(script, model, 1, committed=3, conv=(0, 1), budget=(1, 0),
+                  osd=(dict(NO_OSD, corrected=1), dict(NO_OSD, satisfied=1)))
+    commit_window(script, model, 2, committed=1, conv=(1, 0),
+                  osd=(NO_OSD, dict(NO_OSD, failed=1, reason=3)))
+    commit_window(script, model, 3, committed=2, conv=(0, 0),
+                  osd=(dict(NO_OSD, failed=1, reason=1), dict(NO_OSD, corrected=1)))
+    commit_window(script, model, 4, committed=2, conv=(0, 1),
+                  osd=(dict(NO_OSD, failed=1, reason=2), NO_OSD))
+    script.read(WINDOWS, 5, what="WINDOWS from the records")
+    script.read(COUNTER0 + 4 * FAULT["UNCONVERGED"], 4, what="UNCONVERGED from the records")
+    script.read(COUNTER0 + 4 * OSD_CORRECTED, 2, what="OSD_CORRECTED from the records")
+    script.read(COUNTER0 + 4 * OSD_FAILED, 3, what="OSD_FAILED from the records")
+    script.read_any(IRQ_STATUS, lambda line: None if int(line.split()[1], 16) >> 18 == 3
+                    else "OSD_CORRECTED and OSD_FAILED bits")
     script.read_any(LATENCY_MAX, lambda line: None if line.split()[2] == "0" else "response")
 
     # new masks with the same N, M and K: the logical frame uses them at once
@@ -1048,7 +1132,7 @@ def test_commit_record(binary):
     tables.swap_attempt(True)
     script.idle(10)
     script.read(STATUS, status_word(tables_valid=1), what="new masks active")
-    commit_window(script, model, 3, committed=6)
+    commit_window(script, model, 5, committed=6)
 
     # a flush clears the frame
     script.write(CTRL, ENABLE | FLUSH)
@@ -1206,11 +1290,12 @@ HEADER_VALUES = {
     "TOL_PUT(TOL_STATUS_BACKLOG, 31)": status_word(backlog=31),
     "TOL_STATUS_NOISE_PENDING": status_word(noise=1),
     "TOL_PUT(TOL_CODE_N, 0xFFFF)": REGISTERS[CODE_N][2],
-    "TOL_PUT(TOL_CODE_M, 0xFFFF) | TOL_PUT(TOL_CODE_G, 0xFF) | TOL_PUT(TOL_CODE_K, 0xFF)":
-        REGISTERS[CODE_X][2],
+    "TOL_PUT(TOL_CODE_M, 0xFFFF) | TOL_PUT(TOL_CODE_COLW, 0xFF) | TOL_PUT(TOL_CODE_G, 0xFF) | "
+    "TOL_PUT(TOL_CODE_K, 0xFF)": REGISTERS[CODE_X][2],
     "TOL_PUT(TOL_WINDOW_W, 0xFF) | TOL_PUT(TOL_WINDOW_C, 0xFF)": REGISTERS[CFG_WINDOW][2],
-    "TOL_ALGO_SP | TOL_ALGO_FLOODING | TOL_PUT(TOL_ALGO_ALPHA, 0xFF) | TOL_PUT(TOL_ALGO_BETA, 0xFF)":
-        REGISTERS[CFG_ALGO][2],
+    "TOL_ALGO_SP | TOL_ALGO_FLOODING | TOL_ALGO_OSD | TOL_PUT(TOL_ALGO_ALPHA, 0xFF) | "
+    "TOL_PUT(TOL_ALGO_BETA, 0xFF)": REGISTERS[CFG_ALGO][2],
+    "TOL_REFUSAL_COLUMN": REFUSAL_COLUMN,
     "TOL_PUT(TOL_ITER_CAP, 0xFFF) | TOL_PUT(TOL_ITER_RESTARTS, 0xFF) | TOL_PUT(TOL_ITER_OSC, 0xFF)":
         REGISTERS[CFG_ITER][2],
     "TOL_PUT(TOL_INGEST_GAP, 0xFF) | TOL_PUT(TOL_INGEST_CONFIRM, 0xFF) | "
@@ -1222,6 +1307,10 @@ HEADER_VALUES = {
     "TOL_RESET_CFG_INGEST": REGISTERS[CFG_INGEST][1], "TOL_RESET_CFG_RATE": REGISTERS[CFG_RATE][1],
     "TOL_IRQ_WINDOW": IRQ_WINDOW, "TOL_IRQ_SWAP_DONE": IRQ_SWAP_DONE, "TOL_IRQ_DRAIN": IRQ_DRAIN,
     "TOL_IRQ_ALL": REGISTERS[IRQ_ENABLE][2], "TOL_FAULT_NUM": 15,
+    "TOL_EVENT_OSD_CORRECTED": OSD_CORRECTED, "TOL_EVENT_OSD_FAILED": OSD_FAILED,
+    "TOL_REG_COUNTER(TOL_EVENT_OSD_FAILED)": 0x14C,
+    "TOL_OSD_REASON_NONE": 0, "TOL_OSD_REASON_VARS": 1, "TOL_OSD_REASON_CHECKS": 2,
+    "TOL_OSD_REASON_INCONSISTENT": 3,
     "TOL_TAB_ADDR(1, 1, 5, 431)": table_address(1, 1, TAB_NOISE, 431),
     "TOL_TAB_ADDR(0, 0, 4, 4095)": table_address(0, 0, TAB_MASK, 4095),
     "TOL_TAB_ROW_WORDS(36, 32)": TABLE_WORDS[TAB_ROW],
@@ -1230,6 +1319,14 @@ HEADER_VALUES = {
     "TOL_TAB_LAYER_WORDS(36, 12)": TABLE_WORDS[TAB_LAYER],
     "TOL_TAB_MASK_WORDS(64, 1152)": TABLE_WORDS[TAB_MASK],
     "TOL_TAB_NOISE_WORDS(1152, 576)": TABLE_WORDS[TAB_NOISE],
+    "TOL_TAB_COL_WORDS(1152)": TABLE_WORDS[TAB_COL],
+    "TOL_TAB_ADDR(0, 1, TOL_TAB_COL, 2303)": table_address(0, 1, TAB_COL, 2303),
+    "TOL_COL_COUNT_MASK << TOL_COL_COUNT_SHIFT": 0xF, "TOL_COL_CHECKS_MAX": 8,
+    "(unsigned long long)TOL_COL_CHECK_MASK << TOL_COL_CHECK_SHIFT(0)": 0x3FF << 4,
+    "(unsigned long long)TOL_COL_CHECK_MASK << TOL_COL_CHECK_SHIFT(5)": 0x3FF << 54,
+    "(unsigned long long)TOL_COL_CHECK_MASK << TOL_COL_CHECK_SHIFT(6)": 0x3FF,
+    "(unsigned long long)TOL_COL_CHECK_MASK << TOL_COL_CHECK_SHIFT(7)": 0x3FF << 10,
+    "TOL_COL_CHECK_WORD(5)": 0, "TOL_COL_CHECK_WORD(6)": 1, "TOL_COL_CHECK_WORD(7)": 1,
     "TOL_ROW_CHECK_MASK << TOL_ROW_CHECK_SHIFT": 0x3FF,
     "(unsigned long long)TOL_ROW_COL_MASK << TOL_ROW_COL_SHIFT(3)": 0x7FF << (26 + 33 - 10),
     "(unsigned long long)TOL_ROW_COL_MASK << TOL_ROW_COL_SHIFT(5)": 0x7FF << (26 + 11 - 10),
@@ -1245,6 +1342,9 @@ RECORD_FIELDS = [
     (0, "FINAL", 56, 1), (1, "ITER_X", 0, 8), (1, "ITER_Z", 8, 8), (1, "RESTARTS_X", 16, 4),
     (1, "RESTARTS_Z", 20, 4), (1, "ERASED", 24, 4), (1, "CONV_X", 28, 1), (1, "CONV_Z", 29, 1),
     (1, "UNCONV_X", 30, 1), (1, "UNCONV_Z", 31, 1), (1, "BUDGET_X", 32, 1), (1, "BUDGET_Z", 33, 1),
+    (1, "OSD_CORRECTED_X", 34, 1), (1, "OSD_CORRECTED_Z", 35, 1), (1, "OSD_FAILED_X", 36, 1),
+    (1, "OSD_FAILED_Z", 37, 1), (1, "OSD_REASON_X", 38, 2), (1, "OSD_REASON_Z", 40, 2),
+    (1, "SWEEP_SATISFIED_X", 42, 1), (1, "SWEEP_SATISFIED_Z", 43, 1),
 ]
 for beat, name, lsb, width in RECORD_FIELDS:
     field = f"TOL_REC{beat}_{name}"
@@ -1254,7 +1354,7 @@ HEADER_VALUES["TOL_REC_BEATS(1152, 576, 576)"] = 2 + 2 * 18 + 9 + 9 + 4
 HEADER_VALUES["TOL_REC_BEATS(144, 72, 72)"] = 2 + 2 * 3 + 2 + 2 + 4
 HEADER_VALUES.update({f"TOL_FAULT_{name}": number for name, number in FAULT.items()})
 HEADER_VALUES.update({f"TOL_TAB_{name}": number for name, number in
-                      dict(ROW=0, CMAP=1, GROUP=2, LAYER=3, MASK=4, NOISE=5).items()})
+                      dict(ROW=0, CMAP=1, GROUP=2, LAYER=3, MASK=4, NOISE=5, COL=6).items()})
 
 
 def test_register_header():
