@@ -450,6 +450,7 @@ class TopModel(bx.BlockModel):
         view.stamp = stamp
         view.drain_cycle = drain if final else None
         view.last_round = first + length - 1
+        view.config = self.config
 
     def _record(self, stream, view, results):
         self.last_iterations = max(t["result"].iterations for t in results)
@@ -1195,7 +1196,8 @@ def check_budget_stops(outcome):
         h = header(record.beats)
         if not (h["budget_x"] or h["budget_z"]):
             continue
-        cfg = model.config
+        # the configuration the window decoded with, which a later swap may change
+        cfg = getattr(view, "config", model.config)
         stream = model.all_streams[view.stream]
         t = record.first
         deadline = starts[id(record)] + cfg.latency_bound
