@@ -991,8 +991,9 @@ units is timed at the level of their nearest common parent, where both are
 models and the path runs through the parent's own netlist. In ``tol_top``
 these are the paths between the top-level units and through the top's own
 logic. The port-to-port arcs of every model are listed in the summary by
-bus, with the units that each was traced through, and the ones that pass
-two units or more are listed apart.
+bus. In a unit with units below it each arc is traced once, from its input
+bit to its output bit, and listed with the units it passes, and the ones that
+pass two units or more are listed apart.
 
 The summary also lists every RAM wrapper instance of each unit with the bits
 of its array beside the bits of the macros under it, read from the

@@ -50,23 +50,45 @@ write_timing_model -scene fast -library_name ${top}_fast -cell_name $top $out/${
 # =============================================================================
 # Port-to-port paths and the units they pass
 # =============================================================================
-# Up to 64 paths of distinct pins to every output, each listed with the
-# instances of units below this one that it passes.
+# Every combinational arc of the model is traced once, from its input bit to
+# its output bit, and listed with the instances of units below this one that
+# the path passes. A unit without units below has nothing to trace.
 set children {}
 foreach stem $::env(MODEL_CHILDREN) {
   lappend children [file tail $stem]
 }
 
+set arcs {}
+if { [llength $children] > 0 } {
+  set model [open $out/${top}_slow.lib r]
+  set pin {}
+  set related {}
+  while { [gets $model line] >= 0 } {
+    if { [regexp {^\s*pin\("([^"]+)"\)} $line -> name] } {
+      set pin $name
+    } elseif { [regexp {^\s*related_pin\s*:\s*"([^"]+)"} $line -> name] } {
+      set related $name
+    } elseif { [regexp {^\s*timing_type\s*:\s*(\w+)} $line -> kind] } {
+      if { $kind eq "combinational" } {
+        lappend arcs [list $related $pin]
+      }
+      set related {}
+    }
+  }
+  close $model
+}
+
 set report [open $out/through.txt w]
-set ends [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] -unconstrained \
-            -path_delay max -group_path_count 1000000 -endpoint_path_count 64 \
-            -unique_paths_to_endpoint]
-foreach path_end $ends {
-  set pins [[$path_end path] pins]
-  set start [get_full_name [lindex $pins end]]
-  set end [get_full_name [lindex $pins 0]]
+foreach arc $arcs {
+  lassign $arc start end
+  set ends [find_timing_paths -from [get_ports $start] -to [get_ports $end] -unconstrained \
+              -path_delay max]
+  if { [llength $ends] == 0 } {
+    puts $report "untraced $start $end"
+    continue
+  }
   set passed {}
-  foreach pin $pins {
+  foreach pin [[[lindex $ends 0] path] pins] {
     set name [get_full_name $pin]
     if { [string first "/" $name] < 0 } {
       continue

@@ -302,7 +302,7 @@ def model_arcs(path):
     return arcs
 
 
-def model_paths(folder, name):
+def model_paths(folder, name, children):
     """Port-to-port paths by bus, with the units they were traced through and
     the most unit instances that one traced path passes."""
     arcs = model_arcs(folder / f"{name}_slow.lib")
@@ -316,6 +316,8 @@ def model_paths(folder, name):
             raise ReportError(f"{name}: line after end in through.txt: {line!r}")
         if fields == ["end"]:
             ended = True
+        elif len(fields) == 3 and fields[0] == "untraced":
+            continue
         elif len(fields) >= 3 and fields[0] == "path":
             units, most = traced.get((fields[1], fields[2]), (set(), 0))
             traced[(fields[1], fields[2])] = (units | set(fields[3:]), max(most, len(fields) - 3))
@@ -332,7 +334,7 @@ def model_paths(folder, name):
             units, most = traced[(start, end)]
             entry["units"].update(units)
             entry["most"] = max(entry["most"], most)
-        else:
+        elif children:
             entry["untraced"] += 1
     return buses
 
@@ -402,12 +404,12 @@ def unit_result(out, name, variants):
         repair = synthesized = None
     seconds = 0.0
     peak = 0.0
-    for step in ("yosys", "repair"):
+    for step in ("yosys", "repair", "model/model"):
         step_seconds, step_peak = parse_time(read(folder / f"{step}.time"), f"{name}/{step}.time")
         seconds += step_seconds
         peak = max(peak, step_peak)
     models = timing(folder / "sta_models") if children else None
-    combinational = model_paths(folder / "model", name)
+    combinational = model_paths(folder / "model", name, children)
     memories = array_figures(folder, name)
     timed = [result for result in (repaired, models) if result]
     return {"cells": cells, "flops": flops, "macros": macros, "children": children,
@@ -510,16 +512,8 @@ def main():
                          f"{result['seconds']:.0f}",
                          f"{result['peak']:.2f}",
                          "FAIL " + ", ".join(problems) if problems else "pass"))
-        if models:
-            label = "tol_top, all units" if name == "tol_top" else "  over its units"
-            cells, flops, macros = ("-", "-", {})
-            if name == "tol_top":
-                try:
-                    cells, flops, macros = totals(name, results, variants)
-                except ReportError as error:
-                    failures.append(f"tol_top, all units: {error}")
-            table.append(row(label, 1 if name == "tol_top" else variant["instances"], cells,
-                             flops, *(macro_figures(macros) if macros else ("-", "-")),
+        if models and name != "tol_top":
+            table.append(row("  over its units", variant["instances"], "-", "-", "-", "-",
                              number(models["summary"]["setup_wns_slow"]),
                              number(models["summary"]["hold_wns_fast"]), "-", "-",
                              f"{models['seconds']:.0f}", f"{models['peak']:.2f}",
@@ -573,7 +567,23 @@ def main():
                                   sorted(models["hold"], key=lambda path: path["slack"]))
         details.append("")
 
-    if "tol_top" in results and not results["tol_top"]["models"]:
+    # tol_top over the models of every unit, with the cells of all of them
+    top = results.get("tol_top")
+    if top and top["models"]:
+        summary = top["models"]["summary"]
+        try:
+            cells, flops, macros = totals("tol_top", results, variants)
+            figures = (cells, flops, *macro_figures(macros))
+        except ReportError as error:
+            failures.append(f"tol_top, all units: {error}")
+            figures = ("-", "-", "-", "-")
+        verdict = "FAIL" if summary["setup_wns_slow"] < 0 or summary["hold_wns_fast"] < 0 \
+            or top["models"]["loops"] else "pass"
+        table.append(row("tol_top, all units", 1, *figures, number(summary["setup_wns_slow"]),
+                         number(summary["hold_wns_fast"]), "-", "-",
+                         f"{top['models']['seconds']:.0f}", f"{top['models']['peak']:.2f}",
+                         verdict))
+    else:
         failures.append("tol_top, all units: no timing over the unit models")
 
     # arrays against the bits of their macros

@@ -26,9 +26,9 @@ table and the verification plan are in `doc/`. The register header for
 software is `sw/tol_regs.h`.
 
 This is release 1.0 (the VERSION register reads 0x0001_0000). It is released
-with the misses of the known issues below, of which the largest are that the
-stitched full-size `tol_top` has not been timed and that only five units have
-been laid out.
+with the misses of the known issues below, of which the largest are that
+`make synth` fails on two combinational port-to-port paths against the SDC's
+port budgets and that only five units have been laid out.
 
 
 ## Features
@@ -162,52 +162,68 @@ OpenROAD before placement (port buffers, `repair_design -pre_placement`,
 `repair_timing -hold`, no wires) and timed with OpenSTA at SS for setup and
 FF for hold. The macros are timed with their typical-corner Liberty views at
 both corners. The following table gives each unit timed alone, after repair,
-with the figure before repair in brackets.
+with the figure before repair in brackets, and each unit with units below it
+timed again over their models.
 
 | Unit | Instances | Cells | Flops | Macros | Macro bits | Setup slack, slow | Hold slack, fast |
 |---|---|---|---|---|---|---|---|
 | `tol_cnp_row` | 64 | 28,423 | 5,194 | 0 | 0 | +1,116 ps (+1,169) | +36.7 ps (+26.9) |
 | `tol_cnp`, own logic | 2 | 16,466 | 2,805 | 40 | 163,840 | +1,383 ps (+87) | +29.2 ps (+26.9) |
-| `tol_vnp` | 2 | 134,646 | 17,614 | 41 | 167,936 | +307 ps (+48) | +25.5 ps (+19.4) |
+| `tol_cnp`, over its units | 2 | | | | | +1,010.3 ps | +29.2 ps |
+| `tol_vnp` | 2 | 137,066 | 17,614 | 41 | 167,936 | +296 ps (+30) | +25.5 ps (+19.4) |
 | `tol_msgmem_arb` | 2 | 126,620 | 7,238 | 0 | 0 | +88 ps (+186) | +40.6 ps (+26.9) |
 | `tol_msgmem_read_mux` | 128 | 2,045 | 9 | 0 | 0 | +1,497 ps (+1,543) | +40.6 ps (+26.9) |
 | `tol_msgmem_write_mux` | 128 | 5,934 | 44 | 0 | 0 | +1,593 ps (+1,609) | +40.6 ps (+26.9) |
 | `tol_msgmem_return_mux` | 128 | 6,900 | 34 | 0 | 0 | +1,463 ps (+1,522) | +40.6 ps (+26.9) |
 | `tol_msgmem_bank`, own logic | 2 | 69,349 | 6,400 | 256 | 2,097,152 | +1,490 ps (+1,422) | +25.2 ps (+7.3) |
-| `tol_msgmem`, own logic | 2 | 128,673 | 26,495 | 35 | 880,640 | +538 ps (+592) | +25.7 ps (+26.9) |
+| `tol_msgmem_bank`, over its units | 2 | | | | | +1,409.0 ps | +25.2 ps |
+| `tol_msgmem`, own logic | 2 | 129,285 | 26,496 | 35 | 880,640 | +535 ps (+573) | +25.9 ps (+26.9) |
+| `tol_msgmem`, over its units | 2 | | | | | -212.4 ps | +25.9 ps |
 | `tol_graph` | 2 | 87,198 | 10,757 | 77 | 585,728 | +250 ps (-1,045) | +26.4 ps (+21.5) |
-| `tol_iterctl` | 2 | 7,339 | 1,000 | 0 | 0 | +395 ps (+501) | +36.7 ps (+26.9) |
+| `tol_iterctl` | 2 | 7,271 | 1,001 | 0 | 0 | +433 ps (+516) | +36.7 ps (+26.9) |
 | `tol_decimate` | 2 | 13,754 | 497 | 0 | 0 | +593 ps (+730) | +36.7 ps (+26.9) |
-| `tol_bp_engine`, own logic | 2 | 1,430 | 0 | 0 | 0 | no register path | no register path |
+| `tol_bp_engine`, own logic | 2 | 1,424 | 0 | 0 | 0 | no register path | no register path |
+| `tol_bp_engine`, over its units | 2 | | | | | -181.7 ps | +49.4 ps |
 | `tol_csr` | 1 | 17,381 | 1,885 | 0 | 0 | +651 ps (+737) | +40.6 ps (+26.9) |
 | `tol_ingest` | 1 | 14,165 | 2,191 | 6 | 24,576 | +907 ps (+987) | +11.4 ps (-2.3) |
 | `tol_gkp_llr` | 1 | 79,847 | 8,725 | 16 | 131,072 | +481 ps (+537) | +36.7 ps (+26.9) |
 | `tol_window` | 1 | 165,514 | 18,929 | 200 | 1,605,632 | +512 ps (+546) | +22.5 ps (+7.5) |
 | `tol_commit` | 1 | 59,786 | 7,236 | 36 | 294,912 | +697 ps (+775) | +28.9 ps (+19.1) |
 | `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608 ps (+1,601) | +69.4 ps (+52.1) |
-| `tol_top`, stitched | 1 | no result | | | | | |
+| `tol_top`, all units over unit models | 1 | 5,238,060 | 528,166 | 1,156 | 9,846,784 | +220.5 ps | +67.0 ps |
 
-The rows were measured by the flow of `make synth`, run on a few units at a
-time (`syn/synth.py OUT UNIT...`). `tol_cnp_row`, `tol_cnp`, `tol_vnp`,
-`tol_msgmem_arb`, `tol_graph`, `tol_iterctl`, `tol_decimate`, the crossbar
-muxes, `tol_msgmem_bank` and `tol_msgmem` come from one run on the RTL with the
-split bank crossbars, which reproduced the earlier figures of the units it
-shared with them. The other rows come from earlier runs on RTL that has not
-changed since, apart from one added port connection in `tol_top`. The fix of
-the committed best state after a restart in flooding mode
-(`test_cover_engine`) came after these runs. It adds one flop and its logic to `tol_iterctl`,
-a sign mux on the fix write of `tol_msgmem` and a lane compare on registered
-inputs in `tol_vnp`, and those three units were not synthesized again. Cells
-include the buffers of the repair step, about 360,000 of them at the ports of
-the crossbar muxes in each engine.
+The rows come from one run of `make synth` on the design before the
+register-file tiling change below, and its timing over unit models was run
+again on the same netlists (`SYN_FROM=sta`) once that step was in the flow.
+Cells include the buffers of the repair step, about 360,000 of them at the
+ports of the crossbar muxes in each engine.
 
-The joined netlists of each engine, timed by hand with OpenSTA against the
-SDC's port budgets (not a make target), gave a worst register path of +313 ps
-and hold +12.1 ps, and one failing path of -186.1 ps from the port
-`i_backlog` to `o_tab_ready`, 36 levels through `tol_iterctl` and
-`tol_graph` with no register. The stitched `tol_top` was not timed, because
-one engine took 8.2 GB in OpenSTA (known issues). `tol_bp_engine`'s own logic
-is glue without a register, which `make synth` reports as a failed unit.
+A unit with units below it is also timed over their timing models (the rows
+"over its units", section 10.3 of `doc/verification.rst`), so every path
+between two units is timed at the level of their common parent. `tol_top` over
+the models of all its units is the timing of the whole design at full size,
+with +220.5 ps of setup slack at SS and +67.0 ps of hold slack at FF. Its
+worst path leaves a flop of `tol_window` (the backlog level), runs through
+`tol_iterctl` and `tol_graph` of an engine without a register and ends at
+the table ready input of `tol_csr`. Two units miss the SDC's port budgets
+over their units, and `make synth` fails on them. In `tol_bp_engine` the path
+from `i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph` has
+-181.7 ps, and in `tol_msgmem` the path from `i_slot_valid` to `o_slot_done`
+through `tol_msgmem_arb` has -212.4 ps. Both are combinational from an input
+port to an output port, which the budgets leave 40 % of the period. In
+`tol_top` both ends lie in flops of other units, where they pass. The model
+of `tol_msgmem_arb` took 53 minutes in OpenSTA and that of `tol_vnp` 8
+minutes, and no step of the run took more than 1.7 GB.
+
+The summary also gives the bits of every array beside the bits of its macros.
+With the former tiling, five arrays used less than half of their macro bits:
+the queue of `tol_ingest` (44 %), the row arrays of `tol_window` (32 %), the
+results of `tol_cnp` (38 %), the column map of `tol_graph` (28 %) and the 64
+banks of `tol_msgmem_bank` (45 %). The register-file wrapper now takes the
+macro of least footprint with the placement halo, which puts the first four on
+`fakeregfile_32x46` at 92 %, 70 %, 75 % and 54 % and leaves every other array
+as it was. The banks keep four `fakeregfile_128x64` each (known issues). The
+layout of `tol_ingest` used the new tiling, and the rows above do not.
 
 ## Known issues
 
@@ -219,7 +235,9 @@ CI runs both and reports them.
 
 | Item | Reason |
 |---|---|
-| Full-size timing of `tol_top` | `make synth` times every unit alone with no negative slack except that `tol_bp_engine`'s own glue has no register path, which the flow reports as a failure. The stitched `tol_top` was not timed, because one engine's joined netlist took 8.2 GB in OpenSTA and the whole design would need about 18 GB beside the other work of the machine. Timed by hand, each engine's netlist has one failing path of -186.1 ps, combinational from `i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`, against the SDC's port budgets. In `tol_top` both ends of that path are inside the block, so whether it fails there is not known. |
+| Full-size timing of `tol_top` | `make synth` times `tol_top` at full size over the timing models of every unit, with +220.5 ps of setup slack at SS and +67.0 ps of hold slack at FF, and fails because two units miss the SDC's port budgets on combinational paths from an input to an output port: `tol_bp_engine` by -181.7 ps (`i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`) and `tol_msgmem` by -212.4 ps (`i_slot_valid` to `o_slot_done` through `tol_msgmem_arb`). The models are taken from ideal clocks with a 10 ps edge at every input, so they hold for a layout with a balanced clock tree only. |
+| Port-to-port paths through two units | In `tol_bp_engine`, `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` reach `o_tab_ready` through `tol_iterctl` and `tol_graph`, and `i_ld_valid`, `i_ld_meas`, `i_rd_valid` and `i_rd_meas` reach it through `tol_msgmem` (`o_cmap_rd_en`) and `tol_graph`. No other unit has such a path. |
+| Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr` and `tol_ingest` pass. The other units were not run. |
