@@ -41,8 +41,9 @@ UNITS = [
     ("tol_graph",             ()),
     ("tol_iterctl",           ()),
     ("tol_decimate",          ()),
+    ("tol_osd",               ()),
     ("tol_bp_engine",         ("tol_cnp", "tol_vnp", "tol_msgmem", "tol_graph", "tol_iterctl",
-                              "tol_decimate")),
+                              "tol_decimate", "tol_osd")),
     ("tol_csr",               ()),
     ("tol_ingest",            ()),
     ("tol_gkp_llr",           ()),
@@ -471,7 +472,7 @@ def main():
                 if not chosen or name in chosen or record["module"] in chosen]
     # largest units first, so the long runs overlap
     order = {module: index for index, (module, _) in enumerate(UNITS)}
-    weight = {"tol_window": 0, "tol_msgmem_arb": 1, "tol_vnp": 2, "tol_gkp_llr": 3,
+    weight = {"tol_osd": 0, "tol_window": 0, "tol_msgmem_arb": 1, "tol_vnp": 2, "tol_gkp_llr": 3,
               "tol_commit": 4, "tol_graph": 5}
     selected.sort(key=lambda name: (weight.get(variants[name]["module"], 9),
                                     order[variants[name]["module"]]))
