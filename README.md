@@ -14,8 +14,8 @@ rounds and commit Pauli-frame corrections with a per-window latency bound.
                                         │ load      │ readout
                                ┌────────▼───────────┴──┐
                                │ tol_bp_engine X       │  graph, msgmem,
-                               │ tol_bp_engine Z       │  cnp, vnp,
-                               └───────────────────────┘  iterctl, decimate
+                               │ tol_bp_engine Z       │  cnp, vnp, iterctl,
+                               └───────────────────────┘  decimate, osd
  axil 32b ─► tol_csr: registers, counters, swap, interrupt ─────────► o_irq
  axi 64b  ─► tol_csr: table port and CRC, table bus to the noise tables,
              the code tables of both engines and the logical masks
@@ -62,11 +62,19 @@ port budgets and that only five units have been laid out.
   SRAM macros behind the `tol_ram_1r1w` and `tol_ram_1p` wrappers.
 - Reads of the noise table in use over the AXI4 port served within
   ceil((N_MAX+M_MAX)/8) = 216 cycles while beats arrive at one per cycle.
+- Post-processing on small clusters in each engine, enabled by CFG_ALGO.OSD:
+  a check-only sweep, a cluster of up to 64 variables and 128 checks around
+  the committed checks that BP left unsatisfied, ordered by reliability,
+  Gauss-Jordan elimination over GF(2) and the corrections written as
+  best-decision bits, all within the window's cycle budget (section 6.7 of
+  the specification). With OSD clear every record is the same as without it.
 
-Every feature of the requirements is built. Their later-work items
-(ordered-statistics post-processing, detector-error-model tables, correlated
-X and Z decoding, time-multiplexed patches, window merging and on-chip sigma
-tracking) are not.
+Every feature of the requirements is built. Of their later-work items,
+ordered-statistics post-processing on small clusters is built and tested at
+the top level, and its own release criteria are not yet all measured (known
+issues). Detector-error-model tables, correlated X and Z decoding,
+time-multiplexed patches, window merging and on-chip sigma tracking are not
+built.
 
 ## Layout
 
