@@ -37,14 +37,18 @@ PREFIX = os.environ.get("TOL_BUILD_PREFIX", "")
 
 # The generated code is compiled at -O1, not Verilator's -Os: -Os takes five
 # times as long on the multi-megabyte functions of tb_engine and tb_top.
-# Every generated file is compiled on its own (--output-groups 0), because
-# Verilator's default joins them into one file per build job. The joined files
-# change with the job count and with any change to the design, so ccache could
-# reuse none of them, and the largest one held up the whole build.
+# Functions are split at 1,000 statements, which cut the compile of a cold
+# tb_engine coverage build from 429 to 250 processor seconds with the same
+# run time. Every generated file is compiled on its own (--output-groups 0),
+# because Verilator's default joins them into one file per build job. The
+# joined files change with the job count and with any change to the design,
+# so ccache could reuse none of them, and the largest one held up the whole
+# build.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall",
     "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
-    "-O2", "--threads", "1", "--output-groups", "0", "-MAKEFLAGS", "OPT_FAST=-O1",
+    "-O2", "--threads", "1", "--output-groups", "0", "--output-split-cfuncs", "1000",
+    "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 
 # Options that change how a build runs, not what it builds
