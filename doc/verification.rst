@@ -551,66 +551,68 @@ given in ``dv/coverage/README.md``.
 ========================
 
 ``.ci/run`` installs the Python packages and then runs the test command
-``make lint elab formal test coverage mutants TOL_COVERAGE=1``. ``make
-formal`` is started in the background first, because its two proof processes
-leave most cores free, and the other targets follow one at a time. Every
-target runs even when an earlier one has failed, so one run shows every
-result, and CI fails when any target fails. The time and exit status of each
-target are kept in ``build/ci_times.txt``.
+``make lint elab formal test coverage mutants TOL_COVERAGE=1``. The suite
+(``make test``) starts first, because its ``tb_top`` and ``tb_engine`` builds
+and the top-level simulations after them are the longest chain of the run.
+``make formal``, and ``make lint`` followed by ``make elab``, run beside it in
+the background, and their logs are printed at the end. ``make coverage``
+follows the suite, and ``make mutants`` runs last, once lint and elaboration
+are done. Every target runs even when an earlier one has failed, so one run
+shows every result, and CI fails when any target fails.
+
+``build/ci_times.txt`` keeps the wall-clock time, the processor time and the
+exit status of each target. The processor time is that of every process the
+target waited for, so the sum over the targets divided by the cores is the
+least time CI can take on an idle machine with that many cores. At its end a
+suite run prints the time of every test file and the wall-clock and processor
+time of every testbench build it made, and each build keeps both figures in
+its ``build.log`` and ``built.json``.
 
 With ``TOL_COVERAGE=1`` the suite of ``make test`` is built with coverage,
 and ``make coverage`` only merges and reports that run's data (section 7).
 Coverage therefore costs no second suite run, but every testbench of the
 suite is a coverage build. A coverage step that cannot run fails CI.
 
+8.1 Parallel jobs
+-----------------
+
 The job counts are taken from the cores and the available memory of the
 machine, as the following table shows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
+   :widths: 34 33 33
 
    * - Variable
-     - ``lint`` to ``coverage``
-     - ``mutants``
-   * - ``JOBS``
-     - 4 (2 below eight cores)
-     - cores less 2
-   * - ``TOL_BUILD_JOBS``
-     - 4 (2 below eight cores)
+     - Eight cores or more
+     - Fewer cores
+   * - ``JOBS`` of the suite
+     - 4
      - 2
-   * - ``TOL_HEAVY_BUILDS``
+   * - ``TOL_BUILD_JOBS`` of the suite
+     - 4
+     - 2
+   * - ``TOL_HEAVY_BUILDS`` of the suite
      - cores / 4, at most a build per 4 GB
-     - cores / 2, at most a build per 3 GB
+     - 2, at most a build per 4 GB
    * - ``FORMAL_JOBS``
      - 2
+     - 1
+   * - ``JOBS`` of the mutants
+     - cores less 2
+     - cores
+   * - ``TOL_BUILD_JOBS`` of the mutants
+     - 4
      - 2
+   * - ``TOL_HEAVY_BUILDS`` of the mutants
+     - cores / 2, at most a build per 3 GB
+     - cores / 2, at most a build per 3 GB
 
-``dv/tests/vsim.py`` keeps every Verilator build in ``build/testbenches``
-under a digest of its options, the Verilator version and the text of its
-sources. A test file, a pytest worker or a mutant that asks for the same
-testbench reuses that build, and concurrent requests wait for the first one.
-Builds of ``tb_top`` and ``tb_engine`` need about a gigabyte each, so at most
-``TOL_HEAVY_BUILDS`` of them (default 1) run at once. ``make mutants``
-elaborates every mutant's copy of ``rtl/`` first and then runs the mutants'
-tests ``JOBS`` at a time. A row whose test builds ``tb_engine`` or ``tb_top``
-is started only while fewer than ``TOL_HEAVY_BUILDS`` such rows run, and a
-free worker meanwhile takes the longest light row, so the light rows fill the
-cores the heavy builds leave. A mutant shares every testbench whose sources
-it leaves unchanged, and it is killed only when pytest reports a failed test.
-
-The C++ of every build is compiled through ccache, with its cache in
-``build/ccache``. ``.ci/run`` installs ccache when it is missing and says so
-when it cannot, and a build without it notes that in its log. Verilator runs
-in the build's object folder, where ``rtl`` and ``tb`` are links to the source
-folders, so the generated code names its sources alike for every copy of
-``rtl/``. A coverage build keeps absolute paths, because its points name their
-files. Every generated file is compiled on its own (``--output-groups 0``), so
-a mutant's build compiles only the files that its changed line alters, and
-``tb_engine`` with ``TYPE`` 1 reuses most of the build with ``TYPE`` 0. The
-first build of each testbench runs alone until its files are in the cache, and
-in ``make mutants`` the first row of each test file runs before the other rows
-of that file start.
+Below eight cores the suite alone keeps every core busy, so formal gets one
+job and the two heavy builds of the suite run together. Verilating
+``tb_top`` or ``tb_engine`` uses one core for one to two minutes before the
+compile jobs start, so two heavy builds at once keep both cores of a
+two-core machine busy.
 
 The parallel jobs are set by make variables, as the following table shows.
 
@@ -626,50 +628,186 @@ The parallel jobs are set by make variables, as the following table shows.
      - pytest workers of the suite, mutants run at once
    * - ``TOL_SIM_JOBS``
      - ``JOBS``
-     - top-level simulations run at once by ``test_top``
+     - top-level simulations run at once by each top-level test file
    * - ``TOL_BUILD_JOBS``
      - 2
      - compile jobs of one Verilator build
    * - ``TOL_HEAVY_BUILDS``
      - 1
      - builds of ``tb_top`` or ``tb_engine`` at once
+   * - ``FORMAL_JOBS``
+     - 2
+     - proof tasks of ``make formal`` at once
    * - ``QUALITY_JOBS``
      - 2
      - worker processes of ``make quality``
 
-The following table gives the time of each target of ``.ci/run`` on a clean
-clone on the eight-core machine, measured before ``make test`` was built with
-coverage and before ``make formal`` ran beside the other targets. ``make
-mutants`` had not finished there, and its time is from a run of three at a
-time alongside other work. The time of CI with coverage builds has not been
-measured. The coverage builds took four to ten times as long as the plain
-builds recorded earlier, though under a heavier load and with fewer compile
-jobs (``dv/coverage/README.md``), so CI is not expected to finish within 30
-minutes until that cost is cut.
+8.2 Order of the suite
+----------------------
+
+The suite is spread over the workers by test file (``--dist loadfile``).
+``dv/tests/conftest.py`` puts the files with the longest builds and runs
+first (``FIRST``), led by ``test_top_modes`` and ``test_engine``, which the
+two workers of a two-core machine take first. A worker is given the next file
+when two tests or fewer of its own are left. ``conftest.py`` also tells
+pytest-xdist to keep that order, which it would otherwise replace by the
+number of tests in each file.
+When the session starts, the controller starts the ``tb_top`` and both
+``tb_engine`` builds, so they run beside the light files instead of holding a
+worker each. The simulations of every selected test of a top-level file are
+started together when the file's first test needs them (``topenv.Batch``),
+``TOL_SIM_JOBS`` at a time.
+
+8.3 Builds
+----------
+
+``dv/tests/vsim.py`` keeps every Verilator build in ``build/testbenches``
+under a digest of its options, the Verilator version and the text of its
+sources. A test file, a pytest worker or a mutant that asks for the same
+testbench reuses that build, and concurrent requests wait for the first one.
+Builds of ``tb_top`` and ``tb_engine`` need about a gigabyte each, so at most
+``TOL_HEAVY_BUILDS`` of them run at once. ``make mutants`` elaborates every
+mutant's copy of ``rtl/`` first and then runs the mutants' tests ``JOBS`` at
+a time. A row whose test builds ``tb_engine`` or ``tb_top`` is started only
+while fewer than ``TOL_HEAVY_BUILDS`` such rows run, and a free worker
+meanwhile takes the longest light row, so the light rows fill the cores the
+heavy builds leave. A mutant shares every testbench whose sources it leaves
+unchanged, and it is killed only when pytest reports a failed test.
+
+The C++ of every build is compiled through ccache, with its cache in
+``build/ccache``. ``.ci/run`` installs ccache when it is missing and says so
+when it cannot, and a build without it notes that in its log. Verilator runs
+in the build's object folder, where ``rtl`` and ``tb`` are links to the source
+folders, so the generated code names its sources alike for every copy of
+``rtl/``. A coverage build keeps absolute paths, because its points name their
+files. Every generated file is compiled on its own (``--output-groups 0``), so
+a mutant's build compiles only the files that its changed line alters, and
+``tb_engine`` with ``TYPE`` 1 reuses most of the build with ``TYPE`` 0. The
+first build of each testbench runs alone until its files are in the cache, and
+in ``make mutants`` the first row of each test file runs before the other rows
+of that file start.
+
+The generated code is compiled at ``-O1`` in plain and coverage builds alike,
+with functions split at 1,000 statements (``--output-split-cfuncs``), and
+simulated on one thread (``--threads 1``), because the tests already run in
+parallel. The following table gives the measurements of ``tb_engine``
+(``TYPE`` 0) behind these choices, in processor seconds. Each build was
+compiled without ccache, and each run is a ``test_engine`` case run alone on
+one core of the shared eight-core machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 60
+   :widths: 31 17 26 26
+
+   * - Build
+     - C++ compile
+     - ``layered_ms_s30`` runs
+     - ``flooding_ms_s20`` runs
+   * - plain, ``-O1``
+     - 416 s
+     - 9.7 s, 10.5 s
+     - not run
+   * - coverage, ``-O1``
+     - 561 s, 429 s
+     - 14.2 s, 17.2 s
+     - 8.6 s, 8.4 s
+   * - coverage, ``-O1``, split
+     - 250 s
+     - 12.5 s, 17.7 s
+     - 8.1 s, 8.8 s
+   * - coverage, ``-O0``
+     - 258 s
+     - 59.4 s, 47.8 s
+     - not run
+
+The processor time of a job rose by up to half with the load of the machine,
+so only figures taken under the same load are compared. The compiles of
+561 s (``-O1``) and 258 s (``-O0``) ran one after the other at a load of
+about 40, those of 429 s (``-O1``) and 250 s (split) at a load of about 20,
+and each round of runs went back to back. ``-O0`` would save about 300 s per
+cold build but makes every run three to four times longer, and the suite
+runs about 30 tests on ``tb_engine``, so ``-O1`` is kept. Splitting the
+functions cut the compile by 42 % with no change in run time. A coverage run
+takes about 1.5 times as long as a plain one, so running the mutants on the
+suite's coverage builds would cost more in their runs than it saves in their
+cold plain builds, and they keep their plain builds. Verilating ``tb_engine``
+takes about 60 s with or without coverage. In the CI run of section 8.4,
+before the split, the cold coverage builds took 988 s of processor time for
+``tb_top``, 531 s for ``tb_engine`` with ``TYPE`` 0 and 78 s for ``TYPE`` 1,
+which reused the rest through ccache.
+
+8.4 Time
+--------
+The following table gives the targets of one run of ``.ci/run`` on a clean
+clone of the design before the function split of section 8.3, under
+``taskset -c 0,1`` (``nproc`` reports 2, so the two-core job counts apply),
+with an empty ``HOME``. The shared eight-core machine carried other work at a
+load of 13 to 45 throughout, so the run had between a third and a half of
+its two cores and its wall-clock times are far above those of an idle
+two-core machine. The run had not finished when this table was written, and
+no run on eight cores was made.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 20 44
 
    * - Target
-     - Time
-     - Conditions
+     - Wall-clock
+     - Processor
+     - Result
    * - ``lint``
-     - 94 s
-     - two Verilator and two slang runs
+     - 781 s
+     - 103 s
+     - passed
    * - ``elab``
-     - 8 s
-     - Yosys with slang
+     - 31 s
+     - 6 s
+     - passed
    * - ``formal``
-     - 333 s
-     - ``FORMAL_JOBS=2``
+     - 3,210 s
+     - 641 s
+     - 77 of 77 as expected, longest task ``ingest.noise`` 629 s
    * - ``test``
-     - 1,033 s
-     - ``JOBS=4``, ``TOL_BUILD_JOBS=4``, ``TOL_HEAVY_BUILDS=2``
-   * - ``mutants``
-     - 3,507 s
-     - three at a time, ``TOL_BUILD_JOBS=2``, ``TOL_HEAVY_BUILDS=1``, not in
-       ``.ci/run``
+     - not finished
+     -
+     - 52 tests passed and 2 skipped in the first 5,100 s, none failed
+   * - ``coverage``, ``mutants``
+     - not reached
+     -
+     -
+
+In the part of the suite that ran, the cold coverage builds took the
+processor times given in section 8.3, and each top-level simulation on the
+``tb_top`` coverage build took up to 190 s of processor time, the longest
+being ``budget_fall_queued`` of ``test_top_budget`` and
+``modes_degenerate_seed1`` of ``test_top_modes``.
+
+8.5 Rules for new tests
+-----------------------
+
+CI must stay within about 60 minutes on a two-core machine. A new testbench
+or test file must keep to the following rules, so that it adds its own build
+and run time and nothing more:
+
+- Every testbench is built through ``vsim.build`` and run through
+  ``vsim.run``, once per parameter set, from a module-scoped fixture or a
+  cached helper, so that the digest shares the build with every other test,
+  worker and mutant that needs it.
+- A testbench whose build needs about a gigabyte or several minutes of
+  processor time, as ``tb_top`` and ``tb_engine`` do, joins ``HEAVY_TOPS`` in
+  ``vsim.py`` and the builds started ahead in ``conftest.py``
+  (``_heavy_builds``).
+- A test file whose builds and runs take more than about five minutes of
+  processor time is listed in ``FIRST`` in ``conftest.py``, in order of its
+  length.
+- The simulations of a top-level file are planned (``plan_<test>``) and run
+  through ``topenv.Batch``, so that they run ``TOL_SIM_JOBS`` at a time.
+- The suite cannot end before its longest simulation, so a file with a run
+  of more than about 20 minutes of processor time on a coverage build goes
+  to the front of ``FIRST``.
+- The sum of the processor seconds in ``build/ci_times.txt``, divided by two,
+  must stay below 60 minutes. The summaries at the end of the suite give the
+  share of each test file and each build.
 
 The following targets run outside CI because of their length: ``make
 quality`` (section 2), ``make soak``, which runs the 2,000-round throughput

@@ -89,16 +89,28 @@ tracking) are not.
 The test command is `make lint elab formal test coverage mutants
 TOL_COVERAGE=1`, which `.ci/run` runs after installing NumPy, SciPy, galois,
 numba, pytest and pytest-xdist with pip. The suite runs once with coverage
-builds, and `make coverage` reports the data of that run. `make formal` runs
-beside the other targets, every target runs even after a failure, and the
-time and exit status of each are kept in `build/ci_times.txt`. Verilator,
-slang, Yosys and SymbiYosys come with the machine. `JOBS`, `TOL_BUILD_JOBS`
-and `TOL_HEAVY_BUILDS` set the parallel tests, the compile jobs of one
-Verilator build and the large builds at once. Each testbench is built once per
-source digest and shared by the tests.
-Its C++ is compiled through ccache, with the cache in `build/ccache`, and
-`.ci/run` installs ccache when it is missing (`TOL_CCACHE=0` builds
-without it).
+builds, and `make coverage` reports the data of that run. The suite starts
+first, `make formal`, `make lint` and `make elab` run beside it, and `make
+mutants` runs last. Every target runs even after a failure, and the
+wall-clock time, processor time and exit status of each are kept in
+`build/ci_times.txt`. Verilator, slang, Yosys and SymbiYosys come with the
+machine. `JOBS`, `TOL_BUILD_JOBS` and `TOL_HEAVY_BUILDS` set the parallel
+tests, the compile jobs of one Verilator build and the large builds at once,
+and `.ci/run` sets them from the cores and memory of the machine (section 8 of
+`doc/verification.rst`). Each testbench is built once per source digest and
+shared by the tests. Its C++ is compiled through ccache, with the cache in
+`build/ccache`, and `.ci/run` installs ccache when it is missing
+(`TOL_CCACHE=0` builds without it). A suite run prints the time of every test
+file and of every testbench build at its end.
+
+CI is meant to finish within about 60 minutes on a two-core machine with
+24 GB. A run of `.ci/run` on two cores (`taskset -c 0,1`) of the shared
+eight-core machine, at a load of 13 to 45 from other work, passed `make lint`
+in 781 s (103 s of processor time), `make elab` in 31 s (6 s) and `make
+formal` in 3,210 s (641 s, 77 of 77 as expected), and had passed 52 tests of
+`make test` after 5,100 s when these figures were written. It was not
+finished, and no run on eight cores was made (section 8.4 of
+`doc/verification.rst`).
 
 The following targets run outside CI: `make model` (Murphi models, Debian
 package `rumur`), `make quality`, `make soak` (the 2,000-round throughput
@@ -224,7 +236,7 @@ CI runs both and reports them.
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` pass. `tol_ingest` stops after clock tree synthesis, because its hold repair reaches the flow's buffer limit (section 9.1 of `doc/verification.rst`). The other units were not run. |
 | Hold buffers on registered ports | The SDC takes port delays from the ideal clock edge, so every port that meets a flop directly misses hold by the insertion delay of the unit's clock tree after clock tree synthesis. The flow pads these ports with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate`), which the assembled `tol_top` would not need. Port delays taken from the clock at a flop of the unit (`-reference_pin`) remove most of them but are not yet in the SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
-| CI time | CI took 65 minutes (above) against about 30, with the suite run on coverage builds. The testbench builds compile through ccache, which cut a mutant's `tb_engine` build from 557 s to 83 s, but the suite's coverage builds are compiled cold once in every CI run. |
+| CI time | CI took 65 minutes on the eight-core machine (above), against about 30 in the requirements and about 60 on a two-core machine. `.ci/run` now starts the suite first with formal, lint and elaboration beside it, sizes its jobs for two cores and splits the generated functions, which cut a cold `tb_engine` coverage compile from 429 s to 250 s of processor time. Its time on two cores has not been measured to the end, because the shared machine was loaded by other work (Use, above), so whether 60 minutes is met is not known. The suite's coverage builds are still compiled cold in every CI run. |
 | `CFG_INGEST.CONFIRM` of 0 | The specification defines CONFIRM from 1 to 15. The design takes 0 as 1 and the model as 0, and no test writes 0. |
 | Unused write-kill input of `tol_vnp` | `tol_bp_engine` ties `tol_vnp`'s write-kill input to 0, because no flooding iteration is in flight at a flooding convergence, so that arm of `tol_vnp` is unused logic. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |

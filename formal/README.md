@@ -35,7 +35,7 @@ parameters of that testbench, and are checked by `make lint`.
 kind and the time, and exits non-zero when a proof does not end in PASS, a
 fault does not end in FAIL, a tool is missing or a task errs or times out
 (900 s per task, because the two bounded `tol_ingest` tasks took 223 s and
-more than 240 s on a machine loaded by the rest of CI). Two tasks run in parallel (`FORMAL_JOBS`). A task listed
+more than 240 s on a machine loaded by the rest of CI). Two tasks run in parallel (`FORMAL_JOBS`), and one in CI on a machine of fewer than eight cores. A task listed
 in `formal/known_failures.tsv` with its assertion and reason is a proof that
 fails on a known design problem (section 7): it must end in FAIL on that
 assertion, and the run is bad when it passes or fails on another. A task named
