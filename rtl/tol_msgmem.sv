@@ -463,7 +463,7 @@ module tol_msgmem #(
   tol_pkg::llr_t                            post_value;
   logic                [tol_pkg::LLR_W-1:0] post_magnitude;
   logic                [               8:0] post_rel;
-  logic                [               1:0] post_pending_r;
+  logic                [               2:0] post_pending_r;
   logic                                     post_take;
 
   assign ret_post = stage_valid[STAGES] && (stage_kind[STAGES] == tol_msgmem_pkg::KIND_POST_READ);
@@ -516,14 +516,17 @@ module tol_msgmem #(
     end
   end
 
-  // writes taken by the port and not yet issued, at most three
+  // writes taken by the port and not yet issued: the port stage, two FIFO
+  // entries and the write the arbiter issues next, at most three. A write
+  // taken at three meets the issue of the oldest, so the count keeps one
+  // more bit than that bound.
   assign post_take = i_post_wr_valid && o_post_wr_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       post_pending_r <= '0;
     end else begin
-      post_pending_r <= post_pending_r + 2'(post_take) - 2'(post_write);
+      post_pending_r <= post_pending_r + 3'(post_take) - 3'(post_write);
     end
   end
 
@@ -607,10 +610,15 @@ module tol_msgmem #(
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
       !(post_write && (post_pending_r == '0)) && !(post_take && (post_pending_r == '1));
   endproperty
+  property p_post_pending_bound;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush) post_pending_r <= 3'd3;
+  endproperty
   a_post_one_lane :
   assert property (p_post_one_lane);
   a_post_pending :
   assert property (p_post_pending);
+  a_post_pending_bound :
+  assert property (p_post_pending_bound);
   property p_words_without_replay;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) (i_wr_valid != '0) |-> ws_valid;
   endproperty
