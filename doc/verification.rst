@@ -744,8 +744,8 @@ clone of the design before the function split of section 8.3, under
 with an empty ``HOME``. The shared eight-core machine carried other work at a
 load of 13 to 45 throughout, so the run had between a third and a half of
 its two cores and its wall-clock times are far above those of an idle
-two-core machine. The run had not finished when this table was written, and
-no run on eight cores was made.
+two-core machine. The run was stopped after 6,250 s, before the end of the
+suite, and no run on eight cores was made.
 
 .. list-table::
    :header-rows: 1
@@ -768,9 +768,9 @@ no run on eight cores was made.
      - 641 s
      - 77 of 77 as expected, longest task ``ingest.noise`` 629 s
    * - ``test``
-     - not finished
+     - stopped
      -
-     - 52 tests passed and 2 skipped in the first 5,100 s, none failed
+     - 81 tests passed and 4 skipped by 6,250 s, none failed
    * - ``coverage``, ``mutants``
      - not reached
      -

@@ -107,10 +107,9 @@ CI is meant to finish within about 60 minutes on a two-core machine with
 24 GB. A run of `.ci/run` on two cores (`taskset -c 0,1`) of the shared
 eight-core machine, at a load of 13 to 45 from other work, passed `make lint`
 in 781 s (103 s of processor time), `make elab` in 31 s (6 s) and `make
-formal` in 3,210 s (641 s, 77 of 77 as expected), and had passed 52 tests of
-`make test` after 5,100 s when these figures were written. It was not
-finished, and no run on eight cores was made (section 8.4 of
-`doc/verification.rst`).
+formal` in 3,210 s (641 s, 77 of 77 as expected). It was stopped after
+6,250 s, when `make test` had passed 81 tests and skipped 4 with none failed,
+and no run on eight cores was made (section 8.4 of `doc/verification.rst`).
 
 The following targets run outside CI: `make model` (Murphi models, Debian
 package `rumur`), `make quality`, `make soak` (the 2,000-round throughput
