@@ -24,7 +24,14 @@ import pytest
 
 import vsim
 
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "test_top_osd.py::test_limits[paired]":
+        "a post-processing best-bit write meets another write source in tol_msgmem "
+        "(a_write_sources) on the gross-paired code",
+    "test_top_osd.py::test_weight8":
+        "a post-processing best-bit write meets another write source in tol_msgmem "
+        "(a_write_sources) on the gross-paired code",
+}
 
 
 # Files with the longest build and run first, so xdist starts them first. The

@@ -268,6 +268,7 @@ CI runs both and reports them.
 | Full-size timing of `tol_top` | `make synth` times `tol_top` at full size over the timing models of every unit, with +220.5 ps of setup slack at SS and +67.0 ps of hold slack at FF, and fails because two units miss the SDC's port budgets on combinational paths from an input to an output port: `tol_bp_engine` by -181.7 ps (`i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`) and `tol_msgmem` by -212.4 ps (`i_slot_valid` to `o_slot_done` through `tol_msgmem_arb`). That run predates the register on the table port's ready, which removes the first path from `o_tab_ready`'s cone (above), and the engines have not been timed again. The models are taken from ideal clocks with a 10 ps edge at every input, so they hold for a layout with a balanced clock tree only. |
 | Port-to-port paths through two units | Before the table port's ready was registered, in `tol_bp_engine`, `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` reach `o_tab_ready` through `tol_iterctl` and `tol_graph`, and `i_ld_valid`, `i_ld_meas`, `i_rd_valid` and `i_rd_meas` reach it through `tol_msgmem` (`o_cmap_rd_en`) and `tol_graph`. No other unit has such a path. The register removes these paths from `o_tab_ready`, and the list has not been taken again on the current design. |
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
+| Post-processing write on the gross-paired code | `test_top_osd::test_limits[paired]` and `test_top_osd::test_weight8` stop on the assertion `a_write_sources` of `tol_msgmem`, which finds a best-bit write of `tol_osd` in the same cycle as another write source of the posterior banks. Both run the gross code beside a block of weight-8 columns. They stay in the suite as strict expected failures (`dv/tests/conftest.py`). This is a data fault of post-processing, so release 1.1 is not declared. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr` and `tol_ingest` pass. The other units were not run. |
