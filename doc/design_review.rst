@@ -152,8 +152,9 @@ The following table lists every finding.
      - ``test_osd.py::test_full_size_cost``, ``test_weight8_columns``,
        ``test_limits`` and the tol_osd assertion that no run exceeds
        L_osd, ``test_model.py::test_osd_column_weight_refusal``.
-       ``test_top_osd.py`` (planned) for the top-level limits, the
-       worst-case latency run and the weight-9 swap with OSD on and off
+       ``test_top_osd.py::test_limits``, ``test_weight8``,
+       ``test_worst_case`` and ``test_colw9`` at the top level (the
+       gross-paired cases of the first two are known issues)
    * - DR-14
      - Reliability was taken from the newest posterior while the decision
        came from an older best state. Flooding, stop after iteration 24:
@@ -165,9 +166,8 @@ The following table lists every finding.
        sign agrees and 0 when it does not, in the design and both models
        (interface section 6.7).
      - ``test_model.py::test_osd_reliability_of_older_best_state``,
-       ``test_osd_source_of_decode``. The engine and top-level cases with
-       an older best state in both schedules and after a restart are
-       planned in ``test_top_osd.py``
+       ``test_osd_source_of_decode``, ``test_top_osd.py::test_schedules``
+       (older best states in the flooding run) and ``test_restarts``
    * - DR-15
      - One system for the whole window let residuals of uncommitted rounds
        cancel a committed fix. W 12, C 6: a solvable data error in round 2
@@ -179,9 +179,8 @@ The following table lists every finding.
        the length of a drain's final window), and later unsatisfied checks
        never make OSD fail.
      - ``test_osd.py::test_first_and_last_round``,
-       ``test_model.py::test_osd_windows_satisfy_committed_detectors``.
-       The top-level case with unsolvable residuals in uncommitted rounds
-       is planned in ``test_top_osd.py``
+       ``test_model.py::test_osd_windows_satisfy_committed_detectors``,
+       ``test_top_osd.py::test_residuals``
    * - DR-16
      - Flipping the sign of a value does nothing to 0. Every data posterior
        of an erased round stays +0, so a fix there left detectors odd while
@@ -190,17 +189,16 @@ The following table lists every finding.
      - medium
      - The sweep writes the readout sign into every word's best-decision
        bit, the readout then takes that bit, and OSD toggles only the bit.
-     - ``test_model.py::test_osd_windows_satisfy_committed_detectors``
-       (model only). The erased-round cases, layered and zero-iteration,
-       are planned in ``test_top_osd.py``
+     - ``test_model.py::test_osd_windows_satisfy_committed_detectors``,
+       ``test_top_osd.py::test_erased`` (layered and zero-iteration)
    * - DR-17
      - The cluster rule used W, so a drain's final window of 8 rounds added
        check (j,8), which does not exist, and blocked the flip of f(j,7).
      - low
      - The rule uses the decoded window's own length and commit depth
        (L and R).
-     - ``test_osd.py::test_first_and_last_round`` (seed in round R-1).
-       The drain case is planned in ``test_top_osd.py``
+     - ``test_osd.py::test_first_and_last_round`` (seed in round R-1),
+       ``test_top_osd.py::test_drain_last_round``
    * - R2-1
      - Layered: v goes +2, -2 (check A), +2 (check B), every check is seen
        satisfied and the end copies agree, so the window is called
