@@ -680,9 +680,10 @@ drain). Only checks (j,t) with t < R are used, because a check of a later
 round holds variables that the next window decodes again.
 
 OSD runs for a type when the window stops unconverged (a zero-iteration
-window included), CFG_ALGO.OSD is set, and ``now + L_osd <= limit`` at the
-cycle ``now`` of the decision to stop, with limit the right side of the fit
-test of section 6.6. L_osd is
+window included), CFG_ALGO.OSD is set, and ``now + L_osd <= limit``, where
+``now`` is the cycle in which the last write of the window's BP runs has
+landed and the engine is idle, and limit is the right side of the fit test
+of section 6.6. L_osd is
 
 ::
 
