@@ -212,8 +212,15 @@ timed again over their models.
 | `tol_top`, all units over unit models | 1 | 5,238,060 | 528,166 | 1,156 | 9,846,784 | +220.5 ps | +67.0 ps |
 
 The rows come from one run of `make synth` on the design before the
-register-file tiling change below, and its timing over unit models was run
-again on the same netlists (`SYN_FROM=sta`) once that step was in the flow.
+register-file tiling change below, the register on the table port's ready,
+the removal of `tol_vnp`'s write-kill input and post-processing, and its
+timing over unit models was run again on the same netlists (`SYN_FROM=sta`)
+once that step was in the flow. Every engine unit, `tol_csr`, `tol_commit`,
+`tol_window` and the units with register-file arrays have changed since, and
+`tol_osd` (a unit of `make synth` below each engine) has not been run through
+the flow. A standalone Yosys synthesis of `tol_osd` with the flow's script
+(not a make target, no repair) gave 214,516 cells, 19,383 flops, no macro and
++1,107 ps of setup slack at SS.
 Cells include the buffers of the repair step, about 360,000 of them at the
 ports of the crossbar muxes in each engine.
 
@@ -269,6 +276,11 @@ CI runs both and reports them.
 | Port-to-port paths through two units | Before the table port's ready was registered, in `tol_bp_engine`, `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` reach `o_tab_ready` through `tol_iterctl` and `tol_graph`, and `i_ld_valid`, `i_ld_meas`, `i_rd_valid` and `i_rd_meas` reach it through `tol_msgmem` (`o_cmap_rd_en`) and `tol_graph`. No other unit has such a path. The register removes these paths from `o_tab_ready`, and the list has not been taken again on the current design. |
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
 | Post-processing write on the gross-paired code | `test_top_osd::test_limits[paired]` and `test_top_osd::test_weight8` stop on the assertion `a_write_sources` of `tol_msgmem`, which finds a best-bit write of `tol_osd` in the same cycle as another write source of the posterior banks. Both run the gross code beside a block of weight-8 columns. They stay in the suite as strict expected failures (`dv/tests/conftest.py`). This is a data fault of post-processing, so release 1.1 is not declared. |
+| Post-processing budget | With OSD set, every iteration and restart keeps L_osd (about 990 cycles at the default table) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 20, 12, 5, 20, 23 and 23 iterations per type, and the largest latency was 3,706 cycles. |
+| Post-processing length | The sweep's start and the sequencer's idle margin take about 14 cycles beyond I + P, so a `tol_osd` run that used the whole of C_osd would overrun L_osd. The longest unit-test run took 422 cycles of the 800 (`test_osd::test_full_size_cost`), and `a_osd_length` in `tol_iterctl` asserts the bound in every test. |
+| Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
+| Size of `tol_osd` | 214,516 cells per instance before repair (above), mostly the content-addressed variable and check lists and the 128 x 65 elimination array. It is past the cell count that routes on the project machine, so its layout needs a reduced size, which is not yet defined. |
+| Release 1.1 | Post-processing is built, specified and tested at the top level against the model, and its budget proofs are in `make formal`. Not yet done: `make quality` with OSD (and the ldpc package's figures beside it), the proof that an applied correction satisfies every cluster row, OSD cover points and a coverage figure for `tol_osd`, mutant rows on `tol_osd` and the changed units, `make synth` rows and a layout of `tol_osd`. VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr` and `tol_ingest` pass. The other units were not run. |
