@@ -106,7 +106,7 @@ synth:
 # finished, and either failure fails pnr. The flow is run with -j1 because
 # its synthesis rule has two targets, and under -j2 two syntheses of the
 # same design start at once.
-PNR_UNITS    ?= tol_crc32 tol_iterctl tol_ingest tol_decimate tol_csr
+PNR_UNITS    ?= tol_crc32 tol_iterctl tol_ingest tol_decimate tol_csr tol_cnp_row
 PNR_CONFIG   := syn/pnr/config.mk
 PNR_WORK     := $(abspath $(BUILD)/pnr)
 PNR_FLOW      = TMPDIR=/tmp $(MAKE) -j1 -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \

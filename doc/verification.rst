@@ -726,7 +726,7 @@ run times are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 15 15 15 15 15
+   :widths: 22 13 13 13 13 13 13
 
    * - Figure
      - ``tol_crc32``
@@ -734,55 +734,65 @@ run times are those of a loaded machine.
      - ``tol_decimate``
      - ``tol_csr``
      - ``tol_ingest``
+     - ``tol_cnp_row``
    * - Cells after synthesis
      - 1,649
      - 6,600
      - 12,126
      - 14,918
      - 11,731
+     - 25,197
    * - Instances after layout (with buffers, tap and fill cells)
      - 4,577
      - 18,448
      - 31,256
      - 42,483
      - 33,519
+     - 65,466
    * - Macros
      - 0
      - 0
      - 0
      - 0
      - 8
+     - 0
    * - Design area, utilization
      - 248 um2, 42 %
      - 1,037 um2, 46 %
      - 1,526 um2, 45 %
      - 2,303 um2, 46 %
      - 2,639 um2, 42 %
+     - 3,917 um2, 42 %
    * - Setup WNS and TNS at WC
      - +1,411.1 ps, 0
      - +257.0 ps, 0
      - +290.6 ps, 0
      - +479.0 ps, 0
      - +677.8 ps, 0
+     - +1,104.3 ps, 0
    * - Hold WNS and TNS at WC
      - +50.1 ps, 0
      - +22.1 ps, 0
      - +16.6 ps, 0
      - +21.7 ps, 0
      - +19.9 ps, 0
+     - +51.9 ps, 0
    * - Setup WNS and TNS at BC
      - +1,636.5 ps, 0
      - +691.0 ps, 0
      - +1,150.0 ps, 0
      - +766.3 ps, 0
      - +998.8 ps, 0
+     - +1,481.9 ps, 0
    * - Hold WNS and TNS at BC
      - +41.4 ps, 0
      - +20.9 ps, 0
      - +16.3 ps, 0
      - +13.7 ps, 0
      - +4.5 ps, 0
+     - +21.8 ps, 0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -794,19 +804,23 @@ run times are those of a loaded machine.
      - 0 of 15,335
      - 0 of 18,071
      - 0 of 13,050
+     - 0 of 25,252
    * - Run time of the flow steps
      - 12.0 min
      - 31.3 min
      - 42.5 min
      - 74.0 min
      - 62.3 min
+     - 53.5 min
    * - Peak memory of a step
      - 1.62 GB
      - 2.94 GB
      - 4.09 GB
      - 5.63 GB
      - 4.98 GB
+     - 7.94 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -818,8 +832,9 @@ synthesis found 190 endpoints below zero hold slack and inserted 389 hold
 buffers, and global routing inserted 37 more. With the port delays taken
 from the ideal edge, its hold repair had stopped at the flow's buffer limit
 (``RSZ-0060``) after 2,626 buffers, also with the core sized for 55 %. Its
-queue is tiled on eight ``fakeregfile_32x46`` macros. The other units, and
-``tol_top`` as a whole, have no layout.
+queue is tiled on eight ``fakeregfile_32x46`` macros. ``tol_cnp_row`` passes
+with no hold buffer inserted at clock tree synthesis or global routing. The
+other units, and ``tol_top`` as a whole, have no layout.
 
 9.1.1 Port delays and the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

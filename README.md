@@ -28,7 +28,7 @@ software is `sw/tol_regs.h`.
 This is release 1.0 (the VERSION register reads 0x0001_0000). It is released
 with the misses of the known issues below, of which the largest are that
 `make synth` fails on two combinational port-to-port paths against the SDC's
-port budgets and that only five units have been laid out.
+port budgets and that only six units have been laid out.
 
 
 ## Features
@@ -135,6 +135,7 @@ it and the make target that measured each.
 | Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 15,335 nets unrouted, 0 DRC, setup +291 ps WC and +1,150 ps BC, hold +16.6 ps WC and +16.3 ps BC, 1,526 um2 at 45 % | `pnr` |
 | Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 18,071 nets unrouted, 0 DRC, setup +479 ps WC and +766 ps BC, hold +21.7 ps WC and +13.7 ps BC, 2,303 um2 at 46 % | `pnr` |
 | Layout of `tol_ingest` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 13,050 nets unrouted, 0 DRC, setup +678 ps WC and +999 ps BC, hold +19.9 ps WC and +4.5 ps BC, 2,639 um2 at 42 %, 8 macros | `pnr` |
+| Layout of `tol_cnp_row` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,104 ps WC and +1,482 ps BC, hold +51.9 ps WC and +21.8 ps BC, 3,917 um2 at 42 % | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 325,977 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
 `.ci/run` on a clean clone of the design ran in 65 minutes, with
@@ -240,7 +241,7 @@ CI runs both and reports them.
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr` and `tol_ingest` pass. The other units were not run. |
+| Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` pass. The other units were not run. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | CI time | CI took 65 minutes (above) against about 30, with the suite run on coverage builds. The testbench builds compile through ccache, which cut a mutant's `tb_engine` build from 557 s to 83 s, but the suite's coverage builds are compiled cold once in every CI run. |
