@@ -25,10 +25,13 @@ The specification is `doc/interface.rst`. The architecture, the design review
 table and the verification plan are in `doc/`. The register header for
 software is `sw/tol_regs.h`.
 
-This is release 1.0 (the VERSION register reads 0x0001_0000). It is released
-with the misses of the known issues below, of which the largest are that
-`make synth` fails on two combinational port-to-port paths against the SDC's
-port budgets and that only six units have been laid out.
+The VERSION register reads 0x0001_0000 (1.0), but the release criteria of
+1.0 are not yet all met. `make synth` times the whole design at full size and
+fails on two combinational port-to-port paths against the SDC's port budgets,
+six units have been laid out and the others have not, and `make gate` has not
+been run on the current design (known issues). Post-processing on small
+clusters, the first item of the later work, is built and tested at the top
+level, and the criteria of its own release (1.1) are not yet all measured.
 
 
 ## Features
