@@ -26,11 +26,11 @@ import vsim
 
 KNOWN_ISSUES = {
     "test_top_osd.py::test_limits[paired]":
-        "a post-processing best-bit write meets another write source in tol_msgmem "
-        "(a_write_sources) on the gross-paired code",
+        "load beats still queued in tol_msgmem's port at the window start meet the "
+        "sweep's writes (a_write_sources) on the gross-paired code",
     "test_top_osd.py::test_weight8":
-        "a post-processing best-bit write meets another write source in tol_msgmem "
-        "(a_write_sources) on the gross-paired code",
+        "load beats still queued in tol_msgmem's port at the window start meet the "
+        "sweep's writes (a_write_sources) on the gross-paired code",
 }
 
 
