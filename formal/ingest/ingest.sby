@@ -15,7 +15,7 @@ noise: depth 16
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS --single-unit --top tol_ingest_formal check.svh tol_pkg.sv tol_fifo.sv tol_ram_1r1w.sv fakeregfile_64x64.sv tol_ingest_items.sv tol_ingest_ring.sv tol_ingest.sv tol_ingest_formal.sv
+read_slang -D SYNTHESIS --single-unit --top tol_ingest_formal check.svh tol_pkg.sv tol_fifo.sv tol_ram_1r1w.sv fakeregfile_32x46.sv tol_ingest_items.sv tol_ingest_ring.sv tol_ingest.sv tol_ingest_formal.sv
 prep -top tol_ingest_formal
 
 [file check.svh]
@@ -27,7 +27,7 @@ noise:   `define CHECK_NOISE
 ../../rtl/tol_pkg.sv
 ../../rtl/tol_fifo.sv
 ../../rtl/tol_ram_1r1w.sv
-fakeregfile_64x64.sv
+fakeregfile_32x46.sv
 ../../rtl/tol_ingest_items.sv
 ../../rtl/tol_ingest_ring.sv
 ../../rtl/tol_ingest.sv
