@@ -442,7 +442,8 @@ def main():
 
     # runs stopped on purpose, without data
     if stopped:
-        out.append(f"Runs stopped on an error as their test requires, no data ({len(stopped)})")
+        out.append(f"Runs stopped on an error as their test requires or as a known issue, "
+                   f"no data ({len(stopped)})")
         out.extend(f"  {entry}" for entry in stopped)
         out.append("")
 

@@ -403,8 +403,9 @@ def plan_limits(code_name):
     img = code_image(code_name, 0.30, zero_registers())
     script = osd_start(te.Script(), img)
     osd_finish(script)
+    # the gross-paired run is a known issue (conftest.py)
     return [te.Plan(f"osd_limits_{code_name}", script, beats,
-                    extra=dict(seeds_window=seeds_window))]
+                    extra=dict(seeds_window=seeds_window, known_issue=code_name == "paired"))]
 
 
 @pytest.mark.parametrize("code_name", list(LIMITS))
@@ -466,7 +467,8 @@ def plan_weight8():
                            sigma_z=w["sigma"], start_cycle=te.START)
     script = osd_start(te.Script(), img)
     osd_finish(script)
-    return [te.Plan("osd_weight8", script, source.beats)]
+    # a known issue (conftest.py)
+    return [te.Plan("osd_weight8", script, source.beats, extra=dict(known_issue=True))]
 
 
 def test_weight8(sims):

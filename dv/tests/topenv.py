@@ -1457,11 +1457,12 @@ def build_top_shared(name):
 
 
 def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
-                    max_cycles=None, timeout=None):
+                    max_cycles=None, timeout=None, expect_failure=False):
     """simulate() with ram_seed as the Verilator seed of the initial state.
 
     The run starts from +verilator+rand+reset+2, so every RAM word and
     every register before reset takes a value drawn from ram_seed.
+    expect_failure is passed to vsim.run for the run of a known issue.
     """
     folder = RUNS.parent.parent / Path(binary).parent.name / "runs" / name
     folder.mkdir(parents=True, exist_ok=True)
@@ -1477,7 +1478,8 @@ def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
     plusargs = [f"host={host_path}", f"stim={stim_path}", f"out={out_path}",
                 f"bp={bp}", f"seed={seed}", f"max_cycles={max_cycles}"]
     started = time.time()
-    returncode, text = vsim.run(binary, plusargs, timeout=timeout, cwd=folder, seed=ram_seed)
+    returncode, text = vsim.run(binary, plusargs, timeout=timeout, cwd=folder, seed=ram_seed,
+                                expect_failure=expect_failure)
     seconds = time.time() - started
     (folder / "sim.log").write_text(text)
     problems = []
@@ -1500,13 +1502,19 @@ def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
 
 
 class SeededBatch(Batch):
-    """Batch whose plans may name a Verilator seed in extra["ram_seed"]."""
+    """Batch whose plans may name a Verilator seed in extra["ram_seed"].
+
+    A plan with extra["known_issue"] set belongs to a test of the known
+    issues (conftest.py), whose run stops on a design assertion and so
+    leaves no coverage data.
+    """
 
     def submit(self, plan):
         if plan.name not in self.futures:
             self.futures[plan.name] = self.pool.submit(
                 simulate_seeded, self.binary, plan.name, plan.script, plan.beats,
-                plan.bp, plan.seed, plan.extra.get("ram_seed", 1), plan.max_cycles)
+                plan.bp, plan.seed, plan.extra.get("ram_seed", 1), plan.max_cycles,
+                expect_failure=plan.extra.get("known_issue", False))
         return self.futures[plan.name]
 
 

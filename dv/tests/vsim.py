@@ -388,7 +388,8 @@ def run(binary, plusargs=None, timeout=900, cwd=None, seed=1, expect_failure=Fal
 
     seed is the Verilator seed of the random initial state. Every run of a
     testbench must come through here, so a coverage run records its data.
-    expect_failure marks a run that its test requires to stop on an error.
+    expect_failure marks a run that its test requires to stop on an error, or
+    the run of a known issue that stops on a design assertion.
     Verilator writes no coverage data when a run stops that way, and the
     report accepts the missing file only for such a run that exited non-zero.
     """
