@@ -149,9 +149,9 @@ it and the make target that measured each.
 | Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,706, iterations per type 20, 12, 5, 20, 23 and 23 | `test` (`test_top_osd::test_worst_case`) |
 | Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 12 of 14 pass, the two gross-paired runs fail (known issues) | `test` (`test_top_osd`) |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
-| Proofs and deliberate proof faults | all as expected | 52 proof and cover tasks pass, 25 of 25 faults caught | `formal` |
+| Proofs and deliberate proof faults | all as expected | 56 proof and cover tasks pass (the cycle budget with L_osd among them), 27 of 27 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.4 % of lines, 96.5 % of branches, 53 of 53 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
-| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 30 killed, 2 waived, of 32 | `mutants` |
+| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 31 killed, 1 waived, of 32 | `mutants` |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
 | Engine RTL against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29 | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--part rtl`) |
 | Bit-exact vs float64 model failure rate, 20,000 windows at sigma 0.29 | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--part sweep`) |
@@ -163,21 +163,25 @@ it and the make target that measured each.
 | Layout of `tol_cnp_row` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,104 ps WC and +1,482 ps BC, hold +51.9 ps WC and +21.8 ps BC, 3,917 um2 at 42 % | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 325,977 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-`.ci/run` on a clean clone of the design ran in 65 minutes, with
-`make lint` 114 s, `make elab` 9 s, `make test` 2,993 s on coverage builds
-(336 passed, 3 skipped: the soak and the two long top-level variants, which
-need `TOL_LONG=1`), `make coverage` 8 s and `make mutants` 748 s (30 killed, 2 waived, of 32). Two
-layouts, the soak and a second formal run shared the machine. Every target passed except `make formal`, which timed
-out on `ingest.noise` at the former limit of 240 s per task (76 of 77 as
-expected). With the limit now 900 s, `make formal` on the same design passed
-(77 of 77 as expected, `ingest.rounds` 534 s and `ingest.noise` 617 s on the loaded machine), and that is the only change made
-after the CI run apart from documents. The latency figures above are from
-earlier runs of the same tests on the design before the split bank crossbars
-and the best-state fix, and this run checked every window against the same
-bound. `make quality` (RTL part) and `make soak` ran on that earlier design,
-`make pnr` ran on the units as committed except `tol_iterctl`, whose
-best-state flag came later, and `make gate` and `make model` ran before this
-change set.
+`.ci/run` on a clean clone of the design, on the eight-core machine with a
+trial build beside it, ran in 43 minutes: `make lint` 181 s, `make elab` 36 s,
+`make formal` 415 s beside the others, `make test` 1,863 s on coverage builds
+(374 passed, 3 skipped: the soak and the two long top-level variants, which
+need `TOL_LONG=1`, and 2 expected failures, the known issues), `make coverage`
+6 s and `make mutants` 539 s (31 killed, 1 waived, of 32). Two targets failed
+in that run and were mended after it. `make formal` gave 80 of 83 as
+expected, because the ingest proofs had no formal model of the 32x46 register
+file that now holds the ingest queue, and `make formal` on the mended design
+gave 83 of 83. `make coverage` refused the runs of the two known-issue tests,
+which stop on a design assertion and leave no data. Those runs are now marked
+as such, and the report on the same data with them marked passes with 98.4 %
+of lines, 96.5 % of branches and 53 of 53 points. No whole `.ci/run` has run
+after these two changes. The latency figures of release 1.0 above come from
+earlier runs of the same tests, and this run checked every window against
+the same bound. `make quality`, `make soak`, `make gate` and `make model` ran
+on earlier designs, before post-processing, and `make pnr` ran on the units as
+committed except `tol_iterctl`, `tol_decimate` and `tol_csr`, which changed
+after their layouts.
 
 ## Synthesis
 
@@ -273,7 +277,7 @@ layout of `tol_ingest` used the new tiling, and the rows above do not.
 
 The following table lists every failing test, missed target, unfinished
 feature and known weakness. A failing test stays in the suite as a strict
-expected failure (`dv/tests/conftest.py`, empty at present), and a failing
+expected failure (`dv/tests/conftest.py`, two at present), and a failing
 proof as a known failure (`formal/known_failures.tsv`, empty at present), so
 CI runs both and reports them.
 
@@ -282,7 +286,7 @@ CI runs both and reports them.
 | Full-size timing of `tol_top` | `make synth` times `tol_top` at full size over the timing models of every unit, with +220.5 ps of setup slack at SS and +67.0 ps of hold slack at FF, and fails because two units miss the SDC's port budgets on combinational paths from an input to an output port: `tol_bp_engine` by -181.7 ps (`i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`) and `tol_msgmem` by -212.4 ps (`i_slot_valid` to `o_slot_done` through `tol_msgmem_arb`). That run predates the register on the table port's ready, which removes the first path from `o_tab_ready`'s cone (above), and the engines have not been timed again. The models are taken from ideal clocks with a 10 ps edge at every input, so they hold for a layout with a balanced clock tree only. |
 | Port-to-port paths through two units | Before the table port's ready was registered, in `tol_bp_engine`, `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` reach `o_tab_ready` through `tol_iterctl` and `tol_graph`, and `i_ld_valid`, `i_ld_meas`, `i_rd_valid` and `i_rd_meas` reach it through `tol_msgmem` (`o_cmap_rd_en`) and `tol_graph`. No other unit has such a path. The register removes these paths from `o_tab_ready`, and the list has not been taken again on the current design. |
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
-| Loads still queued at a window start | `test_top_osd::test_limits[paired]` and `test_top_osd::test_weight8` stop on the assertion `a_write_sources` of `tol_msgmem`. Both run the gross code beside a block of weight-8 columns, whose load beats hit one bank many times and take many cycles each. `tol_window` starts the engines once it has handed over the last load beat, while some of those beats still wait in `tol_msgmem`'s port, and slots go ahead of port operations, so the first slots can read a word before its prior lands, and a late load write met a write of the sweep. The same order would give a BP run stale priors on such a code with OSD clear. No test on the default code shows it, because its load beats never wait that long. The proposed fix lets a waiting load go ahead of slots in `tol_msgmem`. The two tests stay in the suite as strict expected failures (`dv/tests/conftest.py`). This is a data fault, so neither release is declared. |
+| Loads still queued at a window start | `test_top_osd::test_limits[paired]` and `test_top_osd::test_weight8` stop on the assertion `a_write_sources` of `tol_msgmem`. Both run the gross code beside a block of weight-8 columns, whose load beats hit one bank many times and take many cycles each. `tol_window` starts the engines once it has handed over the last load beat, while some of those beats still wait in `tol_msgmem`'s port, and slots go ahead of port operations, so the first slots can read a word before its prior lands, and a late load write met a write of the sweep. The same order would give a BP run stale priors on such a code with OSD clear. No test on the default code shows it, because its load beats never wait that long. The fix, in which a load waiting in the port goes ahead of slots in `tol_msgmem`, is not yet in the design. The two tests stay in the suite as strict expected failures (`dv/tests/conftest.py`). This is a data fault, so neither release is declared. |
 | Post-processing budget | With OSD set, every iteration and restart keeps L_osd (about 990 cycles at the default table) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 20, 12, 5, 20, 23 and 23 iterations per type, and the largest latency was 3,706 cycles. |
 | Post-processing length | The sweep's start and the sequencer's idle margin take about 14 cycles beyond I + P, so a `tol_osd` run that used the whole of C_osd would overrun L_osd. The longest unit-test run took 422 cycles of the 800 (`test_osd::test_full_size_cost`), and `a_osd_length` in `tol_iterctl` asserts the bound in every test. |
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
