@@ -297,7 +297,7 @@ CI runs both and reports them.
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` pass. The other units were not run. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
-| CI time | CI took 65 minutes on the eight-core machine (above), against about 30 in the requirements and about 60 on a two-core machine. `.ci/run` now starts the suite first with formal, lint and elaboration beside it, sizes its jobs for two cores and splits the generated functions, which cut a cold `tb_engine` coverage compile from 429 s to 250 s of processor time. Its time on two cores has not been measured to the end, because the shared machine was loaded by other work (Use, above), so whether 60 minutes is met is not known. The suite's coverage builds are still compiled cold in every CI run. |
+| CI time | CI took 43 minutes on the eight-core machine with other work beside it (above), against about 30 in the requirements and about 60 on a two-core machine. `.ci/run` now starts the suite first with formal, lint and elaboration beside it, sizes its jobs for two cores and splits the generated functions, which cut a cold `tb_engine` coverage compile from 429 s to 250 s of processor time. Its time on two cores has not been measured to the end, because the shared machine was loaded by other work (Use, above), so whether 60 minutes is met is not known. The suite's coverage builds are still compiled cold in every CI run. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
