@@ -24,13 +24,12 @@ import pytest
 
 import vsim
 
+_QUEUED_LOADS = ("load beats still queued in tol_msgmem's port at the window start meet the "
+                 "sweep's writes (a_write_sources) on the gross-paired code")
+
 KNOWN_ISSUES = {
-    "test_top_osd.py::test_limits[paired]":
-        "load beats still queued in tol_msgmem's port at the window start meet the "
-        "sweep's writes (a_write_sources) on the gross-paired code",
-    "test_top_osd.py::test_weight8":
-        "load beats still queued in tol_msgmem's port at the window start meet the "
-        "sweep's writes (a_write_sources) on the gross-paired code",
+    "test_top_osd.py::test_limits[paired]": _QUEUED_LOADS,
+    "test_top_osd.py::test_weight8": _QUEUED_LOADS,
 }
 
 

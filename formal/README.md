@@ -286,8 +286,8 @@ again in the pipelined one, which is now fixed (below), and both pass. No
 task is listed in `formal/known_failures.tsv` at present.
 
 The queue (32 x 337 bits) is above the wrapper's 4,096-bit limit, so
-`tol_ram_1r1w` takes six `fakeregfile_64x64` macros, whose rtl model is
-empty under `SYNTHESIS`. The harness reads `formal/ingest/fakeregfile_64x64.sv`
+`tol_ram_1r1w` takes eight `fakeregfile_32x46` macros, whose rtl model is
+empty under `SYNTHESIS`. The harness reads `formal/ingest/fakeregfile_32x46.sv`
 in its place, a model with the same ports and the registered read of the
 macro, and reads no `rtl/fakeregfile_*.sv`. Its output holds after a cycle
 without a read, which the wrapper never uses. A beat leaves as an item six
