@@ -489,6 +489,11 @@ pieces.
      - rounds in consecutive ring slots, later beats of a round in its slot
        and on its noise copy, no round into a full ring
      - bounded, depth 14 and 16
+   * - ``tol_osd_elim``
+     - at 4 variables by 6 checks and at 5 by 8, the flips of a result
+       reported consistent satisfy every loaded row, and at 4 by 6 a system
+       reported inconsistent has no solution
+     - complete for one run, k-induction depth 24 and 29
 
 The ``tol_ingest`` proofs found a fault that is now fixed. A resynchronization
 whose target was the tag of the open round, which rules 3 and 8 of section 4.3

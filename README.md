@@ -149,7 +149,7 @@ it and the make target that measured each.
 | Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,706, iterations per type 20, 12, 5, 20, 23 and 23 | `test` (`test_top_osd::test_worst_case`) |
 | Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 12 of 14 pass, the two gross-paired runs fail (known issues) | `test` (`test_top_osd`) |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
-| Proofs and deliberate proof faults | all as expected | 56 proof and cover tasks pass (the cycle budget with L_osd among them), 27 of 27 faults caught | `formal` |
+| Proofs and deliberate proof faults | all as expected | 60 proof and cover tasks pass (the cycle budget with L_osd among them), 31 of 31 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.4 % of lines, 96.5 % of branches, 53 of 53 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 31 killed, 1 waived, of 32 | `mutants` |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |

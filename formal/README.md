@@ -37,7 +37,7 @@ fault does not end in FAIL, a tool is missing or a task errs or times out
 (900 s per task, because the two bounded `tol_ingest` tasks took 223 s and
 more than 240 s on a machine loaded by the rest of CI). Two tasks run in parallel (`FORMAL_JOBS`), and one in CI on a machine of fewer than eight cores. A task listed
 in `formal/known_failures.tsv` with its assertion and reason is a proof that
-fails on a known design problem (section 7): it must end in FAIL on that
+fails on a known design problem (section 8): it must end in FAIL on that
 assertion, and the run is bad when it passes or fails on another. A task named
 `cover` checks that its cover statements are reached within its depth, and
 fails when one is not.
@@ -82,7 +82,7 @@ grant, assuming that `i_swap_done` comes only with the grant. So the code
 tables of `tol_graph`, W, C and every decoding register latched at the swap
 change only between two windows, when no window is loaded, decoding or read
 out. The noise copy of a round is set in `tol_ingest` and has no proof yet
-(section 7).
+(section 8).
 
 ## 5 Cycle budget
 
@@ -153,12 +153,87 @@ harness. `abc pdr` left `iter_fits` undecided after three minutes. An
 earlier harness with the cycle distances held below 2^16 was left undecided
 by yices, boolector, bitwuzla and `abc pdr` after five minutes each.
 
-## 6 Results
+## 6 Post-processing elimination
+
+The elimination array of `tol_osd` is proved on `tol_osd_elim` alone
+(`formal/osd/`). The module takes its size as parameters (VARS and CHECKS,
+which `tol_osd` sets to OSD_VARS 64 and OSD_CHECKS 128), and the proofs use
+4 variables by 6 checks (task suffix `v4c6`) and 5 by 8 (`v5c8`).
+
+The harness resets the array and loads it for CHECKS cycles through its
+write port, which is the port `tol_osd` uses. Every write is free, so any
+row can be written with any bits and right-hand side, any number of times,
+and a clear can come in any load cycle. The harness keeps its own copy of
+the rows as they are written. The elimination is then started with a free
+column count from 0 to VARS, and the write, start and clear inputs stay low
+from then on. When `o_done` reports the system consistent, the harness reads
+`o_flip` for one column a cycle, as `tol_osd_write` does, and takes as the
+flip set the columns below the column count whose `o_flip` is high. Bits in
+columns at or above the count are left free, although `tol_osd` writes them
+as 0. The properties are:
+
+1. `o_done` comes within 2 VARS + 2 cycles of the start (`a_done_in_time`,
+   in every task),
+2. when the system is reported consistent, the flip set satisfies every
+   loaded row, so the parity of the row AND the flip set equals the row's
+   right-hand side (`a_flips_solve`, task `solve`),
+3. when the system is reported inconsistent, no assignment of the columns
+   below the count satisfies every loaded row (`a_inconsistent_unsolvable`,
+   task `unsolvable`), which the harness checks by trying all 2^VARS
+   assignments.
+
+At `v4c6` they give together that the result is consistent exactly when the
+system of cluster rows has a solution, and that the correction then applied
+is one. Property 3 is proved at `v4c6` only, because at `v5c8` bitwuzla had
+not decided it after five and a half minutes on a machine with a load
+average near 30.
+
+The run has fixed steps. Step 0 is the reset, steps 1 to CHECKS are the
+loads, step CHECKS + 1 is the start, `o_done` comes by step CHECKS + 2 VARS
++ 3, and the flip set is read by step CHECKS + 3 VARS + 4 (LAST, which is 22
+at `v4c6` and 27 at `v5c8`). Each assertion is checked at one step only, so
+no state after LAST can fail it, and k-induction closes at any depth beyond
+LAST + 1 (depth 24 and 29). The base case then holds the whole run, and the
+proof is complete for one run after a reset. In `tol_osd` a later run
+follows a clear, which resets the same registers as the reset. The
+registers that neither resets (the pivot search, the pivot row of each
+column, the column count and the result) start from free values in the
+proof, so one run after a reset stands for every run. A flush during the
+run clears the array and sends `tol_osd` back to idle without using the
+result, so the proof leaves it out.
+
+The properties do not fix the pivot rule. Every choice among the candidate
+rows gives the same pivot columns and the same flip set, so a pivot taken
+from another candidate row is no fault of the result, and the first-row rule
+of section 6.7 of the specification only fixes the order of work. The tasks
+use smtbmc with bitwuzla. With yices the base case of `solve_v4c6` was still
+open at step 22 after five minutes.
+
+The properties have no concurrent counterpart in the RTL, because they need
+a copy of the loaded rows and the flip of every column, which
+`tol_osd_elim` does not hold. Its own assertions check the steps in
+simulation instead (`a_pivot_onehot`, `a_column_cleared`, `a_pivot_rows`).
+
+The following table gives the tasks of `formal/osd/` as `make formal`
+reported them with two tasks in parallel on a machine with a load average
+near 30. Run one after another with `sby`, the four tasks took about 40 s of
+processor time together, and each of the four faults of section 9 ended in
+FAIL within 8 s in `make formal`.
+
+| Task | Result | Kind | Depth | Time |
+|---|---|---|---|---|
+| osd.solve_v4c6 | PASS | k-induction, bitwuzla | 24 | 9 s |
+| osd.unsolvable_v4c6 | PASS | k-induction, bitwuzla | 24 | 26 s |
+| osd.solve_v5c8 | PASS | k-induction, bitwuzla | 29 | 54 s |
+| osd.cover_v5c8 | PASS | cover, smtbmc | 29 | 14 s |
+
+## 7 Results
 
 The following table lists the properties, their SVA counterparts and the
 result of `make formal`. Parameters are given by task suffix: `d4`, `d3`,
 `d1` are FIFO depths (WIDTH 2), `n4`, `n3` requester counts, `l4`, `l2` lane
-counts (NBANK equal to NLANE). A bounded proof states its depth in cycles,
+counts (NBANK equal to NLANE), `v4c6`, `v5c8` variables and checks of
+`tol_osd_elim`. A bounded proof states its depth in cycles,
 and the cover tasks show what that depth reaches.
 
 | Property | Unit | Parameters | Statement | SVA in RTL | Proof | Result |
@@ -200,6 +275,9 @@ and the cover tasks show what that depth reaches.
 | cover | `tol_iterctl_budget` | design widths | an iteration allowed without a restart, an iteration refused and a restart allowed with a backlog (each at step 5) | | cover, depth 10 | PASS |
 | rounds | `tol_ingest` | small | rounds in consecutive slots, later beats in the round's slot, CLOSE only for an open round, no round into a full ring | | bounded, depth 14 | PASS |
 | noise | `tol_ingest` | small | every later beat of a round reads the noise copy the round opened with | | bounded, depth 16 | PASS |
+| solve | `tol_osd_elim` | v4c6, v5c8 | when the system is reported consistent, the flips read from `o_flip` satisfy every loaded row, and done comes within 2 VARS + 2 cycles of the start | | unbounded, k-induction depth 24 and 29 | PASS |
+| unsolvable | `tol_osd_elim` | v4c6 | a system reported inconsistent has no solution in the columns below the count | | unbounded, k-induction depth 24 | PASS |
+| cover | `tol_osd_elim` | v5c8 | a corrected system below VARS columns (step 19), an inconsistent system (21), a corrected system with two or more flips (27) and one with column 0 skipped (27) | | cover, depth 29 | PASS |
 
 The bounded depths cover the behaviour as follows. At the small size a
 window of `tol_window` runs from its start to its release in about 5 cycles,
@@ -241,7 +319,7 @@ shared machine with two tasks in parallel.
 The tasks of `tol_iterctl` and `tol_iterctl_budget` with post-processing
 were run one by one with `sby`, three at a time, on a machine with a load
 average near 40, with the following results. The five faults of these two
-units in section 8 each ended in FAIL on the listed assertion in that run.
+units in section 9 each ended in FAIL on the listed assertion in that run.
 
 | Task | Result | Kind | Depth | Time |
 |---|---|---|---|---|
@@ -263,21 +341,25 @@ between two sums). With L_osd in 32 bits and the drain plus a separate
 reserve, yices left `restart_flag` undecided after ten minutes.
 
 Before the two `tol_ingest` tasks were added, `make formal` ran all 44 proof
-tasks to PASS and all 22 faults of section 8 to FAIL in 5 min 27 s with two
+tasks to PASS and all 22 faults of section 9 to FAIL in 5 min 27 s with two
 parallel tasks (`FORMAL_JOBS=2`), and in 7 min 4 s with one. The two
 `tol_ingest` tasks were then timed in a run with one task at a time on a
 machine with a load average near 20, in which every task took two to four
 times its usual time. That run (`FORMAL_JOBS=1 make formal`) ended with all
 68 tasks as expected in 19 min 40 s of wall time and 7 min 12 s of CPU time,
-With the resynchronization fix of section 7, `FORMAL_JOBS=3 make formal`
+With the resynchronization fix of section 8, `FORMAL_JOBS=3 make formal`
 ended with all 69 tasks as expected (46 proof and cover tasks and 23 faults)
 in about 4 minutes of wall time, with other runs on the machine. The times in the
 table above for the `tol_ingest` tasks are from that run. With the budget proof,
 `FORMAL_JOBS=2 make formal` ended with all 77 tasks as expected (52 proof and
 cover tasks and 25 faults) in 9 min 30 s of wall time on a shared machine,
 and the times of the `budget` tasks above are from that run.
+With the elimination proofs of section 6, `FORMAL_JOBS=2 make formal` ended
+with all 91 tasks as expected (60 proof and cover tasks and 31 faults) in
+22 min 24 s of wall time and 18 min 16 s of processor time, on a machine
+with a load average near 30.
 
-## 7 Known failures and gaps
+## 8 Known failures and gaps
 
 `tol_ingest` is checked against the guarantee of the first cut with bounded
 proofs (`ingest.rounds` at depth 14, `ingest.noise` at depth 16, abc bmc3).
@@ -315,7 +397,7 @@ change, took the new round's beats as beats of round 0. The `ingest.noise`
 counterexample was the same stream with CONFIRM 2 and a noise swap at step 6.
 Rule 3 now excludes d = 0, so a beat on the current tag always goes to rule 4
 and the stream above keeps one round 0x7C00. The fault `ingest_same_tag` of
-section 8 puts the old rule back and `ingest.rounds` catches it, and
+section 9 puts the old rule back and `ingest.rounds` catches it, and
 `test_frontend_unit::test_ingest_candidate_into_open_round` runs the same
 stream in simulation against the model.
 
@@ -324,7 +406,7 @@ The noise swap completion
 no proof either, and the window proof assumes the first cut rather than
 using a passing proof of it.
 
-## 8 Deliberate faults
+## 9 Deliberate faults
 
 Each fault below is a deliberate test bug. `run.sh` applies it as a
 one-line change to a copy of the RTL in the build folder and runs one task,
@@ -362,3 +444,7 @@ loaded bank idle.
 | budget_restart_run | budget.restart_fits | a restart's room leaves out the first iteration of the new run | `a_restart_fits` |
 | budget_osd_write | budget.osd_fits | L_osd leaves out the write phase | `a_osd_fits` |
 | iterctl_osd_wait | iterctl.settle | the post-processing decision waits for a restart | `a_settle` |
+| osd_rhs_xor | osd.solve_v4c6 | the right-hand side is not xored with the pivot row's | `a_flips_solve` |
+| osd_pivot_reuse | osd.solve_v4c6 | a pivot row stays a candidate for later columns | `a_flips_solve` |
+| osd_flip_rhs | osd.solve_v4c6 | every pivot column is flipped, whatever its right-hand side | `a_flips_solve` |
+| osd_consistent | osd.unsolvable_v4c6 | consistency is checked on the pivot rows in place of the others | `a_inconsistent_unsolvable` |
