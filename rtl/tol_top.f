@@ -18,6 +18,7 @@ rtl/tol_lse_table.sv
 rtl/tol_lse.sv
 rtl/tol_csr_counters.sv
 rtl/tol_csr_table.sv
+rtl/tol_csr_regs.sv
 rtl/tol_csr.sv
 rtl/tol_ingest_items.sv
 rtl/tol_ingest_ring.sv

@@ -27,6 +27,7 @@ SOURCES = [
     vsim.RTL / "tol_ram_1r1w.sv",
     vsim.RTL / "tol_csr_counters.sv",
     vsim.RTL / "tol_csr_table.sv",
+    vsim.RTL / "tol_csr_regs.sv",
     vsim.RTL / "tol_csr.sv",
     vsim.RTL / "tol_commit_mask.sv",
     vsim.RTL / "tol_commit.sv",

@@ -16,7 +16,7 @@ swap: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --single-unit --top tol_csr_formal check.svh tol_pkg.sv tol_fifo.sv tol_crc32.sv tol_csr_counters.sv tol_csr_table.sv tol_csr.sv tol_csr_formal.sv
+read_slang -D SYNTHESIS --single-unit --top tol_csr_formal check.svh tol_pkg.sv tol_fifo.sv tol_crc32.sv tol_csr_counters.sv tol_csr_table.sv tol_csr_regs.sv tol_csr.sv tol_csr_formal.sv
 prep -top tol_csr_formal
 
 [file check.svh]
@@ -29,5 +29,6 @@ cover:   `define COVER_SWAP
 ../../rtl/tol_crc32.sv
 ../../rtl/tol_csr_counters.sv
 ../../rtl/tol_csr_table.sv
+../../rtl/tol_csr_regs.sv
 ../../rtl/tol_csr.sv
 tol_csr_formal.sv

@@ -73,7 +73,7 @@ arms 0 times, and the same arms written as assignments to a result variable
 as often as they ran. These points stay missed. The report marks them
 `(return arm)` in `missed.txt` and counts them per file in its `ret` column,
 so that they are not taken for untested code. The functions that have them
-are `read_view` of `tol_csr`, the address and owner functions of
+are `read_view` of `tol_csr_regs`, the address and owner functions of
 `tol_csr_table`, `pick` of `tol_decimate`, `clamp_entry` of `tol_gkp_llr`,
 the pointer increments of `tol_fifo`, `tol_cnp` and `tol_vnp`, and
 `tail_mask` of `tol_commit`.
