@@ -38,6 +38,7 @@ rtl/tol_cnp_sp.sv
 rtl/tol_cnp_row.sv
 rtl/tol_cnp.sv
 rtl/tol_iterctl_budget.sv
+rtl/tol_iterctl_measure.sv
 rtl/tol_iterctl.sv
 rtl/tol_decimate.sv
 rtl/tol_osd_seeds.sv

@@ -75,9 +75,6 @@ module tol_iterctl #(
   localparam int unsigned ITER_W = tol_pkg::ITER_W;
   localparam int unsigned RESTART_W = tol_pkg::RESTART_W;
   localparam int unsigned COUNT_W = 16;
-  localparam int unsigned PART = (NCP >= 8) ? 8 : NCP;
-  localparam int unsigned PARTS = NCP / PART;
-  localparam int unsigned PART_W = $clog2(PART + 1);
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -102,154 +99,6 @@ module tol_iterctl #(
     logic               cand_found;
     tol_pkg::cand_t     cand;
   } result_t;
-
-  // ===========================================================================
-  // Unsatisfied row count per iteration
-  // ===========================================================================
-  logic [  PARTS-1:0][PART_W-1:0] part_r;
-  logic                           rows_any_r;
-  logic                           rows_last_r;
-  logic [ ITER_W-1:0]             rows_iter_r;
-  logic [COUNT_W-1:0]             row_acc_r;
-  logic [COUNT_W-1:0]             row_sum;
-  logic                           count_done;
-  logic                           flush;
-
-  assign flush = !i_run || i_start;
-
-  always_ff @(posedge i_clk) begin
-    for (int unsigned p = 0; p < PARTS; p++) begin
-      logic [PART_W-1:0] ones;
-      ones = '0;
-      for (int unsigned k = p * PART; k < (p + 1) * PART; k++) begin
-        if (i_row_valid[k] && i_row_unsat[k]) begin
-          ones = ones + 1'b1;
-        end
-      end
-      part_r[p] <= ones;
-    end
-    rows_iter_r <= i_row_info.iter;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
-      rows_any_r  <= 1'b0;
-      rows_last_r <= 1'b0;
-    end else begin
-      rows_any_r  <= (i_row_valid != '0) && !i_row_info.sweep;
-      rows_last_r <= (i_row_valid != '0) && !i_row_info.sweep && i_row_info.iter_last;
-    end
-  end
-
-  always_comb begin
-    row_sum = row_acc_r;
-    for (int unsigned p = 0; p < PARTS; p++) begin
-      row_sum = row_sum + COUNT_W'(part_r[p]);
-    end
-  end
-
-  assign count_done = rows_any_r && rows_last_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
-      row_acc_r <= '0;
-    end else if (rows_any_r) begin
-      row_acc_r <= rows_last_r ? '0 : row_sum;
-    end
-  end
-
-  // ===========================================================================
-  // Hard decision changes per iteration
-  // ===========================================================================
-  // The replay cycle of msgmem is delayed to line up with the changed flag
-  // of tol_vnp. The last replay of the last slot of the iteration's last
-  // layer closes the iteration.
-  logic                [CHANGE_DELAY-1:0] wr_any_r;
-  logic                [CHANGE_DELAY-1:0] wr_last_r;
-  tol_pkg::slot_info_t                    wr_info_r   [CHANGE_DELAY];
-  logic                                   change_any;
-  logic                                   change_done;
-  // only the iteration number is read
-  /* verilator lint_off UNUSEDSIGNAL */
-  tol_pkg::slot_info_t                    change_info;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_any_r  <= '0;
-      wr_last_r <= '0;
-    end else begin
-      wr_any_r[0] <= i_wr_any && !i_wr_info.sweep;
-      wr_last_r[0] <= i_wr_any && !i_wr_info.sweep && i_wr_subset_last && i_wr_info.last_slot
-          && i_wr_info.iter_last;
-      for (int unsigned d = 1; d < CHANGE_DELAY; d++) begin
-        wr_any_r[d]  <= wr_any_r[d-1];
-        wr_last_r[d] <= wr_last_r[d-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wr_info_r[0] <= i_wr_info;
-    for (int unsigned d = 1; d < CHANGE_DELAY; d++) begin
-      wr_info_r[d] <= wr_info_r[d-1];
-    end
-  end
-
-  assign change_any  = wr_any_r[CHANGE_DELAY-1];
-  assign change_done = wr_last_r[CHANGE_DELAY-1];
-  assign change_info = wr_info_r[CHANGE_DELAY-1];
-
-  // ===========================================================================
-  // Cycle budget
-  // ===========================================================================
-  logic [15:0] measured_r;
-  logic [15:0] iter_len_r;
-  logic [15:0] write_len_r;
-  logic        copy_r;
-  logic        budget_valid;
-  logic        budget_iter_ok;
-  logic        budget_restart_ok;
-  logic        budget_osd_ok;
-
-  // longest iteration since the last swap, which flips the active copy
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      measured_r <= '0;
-      copy_r     <= 1'b0;
-      iter_len_r <= '0;
-    end else begin
-      copy_r <= i_active_copy;
-      if (copy_r != i_active_copy) begin
-        measured_r <= '0;
-      end else if (i_iter_issued && (i_iter_cycles > measured_r)) begin
-        measured_r <= i_iter_cycles;
-      end
-      iter_len_r <= (measured_r > i_cfg.iter_cycles) ? measured_r : i_cfg.iter_cycles;
-    end
-  end
-
-  tol_iterctl_budget #(
-      .OSD_CYCLES(OSD_CYCLES)
-  ) u_budget (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cycle      (i_cycle),
-      .i_deadline   (i_deadline),
-      .i_queue_limit(i_queue_limit),
-      .i_backlog    (i_backlog),
-      .i_tail       (i_cfg.tail_cost),
-      .i_step       (i_cfg.backlog_step),
-      .i_iter_len   (iter_len_r),
-      .i_write_len  (write_len_r),
-      .i_osd        (i_cfg.osd),
-      .o_valid      (budget_valid),
-      .o_iter_ok    (budget_iter_ok),
-      .o_restart_ok (budget_restart_ok),
-      .o_osd_ok     (budget_osd_ok)
-  );
-
-  assign o_iter_len = iter_len_r;
 
   // ===========================================================================
   // Window state
@@ -288,7 +137,7 @@ module tol_iterctl #(
   logic                                fix_valid_r;
   logic                                fix_keep_r;
   tol_pkg::state_src_e                 source_r;
-  result_t                             result_r             [2];
+  result_t                             result_r        [2];
   logic                                done_r;
   logic                                new_run;
   logic                                begin_run;
@@ -302,29 +151,108 @@ module tol_iterctl #(
   logic                                swept_r;
 
   // ===========================================================================
+  // Iteration measurements
+  // ===========================================================================
+  logic                [   ITER_W-1:0] rows_iter_r;
+  logic                [  COUNT_W-1:0] row_sum;
+  logic                                count_done;
+  logic                                flush;
+  logic                                change_any;
+  logic                                change_done;
+  // only the iteration number is read
+  /* verilator lint_off UNUSEDSIGNAL */
+  tol_pkg::slot_info_t                 change_info;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                [         15:0] iter_len_r;
+  logic                [         15:0] write_len_r;
+
+  assign flush = !i_run || i_start;
+
+  tol_iterctl_measure #(
+      .NCP         (NCP),
+      .CHANGE_DELAY(CHANGE_DELAY)
+  ) u_measure (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_flush         (flush),
+      .i_start         (i_start),
+      .i_cfg           (i_cfg),
+      .i_active_copy   (i_active_copy),
+      .i_cycle         (i_cycle),
+      .i_new_run       (new_run),
+      .i_last_begun    (last_begun_r),
+      .i_iter_issued   (i_iter_issued),
+      .i_iter_cycles   (i_iter_cycles),
+      .i_row_valid     (i_row_valid),
+      .i_row_unsat     (i_row_unsat),
+      .i_row_info      (i_row_info),
+      .i_wr_any        (i_wr_any),
+      .i_wr_info       (i_wr_info),
+      .i_wr_subset_last(i_wr_subset_last),
+      .o_count_done    (count_done),
+      .o_rows_iter     (rows_iter_r),
+      .o_row_sum       (row_sum),
+      .o_change_any    (change_any),
+      .o_change_done   (change_done),
+      .o_change_info   (change_info),
+      .o_iter_len      (iter_len_r),
+      .o_write_len     (write_len_r)
+  );
+
+  // ===========================================================================
+  // Cycle budget
+  // ===========================================================================
+  logic budget_valid;
+  logic budget_iter_ok;
+  logic budget_restart_ok;
+  logic budget_osd_ok;
+
+  tol_iterctl_budget #(
+      .OSD_CYCLES(OSD_CYCLES)
+  ) u_budget (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cycle      (i_cycle),
+      .i_deadline   (i_deadline),
+      .i_queue_limit(i_queue_limit),
+      .i_backlog    (i_backlog),
+      .i_tail       (i_cfg.tail_cost),
+      .i_step       (i_cfg.backlog_step),
+      .i_iter_len   (iter_len_r),
+      .i_write_len  (write_len_r),
+      .i_osd        (i_cfg.osd),
+      .o_valid      (budget_valid),
+      .o_iter_ok    (budget_iter_ok),
+      .o_restart_ok (budget_restart_ok),
+      .o_osd_ok     (budget_osd_ok)
+  );
+
+  assign o_iter_len = iter_len_r;
+
+  // ===========================================================================
   // Decision of the oldest open iteration
   // ===========================================================================
   // Layered: the count is credited to the state the iteration leaves, unless
   // it is 0 and a decision changed. Flooding: the count belongs to the state
   // the iteration read, the priors for the first iteration of a run.
-  result_t                             head;
-  logic                [   ITER_W-1:0] outstanding;
-  logic                                head_ready;
-  logic                                head_restart_check;
-  logic                                decide;
-  logic                                dec_converged;
-  logic                                dec_credited;
-  logic                                dec_best;
-  logic                                dec_osc;
-  logic                                dec_cap;
-  logic                                dec_restart_possible;
-  logic                                dec_restart;
-  logic                                dec_refused;
-  logic                                dec_end;
-  logic                [  COUNT_W-1:0] dec_low;
-  logic                [   ITER_W-1:0] dec_stale;
-  logic                                dec_prior_state;
-  logic                [   ITER_W-1:0] dec_state_iter;
+  result_t               head;
+  logic    [ ITER_W-1:0] outstanding;
+  logic                  head_ready;
+  logic                  head_restart_check;
+  logic                  decide;
+  logic                  dec_converged;
+  logic                  dec_credited;
+  logic                  dec_best;
+  logic                  dec_osc;
+  logic                  dec_cap;
+  logic                  dec_restart_possible;
+  logic                  dec_restart;
+  logic                  dec_refused;
+  logic                  dec_end;
+  logic    [COUNT_W-1:0] dec_low;
+  logic    [ ITER_W-1:0] dec_stale;
+  logic                  dec_prior_state;
+  logic    [ ITER_W-1:0] dec_state_iter;
 
   assign head        = result_r[decide_iter_r[0]];
   assign outstanding = run_begun_r - run_decided_r;
@@ -612,71 +540,6 @@ module tol_iterctl #(
         stale_r        <= '0;
         watch_r        <= 1'b1;
       end
-    end
-  end
-
-  // ===========================================================================
-  // Write phase
-  // ===========================================================================
-  // Cycles from the issue of an iteration's last slot to its last write,
-  // longest since the last swap. Iterations issue in order within a run, so
-  // a count of issues names the iteration. Until one is measured, the last
-  // layer is taken to be as long as the whole iteration.
-  localparam int unsigned WRITE_UNMEASURED = tol_pkg::RW_LATENCY + CHANGE_DELAY + 2;
-
-  logic [          ITER_W-1:0]                       issue_iter_r;
-  logic [                 1:0]                       issue_valid_r;
-  logic [                 1:0][          ITER_W-1:0] issue_tag_r;
-  logic [                 1:0][tol_pkg::CYCLE_W-1:0] issue_cycle_r;
-  logic                                              span_valid_r;
-  logic [tol_pkg::CYCLE_W-1:0]                       span_r;
-  logic [                15:0]                       write_measured_r;
-  logic                                              write_hit;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_start) begin
-      issue_iter_r  <= '0;
-      issue_valid_r <= '0;
-    end else if (new_run) begin
-      issue_iter_r  <= last_begun_r + ITER_W'(2'd2);
-      issue_valid_r <= '0;
-    end else if (i_iter_issued) begin
-      issue_iter_r                   <= issue_iter_r + 1'b1;
-      issue_valid_r[issue_iter_r[0]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_iter_issued) begin
-      issue_tag_r[issue_iter_r[0]]   <= issue_iter_r;
-      issue_cycle_r[issue_iter_r[0]] <= i_cycle;
-    end
-  end
-
-  assign write_hit = change_done && issue_valid_r[change_info.iter[0]]
-      && (issue_tag_r[change_info.iter[0]] == change_info.iter);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      span_valid_r <= 1'b0;
-    end else begin
-      span_valid_r <= write_hit;
-    end
-    span_r <= i_cycle - issue_cycle_r[change_info.iter[0]];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_measured_r <= '0;
-      write_len_r      <= '0;
-    end else begin
-      if (copy_r != i_active_copy) begin
-        write_measured_r <= '0;
-      end else if (span_valid_r && (span_r > tol_pkg::CYCLE_W'(write_measured_r))) begin
-        write_measured_r <= (span_r[tol_pkg::CYCLE_W-1:16] != '0) ? '1 : span_r[15:0];
-      end
-      write_len_r <= (write_measured_r != '0) ? write_measured_r
-          : iter_len_r + 16'(WRITE_UNMEASURED);
     end
   end
 
@@ -1027,3 +890,4 @@ module tol_iterctl #(
 `endif
 
 endmodule
+

@@ -52,6 +52,7 @@ rtl/tol_cnp_delay.sv
 rtl/tol_cnp_row.sv
 rtl/tol_cnp.sv
 rtl/tol_iterctl_budget.sv
+rtl/tol_iterctl_measure.sv
 rtl/tol_iterctl.sv
 rtl/tol_decimate.sv
 rtl/tol_osd_seeds.sv

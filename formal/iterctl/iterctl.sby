@@ -18,7 +18,7 @@ settle: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --single-unit --top tol_iterctl_formal check.svh tol_pkg.sv tol_iterctl_budget.sv tol_iterctl.sv tol_iterctl_formal.sv
+read_slang -D SYNTHESIS --single-unit --top tol_iterctl_formal check.svh tol_pkg.sv tol_iterctl_budget.sv tol_iterctl_measure.sv tol_iterctl.sv tol_iterctl_formal.sv
 prep -top tol_iterctl_formal
 
 [file check.svh]
@@ -30,5 +30,6 @@ cover:       `define OSD_ON
 [files]
 ../../rtl/tol_pkg.sv
 ../../rtl/tol_iterctl_budget.sv
+../../rtl/tol_iterctl_measure.sv
 ../../rtl/tol_iterctl.sv
 tol_iterctl_formal.sv
