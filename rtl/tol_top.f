@@ -18,6 +18,7 @@ rtl/tol_lse_table.sv
 rtl/tol_lse.sv
 rtl/tol_csr_counters.sv
 rtl/tol_csr_table.sv
+rtl/tol_csr_regs.sv
 rtl/tol_csr.sv
 rtl/tol_ingest_items.sv
 rtl/tol_ingest_ring.sv
@@ -51,6 +52,7 @@ rtl/tol_cnp_delay.sv
 rtl/tol_cnp_row.sv
 rtl/tol_cnp.sv
 rtl/tol_iterctl_budget.sv
+rtl/tol_iterctl_measure.sv
 rtl/tol_iterctl.sv
 rtl/tol_decimate.sv
 rtl/tol_osd_seeds.sv
