@@ -687,3 +687,61 @@ def compile_pair(code, w=12, c=6, params=Params(), order="balanced"):
     """Compile the X and Z tables of one code."""
     return (compile_table(code, 0, w, c, params, order),
             compile_table(code, 1, w, c, params, order))
+
+
+def compile_grouped(code, ptype, groups, w=12, c=6, params=Params(), order="natural",
+                    time_limit=10.0) -> Table:
+    """Compile the tables of type ptype on groups given by the caller.
+
+    ``groups[g]`` lists the physical checks of group g in position order, so
+    a test can place checks at chosen positions, and so in chosen
+    measurement banks, instead of the groups the search finds. Every check
+    must appear exactly once and the rows of a group must have disjoint
+    columns. The column order, layer sequence and timing are built as in
+    ``compile_table``.
+    """
+    ptype = codes_module.type_index(ptype)
+    check_limits(code, ptype, w, c, params)
+    h = code.h(ptype)
+    masks = code.masks(ptype)
+    if masks.shape[0] > params.K_MAX:
+        raise TableError(f"K = {masks.shape[0]} > {params.K_MAX}")
+    groups = [[int(j) for j in group] for group in groups]
+    if len(groups) > params.G_MAX:
+        raise TableError(f"G = {len(groups)} > {params.G_MAX}")
+    if sorted(j for group in groups for j in group) != list(range(h.shape[0])):
+        raise TableError("the groups do not hold every check exactly once")
+    for g, group in enumerate(groups):
+        if not 1 <= len(group) <= params.NCP:
+            raise TableError(f"group {g} holds {len(group)} rows")
+        if int(h[group].sum(axis=0).max()) > 1:
+            raise TableError(f"group {g} has two rows on one column")
+
+    slots, columns, slot_cycles = [], [], []
+    for group in groups:
+        data_slots = max(1, -(-int(h[group].sum(axis=1).max()) // 2))
+        group_columns, cycles = order_columns(h, group, data_slots, params, order,
+                                              time_limit)
+        slots.append(data_slots + 1)
+        columns.append(group_columns)
+        slot_cycles.append(cycles)
+    words = w * sum(slots)
+    if words > params.MSG_WORDS_MAX:
+        raise TableError(f"message memory {words} > {params.MSG_WORDS_MAX}")
+
+    check_group = np.full(h.shape[0], -1, dtype=np.int64)
+    check_pos = np.full(h.shape[0], -1, dtype=np.int64)
+    for g, group in enumerate(groups):
+        for k, check in enumerate(group):
+            check_group[check] = g
+            check_pos[check] = k
+
+    layers, distance = layer_sequence(len(groups), w)
+    table = Table(ptype=ptype, code_name=code.name, n=code.n, m=h.shape[0],
+                  k=masks.shape[0], w=w, c=c, h=h, masks=masks, groups=groups,
+                  slots=slots, columns=columns, slot_cycles=slot_cycles,
+                  layers=layers, check_group=check_group, check_pos=check_pos,
+                  min_distance=distance, timing=None, params=params,
+                  order=order)
+    table.timing = table.timing_for()
+    return table
