@@ -324,6 +324,38 @@ def cube8() -> Code:
     return Code("cube8", hx, hz, "five slots, asymmetric check counts")
 
 
+def toric_with_masks(size) -> Code:
+    """Toric code of ``toric(size)`` with its logical masks written out.
+
+    The masks are the two straight loops of each block, taken from the
+    hypergraph product structure instead of from galois, whose null space
+    takes tens of seconds at 1,152 qubits. They are checked here with NumPy:
+    each lies in the kernel of the other type's matrix, and the X and Z
+    masks pair to the identity, so neither set meets the other type's
+    row space.
+    """
+    code = toric(size)
+    half = size * size
+    ones = np.ones(size, dtype=np.uint8)
+    first = np.zeros(size, dtype=np.uint8)
+    first[0] = 1
+    masks_x = np.zeros((2, 2 * half), dtype=np.uint8)
+    masks_z = np.zeros((2, 2 * half), dtype=np.uint8)
+    masks_x[0, :half] = np.kron(first, ones)
+    masks_x[1, half:] = np.kron(ones, first)
+    masks_z[0, :half] = np.kron(ones, first)
+    masks_z[1, half:] = np.kron(first, ones)
+    for h_other, masks in ((code.hz, masks_x), (code.hx, masks_z)):
+        if np.any((h_other.astype(np.int64) @ masks.T.astype(np.int64)) % 2):
+            raise ValueError("a toric mask is not in the kernel of the other type")
+    pairing = (masks_x.astype(np.int64) @ masks_z.T.astype(np.int64)) % 2
+    if not np.array_equal(pairing, np.eye(2, dtype=np.int64)):
+        raise ValueError("the toric masks do not pair to the identity")
+    code._k = 2
+    code._masks = (masks_x, masks_z)
+    return code
+
+
 CODES = {
     "gross": gross,
     "bb72": bb72,
