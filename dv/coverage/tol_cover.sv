@@ -448,6 +448,174 @@ bind tol_decimate tol_cover_decimate u_tol_cover (
 );
 
 // =============================================================================
+// Post-processing
+// =============================================================================
+module tol_cover_osd (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_flush,
+    input logic i_busy,
+    input logic i_in_sweep,
+    input logic i_decide,
+    input logic i_no_seed,
+    input logic i_seeds_at_vars,
+    input logic i_seeds_over_vars,
+    input logic i_seeds_at_checks,
+    input logic i_seeds_over_checks,
+    input logic i_gathered,
+    input logic i_vars_full,
+    input logic i_vars_over,
+    input logic i_built,
+    input logic i_checks_full,
+    input logic i_checks_over,
+    input logic i_solved,
+    input logic i_consistent
+);
+  // outcomes, one for every result and failure reason
+  c_osd_sweep_satisfied :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_decide && i_no_seed);
+  c_osd_corrected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_solved && i_consistent);
+  c_osd_fail_inconsistent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_solved && !i_consistent);
+  c_osd_fail_seeds_checks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_decide && i_seeds_over_checks);
+  c_osd_fail_seeds_vars :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_decide && i_seeds_over_vars && !i_seeds_over_checks);
+  c_osd_fail_vars :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_gathered && i_vars_over);
+  c_osd_fail_checks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_built && i_checks_over);
+
+  // flushes, during the sweep and after it
+  c_osd_flush_in_sweep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && i_in_sweep);
+  c_osd_flush_after_sweep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && i_busy && !i_in_sweep);
+
+  // list limits
+  c_osd_seeds_at_vars :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_decide && i_seeds_at_vars);
+  c_osd_seeds_at_checks :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_decide && i_seeds_at_checks);
+  c_osd_vars_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_gathered && !i_vars_over && i_vars_full);
+  c_osd_checks_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_built && !i_checks_over && i_checks_full);
+endmodule
+
+// A phase ends where the state machine of tol_osd leaves it. The gathering
+// ends with every variable read and the build with the last matrix row.
+bind tol_osd tol_cover_osd u_tol_cover (
+    .i_clk              (i_clk),
+    .i_rst_n            (i_rst_n),
+    .i_flush            (i_flush),
+    .i_busy             (state_r != ST_IDLE),
+    .i_in_sweep         ((state_r == ST_SWEEP) || (state_r == ST_SETTLE)),
+    .i_decide           (state_r == ST_DECIDE),
+    .i_no_seed          (seed_count == '0),
+    .i_seeds_at_vars    (32'(seed_count) == VARS),
+    .i_seeds_over_vars  (32'(seed_count) > VARS),
+    .i_seeds_at_checks  (32'(seed_count) == CHECKS),
+    .i_seeds_over_checks(32'(seed_count) > CHECKS),
+    .i_gathered         ((state_r == ST_GATHER) && gather_quiet
+        && (var_overflow || (requested == var_count))),
+    .i_vars_full        (32'(var_count) == VARS),
+    .i_vars_over        (var_overflow),
+    .i_built            ((state_r == ST_BUILD) && ((build_quiet && check_overflow) || elim_start)),
+    .i_checks_full      (32'(check_count) == CHECKS),
+    .i_checks_over      (check_overflow),
+    .i_solved           ((state_r == ST_ELIM) && elim_done),
+    .i_consistent       (elim_consistent)
+);
+
+module tol_cover_osd_elim (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_step,
+    input logic i_found
+);
+  c_osd_pivot_found :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_step && i_found);
+  c_osd_column_skipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_step && !i_found);
+endmodule
+
+bind tol_osd_elim tol_cover_osd_elim u_tol_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .i_clear(i_clear),
+    .i_step (xor_step),
+    .i_found(found_r)
+);
+
+module tol_cover_osd_seeds (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+    input logic i_dropped
+);
+  c_osd_seed_records_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_dropped);
+endmodule
+
+// A layer with seeds that finds every record in use is counted but not kept.
+bind tol_osd_seeds tol_cover_osd_seeds u_tol_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_clear  (i_clear),
+    .i_dropped(strobe_r && !record_wr)
+);
+
+module tol_cover_iterctl_osd (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_run,
+    input logic i_start,
+    input logic i_enabled,
+    input logic i_osd_start,
+    input logic i_done,
+    input logic i_converged,
+    input logic i_limited
+);
+  // post-processing started in the current window
+  logic started_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run || i_start) begin
+      started_r <= 1'b0;
+    end else if (i_osd_start) begin
+      started_r <= 1'b1;
+    end
+  end
+
+  c_osd_budget_skip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      i_done && i_enabled && !i_converged && i_limited && !started_r);
+endmodule
+
+// Only ports of tol_iterctl are read, so the point survives a change of its
+// internals. An unconverged window with OSD enabled that ends budget-limited
+// without a start is the skip for L_osd.
+bind tol_iterctl tol_cover_iterctl_osd u_tol_cover_osd (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_run      (i_run),
+    .i_start    (i_start),
+    .i_enabled  (i_cfg.osd),
+    .i_osd_start(o_osd_start),
+    .i_done     (o_done),
+    .i_converged(o_converged),
+    .i_limited  (o_budget_limited)
+);
+
+// =============================================================================
 // Registers, tables and counters
 // =============================================================================
 module tol_cover_csr (
