@@ -745,3 +745,50 @@ def test_flush_and_reset(binary):
     if not program.late_aborts:
         failures.append("flush_and_reset: no flush after the sweep came before o_done")
     report("flush_and_reset", results, failures)
+
+
+
+WIDE = random_code(12, 192, 192, 8, 4)          # six groups, 72 layers in 12 rounds
+SEED_COUNTS = [  # code, layers with seeds, seeds per layer, extra seeds, seeds, reason
+    (GROSS, 0, 0, VARS, VARS, osd.FAIL_VARS),
+    (WIDE, VARS + 1, 1, 0, VARS + 1, osd.FAIL_VARS),
+    (WIDE, VARS, 2, 0, CHECKS, osd.FAIL_VARS),
+    (WIDE, VARS, 2, 1, CHECKS + 1, osd.FAIL_CHECKS),
+]
+
+
+def seeded_window(code, rng, layers, per_layer, extra):
+    """Window without errors whose sweep finds the chosen checks unsatisfied.
+
+    per_layer seeds go into each of the first layers of the sweep, and
+    extra seeds into the layers after them.
+    """
+    window = make_window(code, 12, 12, set(), rng)
+    order = [(g, t) for g, t in code.layers if t < 12]
+    picked = []
+    for g, t in order[:layers]:
+        picked += [(j, t) for j in rng.sample(code.groups[g], per_layer)]
+    spare = [(j, t) for g, t in order[layers:] for j in code.groups[g]]
+    picked += rng.sample(spare, extra)
+    for check in picked:
+        window.det[check] ^= 1
+    return window
+
+
+def test_seed_counts(binary):
+    """OSD_VARS seeds, one past it in more layers than the seed records hold,
+    exactly OSD_CHECKS seeds and one past it."""
+    rng = random.Random(112)
+    program = Program(rng)
+    for code, layers, per_layer, extra, _, _ in SEED_COUNTS:
+        program.run(seeded_window(code, rng, layers, per_layer, extra), gaps=(0, 1))
+    results, failures = simulate(binary, "seed_counts", program)
+    if len(results) == len(SEED_COUNTS):
+        for (e, _), (code, layers, per_layer, _, seeds, reason) in zip(results, SEED_COUNTS):
+            where = f"seed_counts: {code.name} with {seeds} seeds"
+            if len(e.seeds) != seeds or e.reason != reason:
+                failures.append(f"{where}: model found {len(e.seeds)} seeds, reason {e.reason}")
+            seed_layers = {(code.place[j][0], t) for j, t in e.seeds}
+            if per_layer == 1 and len(seed_layers) != layers:
+                failures.append(f"{where}: seeds in {len(seed_layers)} layers, wanted {layers}")
+    report("seed_counts", results, failures)
