@@ -8,10 +8,11 @@ Exit status 0 only when every run left a data file (a run that its test
 required to stop on an error excepted), every line of the merged data parses,
 every exclusion row has a reason, matches a point and takes no reached point
 (assertion code excepted), every cover point is hit, and lines and branches of
-rtl/ both reach the target.
+rtl/ and of each unit of UNITS both reach the target.
 """
 
 import csv
+import fnmatch
 import hashlib
 import json
 import re
@@ -30,6 +31,9 @@ EXCLUSIONS = HERE / "exclusions.tsv"
 COVER_POINTS = HERE / "cover_points.tsv"
 TARGET = 90.0
 WORST = 8
+
+# Units with their own target, each the files of one block of rtl/
+UNITS = {"tol_osd": "tol_osd*.sv"}
 
 # Verilator point types: t=line holds statement blocks and some decision
 # arms, t=branch holds if/else and ?: arms, t=user holds cover properties.
@@ -413,6 +417,22 @@ def main():
     branch_pct = percent(total[2], total[3])
     out.append(f"{'total':<26} {total[0]:>6}/{total[1]:<7} {line_pct:>6.1f} "
                f"{total[2]:>6}/{total[3]:<7} {branch_pct:>6.1f}")
+
+    # units, each held to the target on its own
+    units = []
+    for unit, pattern in UNITS.items():
+        names = [name for name in figures if fnmatch.fnmatch(name, pattern)]
+        sums = [0, 0, 0, 0]
+        for name in names:
+            figure = figures[name]
+            sums[0] += sum(figure["lines"].values())
+            sums[1] += len(figure["lines"])
+            sums[2] += figure["branches"][0]
+            sums[3] += figure["branches"][1]
+        units.append((unit, pattern, sums))
+        out.append(f"{unit + ' (' + pattern + ')':<26} {sums[0]:>6}/{sums[1]:<7} "
+                   f"{percent(sums[0], sums[1]):>6.1f} {sums[2]:>6}/{sums[3]:<7} "
+                   f"{percent(sums[2], sums[3]):>6.1f}")
     arms = sum(figure["return_arms"] for figure in figures.values())
     out.append(f"ret: {arms} missed points are arms whose only statement is a return, "
                f"which Verilator 5.052 never counts. They stay missed.")
@@ -463,6 +483,14 @@ def main():
         verdict.append(f"branch coverage {branch_pct:.1f}% is below the {TARGET:.0f}% target")
     if missed_covers:
         verdict.append(f"{len(missed_covers)} cover points not hit")
+    for unit, pattern, sums in units:
+        if not sums[1] or not sums[3]:
+            verdict.append(f"no line or branch points of {unit} ({pattern})")
+            continue
+        for kind, hit, points in (("line", sums[0], sums[1]), ("branch", sums[2], sums[3])):
+            if percent(hit, points) < TARGET:
+                verdict.append(f"{kind} coverage of {unit} {percent(hit, points):.1f}% is "
+                               f"below the {TARGET:.0f}% target")
     if total[1] and total[3]:
         out.append(f"Lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
                    f"target {TARGET:.0f}% each")
