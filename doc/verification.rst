@@ -63,9 +63,10 @@ that runs them.
    * - ``test_osd``
      - post-processing unit against the model's OSD core: consistent,
        inconsistent, rank-deficient and empty systems, clusters of exactly
-       OSD_VARS variables and OSD_CHECKS checks and one past each, more than
-       OSD_CHECKS seeds, weight-8 columns, equal reliabilities, measurement
-       variables, seeds in round 0 and in round R-1, random codes with
+       OSD_VARS variables and OSD_CHECKS checks and one past each, exactly
+       OSD_VARS and OSD_CHECKS seeds and one past each (OSD_VARS + 1 in more
+       sweep layers than the seed records hold), weight-8 columns, equal
+       reliabilities, measurement variables, seeds in round 0 and in round R-1, random codes with
        posterior and write backpressure, flushes and resets in a run; every
        corrected run solves its cluster and its committed checks over GF(2),
        and no run takes more than OSD_COST cycles after the sweep
@@ -113,6 +114,11 @@ that runs them.
    * - ``test_cover_top``
      - records under 98 % output backpressure, and a missing round in the
        last slot of the ring, against the model
+     - ``make test``
+   * - ``test_cover_osd``
+     - windows due post-processing with L_osd longer than the latency bound,
+       against the model: no iteration, no OSD bit, every unconverged type
+       budget-limited
      - ``make test``
    * - ``test_top``
      - end-to-end records against the model with backpressure, faults,
@@ -245,6 +251,23 @@ named beside it.
    * - restart whose new run's first iteration is refused because the limit
        fell during the restart's drain
      - ``test_model``, ``test_top_budget``
+   * - OSD sweep satisfied, OSD corrected, OSD failed on an inconsistent
+       system
+     - ``test_osd``
+   * - OSD failed on more than OSD_CHECKS seeds, on more than OSD_VARS
+       seeds, on more than OSD_VARS cluster variables and on more than
+       OSD_CHECKS cluster checks
+     - ``test_osd``
+   * - OSD aborted by a flush during the sweep and after it
+     - ``test_osd``
+   * - OSD skipped because L_osd does not fit the budget
+     - ``test_cover_osd``
+   * - elimination column with a pivot, column skipped without one
+     - ``test_osd``
+   * - exactly OSD_VARS and exactly OSD_CHECKS seeds, exactly OSD_VARS
+       cluster variables, exactly OSD_CHECKS cluster checks, every seed
+       record in use
+     - ``test_osd``
    * - table swap requested mid-window, shadow write during a pending swap
      - ``test_top``
    * - swap refused for CRC, geometry and size change without flush
@@ -522,9 +545,10 @@ only points in files of ``rtl/``, summed over every instance, parameter set
 and testbench. ``dv/coverage/README.md`` defines how lines and branches are
 counted.
 
-Lines and branches must each reach 90 %, and every cover point of section 3
-must be hit. The report also fails when the data does not come from one
-whole, passing run of ``dv/tests`` on the current RTL, when a run left no
+Lines and branches must each reach 90 %, over ``rtl/`` and over the files
+of ``tol_osd`` on their own, and every cover point of section 3 must be hit.
+The report also fails when the data does not come from one whole, passing
+run of ``dv/tests`` on the current RTL, when a run left no
 data file (except a run that its test requires to stop on an error), when a
 line of the data does not parse, when an exclusion has no reason or matches
 no point, or when a point that an exclusion other than assertion code takes
@@ -559,6 +583,13 @@ The following table lists them.
      - the count is cleared when a window or a run starts and grows by at
        most one a decision, and a run has at most CAP (255 or less)
        decisions, so it never exceeds 253 where it is read
+   * - the ``default`` arm of the state machine of ``tol_osd``
+     - as for ``tol_iterctl``, the case is clocked in the block that resets
+       the state, and the report fails if the arm is reached
+   * - the padding leaves of the adder trees of ``tol_osd_checks``,
+       ``tol_osd_seeds`` and ``tol_osd_vars``
+     - each tree is sized to the next power of two of COL_CHECKS_MAX, NCP or
+       OSD_VARS, which are powers of two in every build, so no leaf is padding
    * - the implicit ``else`` of the accepted-beat bitmap update in
        ``tol_ingest`` when a round is created
      - a created round always accepts the confirming beat, so the test

@@ -145,12 +145,13 @@ it and the make target that measured each.
 | Drain split at the edges of section 5.3 (Q - C = 1, 34, 2, 33) | final at C + 1, ordinary at C + 34 | final at C + 1, ordinary at C + 34, no failure | `test` (`test_top::test_drain_split_edges`) |
 | Noise table read wait, beats at one per cycle, both types and one type only | 216 cycles (section 9.3) | 216 at most, items at most 2 cycles late | `test` (`test_noise_read`) |
 | Soak: 2,000 rounds at one round per 768 cycles, sigma 0.30, default table | no input overflow, every window within 4,608 cycles | 333 records, all equal to the model, no overflow, latency 1,237 to 3,781 cycles over 1,542,681 cycles (10,498 s of simulation) | `soak` |
-| Post-processing unit against the model and galois: consistent, inconsistent, rank-deficient, empty, limit, weight-8 and random systems | every result equal, run within C_osd = 800 cycles | 15 of 15 cases equal, longest run 422 cycles from the sweep's end | `test` (`test_osd`) |
+| Post-processing unit against the model and galois: consistent, inconsistent, rank-deficient, empty, limit, seed-count, weight-8 and random systems | every result equal, run within C_osd = 800 cycles | 16 of 16 cases equal, longest run 422 cycles from the sweep's end | `test` (`test_osd`) |
 | Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,706, iterations per type 20, 12, 5, 20, 23 and 23 | `test` (`test_top_osd::test_worst_case`) |
 | Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 12 of 14 pass, the two gross-paired runs fail (known issues) | `test` (`test_top_osd`) |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 56 proof and cover tasks pass (the cycle budget with L_osd among them), 27 of 27 faults caught | `formal` |
-| Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.4 % of lines, 96.5 % of branches, 53 of 53 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
+| Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.4 % of lines, 96.5 % of branches, 53 of 53 points (before the 17 OSD points were added) | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
+| Line and branch coverage of `tol_osd*.sv`, OSD cover points | 90 % each, every point hit | 100.0 % of lines (533), 100.0 % of branches (159), 17 of 17 points, over `test_osd` and `test_cover_osd` alone | `dv/coverage/report.py` on coverage runs of those two files (section 5.3 of `dv/coverage/README.md`), not yet `coverage` |
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 31 killed, 1 waived, of 32 | `mutants` |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
 | Engine RTL against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29 | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--part rtl`) |

@@ -52,7 +52,10 @@ An `else` point without an `S` field is the implicit arm of an `if` without
 ## 2 Targets
 
 Lines and branches of `rtl/` must each reach 90 %, and every cover point must
-be hit. `make coverage` fails when a figure is short, and also when
+be hit. The files of the post-processing unit (`tol_osd*.sv`) are held to the
+same 90 % of lines and of branches on their own, and the report prints their
+figure below the total (`UNITS` in `report.py`). `make coverage` fails when a
+figure is short, and also when
 `suite.json` is missing or records a failed or unfinished run or a run of
 less than the whole of `dv/tests`, when a recorded run left no data file,
 when a line of the merged data does not parse, when a module file of
@@ -96,9 +99,12 @@ that sizes an instance at elaboration and is never called while a testbench
 runs. Verilator still places points in it. A pattern row takes the `default`
 arm of a state machine only where no value of the register can select it. In
 `tol_commit`, `tol_csr_table` (writes), `tol_graph_tables` and `tol_graph_columns` every encoding
-of the state is a named state with its own arm. In `tol_iterctl` the case is
+of the state is a named state with its own arm. In `tol_iterctl` and `tol_osd` the case is
 clocked in the block that resets the state, so it never sees the value from
-before reset. The other `default` arms of state machines are left in, because
+before reset. The `else` arm of the leaf loads of the adder trees of
+`tol_osd_checks`, `tol_osd_seeds` and `tol_osd_vars` takes the padding leaves
+of a tree sized to the next power of two. COL_CHECKS_MAX, NCP and OSD_VARS
+are powers of two in every build, so there is no padding leaf. The other `default` arms of state machines are left in, because
 a combinational case can see the random state from before the first reset
 edge. Those of `tol_csr`, `tol_gkp_llr`, `tol_window` and `tol_commit`
 (sections) were reached that way. One arm is excluded by its kind. The
@@ -142,6 +148,12 @@ design. These readings are listed in the following table.
 | `c_drain_w12_c1_backlog`    | a drain point reaching `tol_window` at W 12, C 1 with STATUS.BACKLOG nonzero                         |
 | `c_drain_late`              | a drain point reaching `tol_window` while it is idle with fewer than W rounds left                   |
 | `c_record_backpressure`     | an output record in which every beat waited at least one cycle for tready                            |
+| `c_osd_fail_seeds_vars`, `c_osd_fail_seeds_checks` | the decision of `tol_osd` after the sweep, with more than OSD_VARS (at most OSD_CHECKS) or more than OSD_CHECKS seeds |
+| `c_osd_fail_vars`, `c_osd_vars_full` | the end of the variable gathering, with the list overflowed or holding exactly OSD_VARS variables |
+| `c_osd_fail_checks`, `c_osd_checks_full` | the end of the matrix build, with the check list overflowed or holding exactly OSD_CHECKS checks |
+| `c_osd_flush_in_sweep`, `c_osd_flush_after_sweep` | `i_flush` of `tol_osd` while it waits for the sweep, or in any later state before `o_done` |
+| `c_osd_seed_records_full`   | a sweep layer with seeds that finds all OSD_VARS seed records in use, which only a run with more than OSD_VARS seeds reaches |
+| `c_osd_budget_skip`         | an `o_done` of `tol_iterctl` with CFG_ALGO.OSD set, unconverged and budget-limited, and no `o_osd_start` since `i_start`, read on its ports alone |
 
 ## 5 Results
 
@@ -247,6 +259,40 @@ Merged with the data of the whole-suite run, the data of these runs gives
 3,574 of 3,631 lines (98.4 %), 1,430 of 1,482 branches (96.5 %) and all 53
 cover points. The whole-suite figure itself comes from the next run
 of `make test TOL_COVERAGE=1` and `make coverage TOL_COVERAGE=1`.
+
+### 5.3 Post-processing
+
+The files of `tol_osd` and the OSD cover points were measured on the design
+of that commit with coverage runs of the two test files that reach them, each
+into its own prefix, and a report on the data of both:
+
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covosd taskset -c 2-7 python3 -m pytest -q \
+        -p no:cacheprovider -n 2 --dist loadfile dv/tests/test_osd.py
+    TOL_COVERAGE=1 TOL_BUILD_PREFIX=covtop taskset -c 2-7 python3 -m pytest -q \
+        -p no:cacheprovider dv/tests/test_cover_osd.py
+
+The data files and run records of `covosd` and `covtop` were copied into one
+folder and reported with `report.py`. That report fails as a partial run, and
+only its figures for `tol_osd` and its OSD points were read. The following
+table gives them.
+
+| Figure                                     | Measured                                  | Target      |
+|--------------------------------------------|-------------------------------------------|-------------|
+| `test_osd`                                 | 16 passed                                 | every test passes |
+| `test_cover_osd`                           | 1 passed, 3 records equal to the model    | every test passes |
+| Lines of `tol_osd*.sv`                     | 533 of 533 (100.0 %)                      | 90 %        |
+| Branches of `tol_osd*.sv`                  | 159 of 159 (100.0 %)                      | 90 %        |
+| OSD cover points                           | 17 of 17 hit                              | every point |
+
+`test_cover_osd` alone hits only `c_osd_budget_skip` (6 times, both types of
+3 windows), and `test_osd` the other 16. Before the seed-count case and the
+exclusions of section 3, `test_osd` gave 529 of 535 lines (98.9 %) and 157 of
+163 branches (96.3 %) of these files. The case took the branch of more than
+OSD_VARS seeds at the decision of `tol_osd` and the dropped layer of
+`tol_osd_seeds`, and four points are excluded as unreachable.
+`test_top_osd` was not run with coverage, so its share of these figures was
+not measured, and the whole-suite figures of section 5.1 do not include the
+OSD points.
 
 ## 6 Running
 
