@@ -266,7 +266,8 @@ Signal                                From, to   Meaning
 slot_valid, slot_ready                graph,     slot handshake; ready low while
                                       msgmem     msgmem issues subsets
 slot_lane[NLANE], slot_info           graph      lane_req_t, slot_info_t
-slot_done                             msgmem     pulse, last subset of a slot issued
+slot_done                             msgmem     pulse, one cycle after the last
+                                                 subset of a slot issued
 rd_valid[NLANE], rd_word[NLANE],      msgmem,    lane data RD_LATENCY after issue,
 rd_msg[NLANE], rd_lane[NLANE],        vnp        R_old, lane request, the slot's
 rd_info, rd_subset_last                          info, last subset of the slot

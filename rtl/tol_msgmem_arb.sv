@@ -146,7 +146,7 @@ module tol_msgmem_arb #(
 
   // A bank with two requests or more keeps the operation for another
   // subset. The last subset is found from the requests alone, so that the
-  // grants are not on the path to o_slot_done.
+  // grants are not on the path to the hold registers.
   always_comb begin
     for (int unsigned b = 0; b < NBANK; b++) begin
       logic [NLANE-1:0] below;
@@ -158,9 +158,11 @@ module tol_msgmem_arb #(
     end
   end
 
+  // The slot is reported done with its log entry, one cycle after its last
+  // subset issued, so that no input of the arbiter reaches an output.
   assign left        = remaining & ~grant;
   assign done        = issue && (bank_more == '0);
-  assign o_slot_done = done && (kind == tol_msgmem_pkg::KIND_SLOT);
+  assign o_slot_done = o_log_valid;
   assign o_op_ready  = !busy_r;
 
   // ===========================================================================

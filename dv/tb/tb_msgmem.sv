@@ -245,42 +245,61 @@ module tb_msgmem;
   // Sequencer bookkeeping
   // ===========================================================================
   // A layer's read phase runs from the issue of its first subset to the
-  // issue of its last, idle cycles included. Write phases are seen in order.
+  // issue of its last, idle cycles included. A slot issues one subset a
+  // cycle from its acceptance, as many as the largest bank load of its
+  // lanes, and o_slot_done comes one cycle after the last. Write phases are
+  // seen in order.
   int unsigned layer_end    [LAYERS_MAX];
   int unsigned layer_length [LAYERS_MAX];
   int unsigned write_end    [LAYERS_MAX];
   int unsigned write_phases;
   int unsigned slot_index;
   int          slot_layer;
-  int unsigned slot_cycles;
   int unsigned last_done;
   int unsigned start_cycle;
-  logic        in_slot;
+  logic        slot_open;
+  int unsigned open_accept;
+  int unsigned open_end;
+
+  function automatic int unsigned subsets_of(input tol_pkg::lane_req_t [NLANE-1:0] lane);
+    int unsigned load[NLANE];
+    int unsigned most;
+    most = 1;
+    for (int b = 0; b < NLANE; b++) begin
+      load[b] = 0;
+    end
+    for (int l = 0; l < NLANE; l++) begin
+      if (lane[l].valid) begin
+        load[lane[l].bank] = load[lane[l].bank] + 1;
+        if (load[lane[l].bank] > most) most = load[lane[l].bank];
+      end
+    end
+    return most;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
       write_phases <= 0;
-      in_slot      <= 1'b0;
-      slot_cycles  <= 0;
+      slot_open    <= 1'b0;
       last_done    <= 0;
       start_cycle  <= 0;
     end else begin
-      if (slot_valid && slot_ready && slot_info.first_slot) begin
-        start_cycle <= cycle;
-      end
-      if (slot_done && slot_info.last_slot) begin
-        layer_end[slot_layer] <= cycle;
-        layer_length[slot_layer] <= cycle + 1 - ((slot_valid && slot_ready && slot_info.first_slot)
-                                                 ? cycle : start_cycle);
-      end
-      if (slot_valid && slot_ready && !slot_done) begin
-        in_slot <= 1'b1;
+      if (slot_valid && slot_ready) begin
+        int unsigned issue_end;
+        issue_end = cycle + subsets_of(slot_lane) - 1;
+        slot_open   <= 1'b1;
+        open_accept <= cycle;
+        open_end    <= issue_end;
+        last_done   <= issue_end;
+        if (slot_info.first_slot) begin
+          start_cycle <= cycle;
+        end
+        if (slot_info.last_slot) begin
+          layer_end[slot_layer] <= issue_end;
+          layer_length[slot_layer] <= issue_end + 1 - (slot_info.first_slot ? cycle : start_cycle);
+        end
       end else if (slot_done) begin
-        in_slot <= 1'b0;
-      end
-      slot_cycles <= (in_slot && !slot_done) ? slot_cycles + 1 : 0;
-      if (slot_done) begin
-        last_done <= cycle;
+        slot_open <= 1'b0;
       end
       if (wr_subset_last && wr_info.last_slot) begin
         write_end[write_phases] <= cycle;
@@ -725,7 +744,10 @@ module tb_msgmem;
     ));
   endproperty
   property p_wait_bound;
-    @(posedge clk) disable iff (!rst_n) slot_cycles <= WAIT_MAX;
+    @(posedge clk) disable iff (!rst_n) slot_open |-> (cycle - open_accept <= WAIT_MAX + 1);
+  endproperty
+  property p_slot_done;
+    @(posedge clk) disable iff (!rst_n) slot_done == (slot_open && (cycle == open_end + 1));
   endproperty
   property p_read_banks_distinct;
     @(posedge clk) disable iff (!rst_n) banks_distinct(
@@ -736,6 +758,8 @@ module tb_msgmem;
   assert property (p_slot_stable);
   a_wait_bound :
   assert property (p_wait_bound);
+  a_slot_done :
+  assert property (p_slot_done);
   a_read_banks_distinct :
   assert property (p_read_banks_distinct);
 

@@ -47,6 +47,7 @@ SOURCES = [
 # =============================================================================
 RW_LATENCY = 40
 RD_LATENCY = 6
+DONE_LATENCY = 1
 VNP_RD_LATENCY = 2
 VNP_WR_LATENCY = 2
 WAIT_MAX = 63
@@ -507,7 +508,7 @@ def run_case(binary, case, max_cycles=2_000_000):
 @dataclass
 class Events:
     accepts: list = field(default_factory=list)      # (cycle, slot)
-    dones: list = field(default_factory=list)        # cycle
+    dones: list = field(default_factory=list)        # issue cycle of the last subset
     reads: dict = field(default_factory=dict)        # cycle -> (last, info, lanes)
     replays: dict = field(default_factory=dict)      # cycle -> (last, info, mask)
     writes: dict = field(default_factory=dict)       # cycle -> lanes
@@ -529,7 +530,7 @@ class Events:
             if tag == "A":
                 events.accepts.append((cycle, int(items[2])))
             elif tag == "D":
-                events.dones.append(cycle)
+                events.dones.append(cycle - DONE_LATENCY)
             elif tag == "R":
                 lanes = {}
                 for index in range(4, len(items), 4):

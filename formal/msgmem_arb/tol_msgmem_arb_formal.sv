@@ -277,11 +277,14 @@ module tol_msgmem_arb_formal #(
 `endif
 
 `ifdef CHECK_LOG
-  // the log entry names the subset of every lane
+  // the log entry names the subset of every lane, and the slot is done with
+  // it, one cycle after its last subset issued
   always_comb begin
     if (check) begin
       a_log_when : assert (log_valid == (iss_valid && iss_last &&
                                          iss_kind == tol_msgmem_pkg::KIND_SLOT));
+      a_done_when : assert (slot_done == (iss_valid && iss_last &&
+                                          iss_kind == tol_msgmem_pkg::KIND_SLOT));
       if (log_valid) begin
         a_log_count : assert (32'(log_count) == 32'(index) + 1);
       end
