@@ -179,13 +179,15 @@ per cycle to ``tol_msgmem``. A slot is 64 lane requests (bank, word address,
 variable index) and a ``slot_info_t``. ``tol_msgmem`` splits a slot with bank
 conflicts into conflict-free subsets with its round-robin arbiter and holds
 ``o_slot_ready`` low meanwhile, logs the subsets, reads the banks through the
-read crossbar and reads the message word of the slot. ``tol_vnp`` forms Q for
-every lane that arrives and keeps what the write needs in a delay line. The
-lanes of a slot are gathered over its subsets and written to a one-read
-one-write RAM as one word at the slot's last subset. The replay reads that
-word and pops it at the slot's last replayed subset. ``tol_cnp`` collects
-the complete row, computes the new messages, the unsatisfied flag and the
-decimation candidate, and pushes one result per row into a result FIFO.
+read crossbar and reads the message word of the slot. It also holds
+``o_slot_ready`` low while a load beat that it has taken is not yet written to
+its bank, so the first slots of a window never read a word ahead of its prior.
+``tol_vnp`` forms Q for every lane that arrives and keeps what the write needs
+in a delay line. The lanes of a slot are gathered over its subsets and written
+to a one-read one-write RAM as one word at the slot's last subset. The replay
+reads that word and pops it at the slot's last replayed subset. ``tol_cnp``
+collects the complete row, computes the new messages, the unsatisfied flag and
+the decimation candidate, and pushes one result per row into a result FIFO.
 
 The write phase of a layer starts ``RW_LATENCY`` (40) cycles after the cycle in
 which its last subset was issued. ``tol_msgmem`` replays the logged subsets,
@@ -264,7 +266,8 @@ over NLANE lanes or NCP check processors.
 Signal                                From, to   Meaning
 ====================================  =========  ==================================
 slot_valid, slot_ready                graph,     slot handshake; ready low while
-                                      msgmem     msgmem issues subsets
+                                      msgmem     msgmem issues subsets or has load
+                                                 beats not yet written
 slot_lane[NLANE], slot_info           graph      lane_req_t, slot_info_t
 slot_done                             msgmem     pulse, one cycle after the last
                                                  subset of a slot issued

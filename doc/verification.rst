@@ -72,7 +72,8 @@ that runs them.
      - ``make test``
    * - ``test_msgmem``
      - conflict in every slot, odd and even holds, odd slot counts, replay,
-       message memory port use, wait bound
+       message memory port use, wait bound, slots right behind load beats
+       that still wait in the port
      - ``make test``
    * - ``test_engine``
      - engine windows against the model, both schedules, several sigmas,

@@ -101,6 +101,7 @@ module tol_msgmem #(
   localparam int unsigned BANK_DEPTH = DATA_WORDS + G_MAX * MEAS_PITCH;
   localparam int unsigned LOG_DEPTH = 64;
   localparam int unsigned STAGES = tol_pkg::RD_LATENCY;
+  localparam int unsigned LOAD_COUNT_W = 3;
 
   // ===========================================================================
   // Read pipeline signals
@@ -122,6 +123,10 @@ module tol_msgmem #(
   // ===========================================================================
   // Intake: engine slots, then load and readout beats, then fixes
   // ===========================================================================
+  // A slot is held back while any load beat taken at the load port has not
+  // yet been written to its bank. A beat whose lanes share a bank takes one
+  // subset per lane on it, so beats can still wait in the port after the
+  // last one was taken, and a slot must not read a word ahead of its prior.
   logic                                   op_valid;
   logic                                   op_ready;
   tol_msgmem_pkg::op_kind_e               op_kind;
@@ -140,21 +145,24 @@ module tol_msgmem #(
   tol_pkg::state_src_e                    fix_copy_r;
   logic                                   fix_keep_r;
   logic                                   fix_take;
+  logic                                   loads_idle;
+  logic                                   slot_offer;
 
-  assign op_valid     = i_slot_valid || port_valid || fix_pending_r;
-  assign port_ready   = op_ready && !i_slot_valid;
-  assign fix_take     = op_ready && !i_slot_valid && !port_valid && fix_pending_r;
-  assign o_slot_ready = op_ready;
+  assign slot_offer   = i_slot_valid && loads_idle;
+  assign op_valid     = slot_offer || port_valid || fix_pending_r;
+  assign port_ready   = op_ready && !slot_offer;
+  assign fix_take     = op_ready && !slot_offer && !port_valid && fix_pending_r;
+  assign o_slot_ready = op_ready && loads_idle;
 
   always_comb begin
     op_kind   = tol_msgmem_pkg::KIND_SLOT;
     op_lane   = i_slot_lane;
     op_data   = port_data;
     op_source = port_source;
-    if (!i_slot_valid && port_valid) begin
+    if (!slot_offer && port_valid) begin
       op_kind = port_kind;
       op_lane = port_lane;
-    end else if (!i_slot_valid) begin
+    end else if (!slot_offer) begin
       op_kind          = tol_msgmem_pkg::KIND_FIX;
       op_lane          = '0;
       op_lane[0].valid = 1'b1;
@@ -450,6 +458,29 @@ module tol_msgmem #(
   end
 
   // ===========================================================================
+  // Load beats in flight
+  // ===========================================================================
+  // A beat is counted from its handshake to the cycle its last subset is
+  // written. The port holds at most two beats and the arbiter issues or
+  // writes one more, so the count stays at three or below. It keeps a third
+  // bit so that the bound can be asserted.
+  logic [LOAD_COUNT_W-1:0] loads_pending_r;
+  logic                    load_take;
+  logic                    load_landed;
+
+  assign load_take   = i_ld_valid && o_ld_ready;
+  assign load_landed = load_write && iss_last;
+  assign loads_idle  = (loads_pending_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      loads_pending_r <= '0;
+    end else begin
+      loads_pending_r <= loads_pending_r + LOAD_COUNT_W'(load_take) - LOAD_COUNT_W'(load_landed);
+    end
+  end
+
+  // ===========================================================================
   // Post-processing answers and writes in flight
   // ===========================================================================
   // The word of the one granted lane is taken first, then its decision and
@@ -631,6 +662,18 @@ module tol_msgmem #(
         i_slot_info
     ));
   endproperty
+  // no slot is taken while a load beat is anywhere between the load port and
+  // its bank write, nor in the cycle a beat is taken, whose order against the
+  // slot would be undefined
+  property p_slot_after_loads;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (i_slot_valid && o_slot_ready) |-> (loads_pending_r == '0) && !load_take
+          && !(port_valid && (port_kind == tol_msgmem_pkg::KIND_LOAD)) && !load_write;
+  endproperty
+  property p_loads_pending;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      !(load_landed && (loads_pending_r == '0)) && (loads_pending_r <= LOAD_COUNT_W'(3));
+  endproperty
   a_write_sources :
   assert property (p_write_sources);
   a_words_without_replay :
@@ -639,6 +682,10 @@ module tol_msgmem #(
   assert property (p_fix_one_at_a_time);
   a_slot_stable :
   assert property (p_slot_stable);
+  a_slot_after_loads :
+  assert property (p_slot_after_loads);
+  a_loads_pending :
+  assert property (p_loads_pending);
 `endif
 
 endmodule

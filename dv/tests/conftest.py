@@ -24,13 +24,7 @@ import pytest
 
 import vsim
 
-_QUEUED_LOADS = ("load beats still queued in tol_msgmem's port at the window start meet the "
-                 "sweep's writes (a_write_sources) on the gross-paired code")
-
-KNOWN_ISSUES = {
-    "test_top_osd.py::test_limits[paired]": _QUEUED_LOADS,
-    "test_top_osd.py::test_weight8": _QUEUED_LOADS,
-}
+KNOWN_ISSUES = {}
 
 
 # Files with the longest build and run first, so xdist starts them first. The

@@ -356,22 +356,26 @@ class Builder:
         return layers
 
     # ------------------------------------------------------------ program ops
-    def emit_load(self):
+    def emit_load(self, meas_last=False):
         """Load every data and measurement word of the window.
 
         A beat leaves a few lanes out and a second beat of the same lanes
-        loads them, which checks the lane mask of the load port.
+        loads them, which checks the lane mask of the load port. Round by
+        round, or every data beat ahead of every measurement beat.
         """
         case, geo, rng = self.case, self.case.geo, self.rng
-        for t in range(case.w):
-            for meas, count in ((0, case.n), (1, case.m)):
-                for base in range(0, count, geo.nlane):
-                    used = [base + l < count for l in range(geo.nlane)]
-                    first = [u and rng.random() < 0.9 for u in used]
-                    rest = [u and not f for u, f in zip(used, first)]
-                    for lanes in (first, rest):
-                        if any(lanes):
-                            self._load_beat(meas, t, base, lanes)
+        kinds = [(t, meas, count) for t in range(case.w)
+                 for meas, count in ((0, case.n), (1, case.m))]
+        if meas_last:
+            kinds.sort(key=lambda kind: kind[1])
+        for t, meas, count in kinds:
+            for base in range(0, count, geo.nlane):
+                used = [base + l < count for l in range(geo.nlane)]
+                first = [u and rng.random() < 0.9 for u in used]
+                rest = [u and not f for u, f in zip(used, first)]
+                for lanes in (first, rest):
+                    if any(lanes):
+                        self._load_beat(meas, t, base, lanes)
 
     def _load_beat(self, meas, t, base, lanes):
         case, geo, rng = self.case, self.case.geo, self.rng
@@ -857,8 +861,12 @@ class Scoreboard:
 # =============================================================================
 def make_case(name, seed, rows, geo=FULL, n=1152, w=4, iterations=3, stall=0.0,
               hold_extra=(0, 0), heavy=False, odd=None, fixes=16, flooding=0, beta=2, vnp=0,
-              hold=1, data_slots=None, order=None, abort=False):
-    """Two windows: load, decode, readout, fix, readout, then load and decode again."""
+              hold=1, data_slots=None, order=None, abort=False, meas_last=False, settle=True):
+    """Two windows: load, decode, readout, fix, readout, then load and decode again.
+
+    Without settle the first slot of a window follows its last load beat at
+    once.
+    """
     builder = Builder(name, geo, n, w, rows, seed, hold=hold, data_slots=data_slots)
     case = builder.case
     case.flooding, case.beta, case.vnp = flooding, beta, vnp
@@ -867,8 +875,9 @@ def make_case(name, seed, rows, geo=FULL, n=1152, w=4, iterations=3, stall=0.0,
         total = sum(len(builder._slots_of(entry)) for entry in sequence)
         if total % 2 != odd:
             sequence = _flip_parity(builder, sequence)
-    builder.emit_load()
-    builder.emit_wait()
+    builder.emit_load(meas_last)
+    if settle:
+        builder.emit_wait()
     builder.emit_iterations(iterations, sequence, stall=stall, hold_extra=hold_extra,
                             run_first_at=(2,))
     if abort:
@@ -881,8 +890,9 @@ def make_case(name, seed, rows, geo=FULL, n=1152, w=4, iterations=3, stall=0.0,
     builder.emit_wait(20)
     builder.emit_readout(sources=[SRC_PRIOR])
     builder.new_window()
-    builder.emit_load()
-    builder.emit_wait()
+    builder.emit_load(meas_last)
+    if settle:
+        builder.emit_wait()
     builder.emit_iterations(2, sequence, stall=stall, hold_extra=hold_extra)
     builder.emit_wait()
     builder.emit_readout()
@@ -924,6 +934,13 @@ FULL_CASES = {
     # of the next iteration before the write phase of this one
     "one_round": dict(seed=19, rows=[32, 30], w=1, data_slots=[2, 1], iterations=8, vnp=1,
                       beta=6),
+    # slots right behind the loads of a window, whose measurement beats come
+    # last and put 32 lanes on each of two banks, so several beats still
+    # wait in the port when the first slots, which read the last round,
+    # arrive
+    "loads_then_slots": dict(seed=20, rows=[2] * 32, n=256, w=4, data_slots=[1] * 32,
+                             iterations=2, meas_last=True, settle=False,
+                             order=[(g, t) for t in (3, 0, 1, 2) for g in range(32)]),
     # tol_vnp on the write side, layered and flooding
     "vnp_layered": dict(seed=16, rows=[32, 29, 31], vnp=1, beta=3, stall=0.1),
     "vnp_flooding": dict(seed=17, rows=[30, 32, 27], vnp=1, beta=5, flooding=1, odd=1),

@@ -403,9 +403,8 @@ def plan_limits(code_name):
     img = code_image(code_name, 0.30, zero_registers())
     script = osd_start(te.Script(), img)
     osd_finish(script)
-    # the gross-paired run is a known issue (conftest.py)
     return [te.Plan(f"osd_limits_{code_name}", script, beats,
-                    extra=dict(seeds_window=seeds_window, known_issue=code_name == "paired"))]
+                    extra=dict(seeds_window=seeds_window))]
 
 
 @pytest.mark.parametrize("code_name", list(LIMITS))
@@ -467,8 +466,7 @@ def plan_weight8():
                            sigma_z=w["sigma"], start_cycle=te.START)
     script = osd_start(te.Script(), img)
     osd_finish(script)
-    # a known issue (conftest.py)
-    return [te.Plan("osd_weight8", script, source.beats, extra=dict(known_issue=True))]
+    return [te.Plan("osd_weight8", script, source.beats)]
 
 
 def test_weight8(sims):

@@ -277,7 +277,7 @@ layout of `tol_ingest` used the new tiling, and the rows above do not.
 
 The following table lists every failing test, missed target, unfinished
 feature and known weakness. A failing test stays in the suite as a strict
-expected failure (`dv/tests/conftest.py`, two at present), and a failing
+expected failure (`dv/tests/conftest.py`, none at present), and a failing
 proof as a known failure (`formal/known_failures.tsv`, empty at present), so
 CI runs both and reports them.
 
@@ -286,7 +286,7 @@ CI runs both and reports them.
 | Full-size timing of `tol_top` | `make synth` times `tol_top` at full size over the timing models of every unit, with +220.5 ps of setup slack at SS and +67.0 ps of hold slack at FF, and fails because two units miss the SDC's port budgets on combinational paths from an input to an output port: `tol_bp_engine` by -181.7 ps (`i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`) and `tol_msgmem` by -212.4 ps (`i_slot_valid` to `o_slot_done` through `tol_msgmem_arb`). That run predates the register on the table port's ready, which removes the first path from `o_tab_ready`'s cone (above), and the engines have not been timed again. The models are taken from ideal clocks with a 10 ps edge at every input, so they hold for a layout with a balanced clock tree only. |
 | Port-to-port paths through two units | Before the table port's ready was registered, in `tol_bp_engine`, `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` reach `o_tab_ready` through `tol_iterctl` and `tol_graph`, and `i_ld_valid`, `i_ld_meas`, `i_rd_valid` and `i_rd_meas` reach it through `tol_msgmem` (`o_cmap_rd_en`) and `tol_graph`. No other unit has such a path. The register removes these paths from `o_tab_ready`, and the list has not been taken again on the current design. |
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
-| Loads still queued at a window start | `test_top_osd::test_limits[paired]` and `test_top_osd::test_weight8` stop on the assertion `a_write_sources` of `tol_msgmem`. Both run the gross code beside a block of weight-8 columns, whose load beats hit one bank many times and take many cycles each. `tol_window` starts the engines once it has handed over the last load beat, while some of those beats still wait in `tol_msgmem`'s port, and slots go ahead of port operations, so the first slots can read a word before its prior lands, and a late load write met a write of the sweep. The same order would give a BP run stale priors on such a code with OSD clear. No test on the default code shows it, because its load beats never wait that long. The fix, in which a load waiting in the port goes ahead of slots in `tol_msgmem`, is not yet in the design. The two tests stay in the suite as strict expected failures (`dv/tests/conftest.py`). This is a data fault, so neither release is declared. |
+| Loads and slots in one cycle | `tol_msgmem` holds slots back while any load beat taken at its load port has not been written to its bank, so the first slots of a window wait for the last priors (`test_msgmem::test_msgmem[loads_then_slots]`). A slot taken in the very cycle a load beat is taken would still go ahead of that beat. `tol_window` starts the engines only after its last load beat, so this does not occur in the design, and the assertion `a_slot_after_loads` of `tol_msgmem` checks it in every simulation. |
 | Post-processing budget | With OSD set, every iteration and restart keeps L_osd (about 990 cycles at the default table) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 20, 12, 5, 20, 23 and 23 iterations per type, and the largest latency was 3,706 cycles. |
 | Post-processing length | The sweep's start and the sequencer's idle margin take about 14 cycles beyond I + P, so a `tol_osd` run that used the whole of C_osd would overrun L_osd. The longest unit-test run took 422 cycles of the 800 (`test_osd::test_full_size_cost`), and `a_osd_length` in `tol_iterctl` asserts the bound in every test. |
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
