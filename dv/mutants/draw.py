@@ -4,17 +4,22 @@
 # =============================================================================
 """Draw mutant lines of one unit with shuf and append them to mutants.tsv.
 
-Usage: draw.py UNIT COUNT TEST [FILE ...]
+Usage: draw.py [--since COMMIT] UNIT COUNT TEST [FILE ...]
 
-Lines are drawn once with ``shuf`` from a fixed random source, half from
+With --since only the lines that ``git diff COMMIT -- FILE`` marks as added
+or changed are drawn, and the commit is part of the random source, so a
+second draw on a unit takes lines of its own. The draw of the
+post-processing work used ``--since 84c0c1d`` on tol_graph, tol_iterctl,
+tol_vnp, tol_cnp and tol_csr, and whole files on tol_osd, whose lines are all
+new. Lines are drawn once with ``shuf`` from a fixed random source, half from
 control logic and half from datapath logic, and each line gets the first
 operator of the fixed list that applies to it. Existing rows are never
 changed; a later draw only adds rows.
 """
 
+import argparse
 import re
 import subprocess
-import sys
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -91,6 +96,17 @@ def in_assertion_block(lines):
     return marks
 
 
+def changed_lines(name, since):
+    """Line numbers of a file that the diff from a commit adds or changes."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", name], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def shuf(items, seed):
     """Shuffle with the shuf command and a fixed random source."""
     source = Path("/tmp") / f"tol_mutant_seed_{seed}"
@@ -102,15 +118,26 @@ def shuf(items, seed):
 
 
 def main():
-    unit, count, test = sys.argv[1], int(sys.argv[2]), sys.argv[3]
-    files = sys.argv[4:] or [f"rtl/{unit}.sv"]
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--since")
+    parser.add_argument("unit")
+    parser.add_argument("count", type=int)
+    parser.add_argument("test")
+    parser.add_argument("files", nargs="*")
+    args = parser.parse_args()
+    unit, count, test = args.unit, args.count, args.test
+    files = args.files or [f"rtl/{unit}.sv"]
+    seed = f"{unit}-{args.since}" if args.since else unit
     rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(row.split("\t")[2], row.split("\t")[3]) for row in rows}
     control, data = [], []
     for name in files:
         lines = (ROOT / name).read_text().splitlines()
         marks = in_assertion_block(lines)
+        allowed = changed_lines(name, args.since) if args.since else None
         for number, text in enumerate(lines, start=1):
+            if allowed is not None and number not in allowed:
+                continue
             if marks[number - 1] or not candidate(text):
                 continue
             if (name, str(number)) in taken or mutate(text) is None:
@@ -118,11 +145,11 @@ def main():
             key = f"{name}:{number}"
             (control if is_control(text) else data).append(key)
     wanted_control = (count + 1) // 2
-    picks = shuf(control, unit)[:wanted_control]
-    picks += shuf(data, unit + "-data")[:count - len(picks)]
-    if len(picks) < count:
-        picks += shuf([key for key in control if key not in picks],
-                      unit + "-more")[:count - len(picks)]
+    picks = shuf(control, seed)[:wanted_control] if control else []
+    picks += shuf(data, seed + "-data")[:count - len(picks)] if data else []
+    rest = [key for key in control if key not in picks]
+    if len(picks) < count and rest:
+        picks += shuf(rest, seed + "-more")[:count - len(picks)]
     next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
     with open(TABLE, "a" if TABLE.exists() else "w") as handle:
         if not rows:
