@@ -4,7 +4,8 @@
 # =============================================================================
 """Run the deliberate test bugs of mutants.tsv, each on its own copy of rtl/.
 
-Usage: run_mutants.py [--jobs N] [UNIT ...]  (default: the units of ci_units.txt)
+Usage: run_mutants.py [--jobs N] [--rows ID,...] [UNIT ...]
+(default: the units of ci_units.txt; --rows runs only the rows named)
 
 Every copy is made and elaborated first, then the mutants' tests run N at a
 time (default JOBS from the environment, or 4), longest first. A row whose
@@ -124,14 +125,22 @@ def weight(row):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=int(os.environ.get("JOBS", "4")))
+    parser.add_argument("--rows", default="")
     parser.add_argument("units", nargs="*")
     args = parser.parse_args()
+    chosen = {name for name in args.rows.split(",") if name}
     units = args.units
     if not units:
         units = [line.split("#")[0].strip()
                  for line in (HERE / "ci_units.txt").read_text().splitlines()]
         units = [unit for unit in units if unit]
     rows = [row for row in load_rows() if row["unit"] in units]
+    if chosen:
+        rows = [row for row in load_rows() if row["id"] in chosen]
+        unknown = chosen - {row["id"] for row in rows}
+        if unknown:
+            print("no such mutant: " + ", ".join(sorted(unknown)))
+            return 1
     if not rows:
         print("no mutants selected")
         return 1
