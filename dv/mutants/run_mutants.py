@@ -18,7 +18,10 @@ not touch is built once and shared by every mutant and by a plain make test.
 The rows of one test file wait for the first of them to finish, which
 compiles its testbenches into the compiler cache, so the later builds
 compile only the files that their mutant changed.
-A mutant is killed when its test fails. A mutant whose file does not
+A mutant is killed when its test fails. A survivor listed in proofs.tsv is
+then compared with rtl/ by eqy on the module named there, with the
+unchanged submodules named there as black boxes, and counts as equivalent
+only when eqy passes. A mutant whose file does not
 elaborate in slang, or whose copy does not build, or whose line is no longer
 in the file, is reported as such and is no kill; such a row leaves the table.
 The script exits non-zero when a mutant survives or cannot be applied.
@@ -103,6 +106,45 @@ def run(row):
     return f"pytest exited with {result.returncode}", seconds
 
 
+def load_proofs():
+    lines = (HERE / "proofs.tsv").read_text().splitlines()[1:]
+    return {fields[0]: fields for fields in (line.split("\t") for line in lines) if fields[0]}
+
+
+def prove(row, top, blackboxes):
+    """Run eqy on rtl/ against the mutant's copy; return the outcome."""
+    target = WORK / row["id"]
+    copy_file = (target / row["file"]).read_text()
+    if any(f"module {name}" in copy_file for name in blackboxes):
+        return "survived, a black box of the proof holds the mutant"
+    listed = [line.split("//")[0].strip()
+              for line in (ROOT / "rtl" / "tol_top.f").read_text().splitlines()]
+    listed = [line for line in listed if line]
+    options = " ".join(f"--blackboxed-module {name}" for name in blackboxes)
+
+    def design(folder):
+        files = " ".join(str(folder / Path(line).relative_to("rtl")) for line in listed)
+        return f"read_slang -D SYNTHESIS --top {top} {options} {files}\nprep -top {top}\n"
+
+    # one partition per module keeps the run to minutes
+    config = (f"[gold]\n{design(ROOT / 'rtl')}\n[gate]\n{design(target / 'rtl')}\n"
+              "[collect *]\ngroup *\n\n[strategy sat]\nuse sat\ndepth 5\n")
+    folder = target / "eqy"
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir()
+    (folder / "mutant.eqy").write_text(config)
+    try:
+        result = subprocess.run(["eqy", "-f", "mutant.eqy"], cwd=folder,
+                                capture_output=True, text=True, timeout=1800)
+    except subprocess.TimeoutExpired:
+        return "survived, eqy timed out"
+    (folder / "eqy.log").write_text(result.stdout + result.stderr)
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "equivalent (eqy)"
+    return f"survived, eqy exited with {result.returncode}"
+
+
 HEAVY_TESTS = ("test_engine", "test_top")
 
 
@@ -144,6 +186,7 @@ def main():
     if not rows:
         print("no mutants selected")
         return 1
+    proofs = load_proofs()
     waived = {}
     waiver_file = HERE / "waivers.tsv"
     if waiver_file.exists():
@@ -209,6 +252,12 @@ def main():
                 return
             try:
                 outcomes[row["id"]] = run(row)
+                if outcomes[row["id"]][0] == "survived" and row["id"] in proofs:
+                    _, top, blackboxes = proofs[row["id"]][:3]
+                    proof_started = time.time()
+                    outcome = prove(row, top, blackboxes.split())
+                    seconds = outcomes[row["id"]][1] + time.time() - proof_started
+                    outcomes[row["id"]] = (outcome, seconds)
             except Exception as error:  # a crash of the runner is no kill
                 outcomes[row["id"]] = (f"runner error: {error}", 0.0)
             finally:
@@ -226,17 +275,21 @@ def main():
 
     failures = 0
     excused = 0
+    proved = 0
     for row in rows:
         outcome, seconds = outcomes[row["id"]]
         if outcome == "survived" and row["id"] in waived:
             outcome = "survived, waived: " + waived[row["id"]]
             excused += 1
+        elif outcome == "equivalent (eqy)":
+            proved += 1
         elif outcome != "killed":
             failures += 1
         print(f"{row['id']}\t{row['unit']}\t{row['operator']}\t{seconds:6.0f} s\t{outcome}",
               flush=True)
-    killed = len(rows) - failures - excused
-    print(f"mutants: {killed} killed, {excused} waived, {failures} not killed, of {len(rows)}, "
+    killed = len(rows) - failures - excused - proved
+    print(f"mutants: {killed} killed, {proved} proved equivalent, {excused} waived, "
+          f"{failures} not killed, of {len(rows)}, "
           f"{args.jobs} at a time, {time.time() - started:.0f} s")
     return 1 if failures else 0
 
