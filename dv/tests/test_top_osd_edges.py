@@ -17,6 +17,7 @@ import pytest
 import test_top_osd as top
 import topenv as te
 from tolmodel import bitexact as bx
+from tolmodel import image
 from tolmodel import stim
 
 
@@ -61,4 +62,36 @@ def test_short_runs(sims):
     te.note(f"{outcome.name}: {len(flipped)} OSD runs corrected with flips")
     if not flipped:
         outcome.fail("no OSD run corrected a window with flips")
+    top.check(outcome)
+
+
+# =============================================================================
+# Column table read back
+# =============================================================================
+
+COLUMN_READS = 16
+
+
+@functools.lru_cache(maxsize=None)
+def plan_column_readback():
+    img = te.make_image("gross", 12, 6, 0.30, [(bx.REG_CFG_ALGO, top.ALGO_OSD)])
+    script = top.osd_start(te.Script(), img)
+    for ptype, table in enumerate(img.tables):
+        last = len(image.column_words(table)) - 1
+        for word in (0, 1, last // 2, last):
+            for copy in (0, 1):
+                script.table_read(image.table_address(ptype, image.TAB_COL, word, copy=copy))
+    script.finish()
+    beats = te.stream("gross", 1, stim.SEEDS["small"]).beats[:6]
+    return [te.Plan("osd_column_readback", script, beats)]
+
+
+def test_column_readback(sims):
+    """Column words of both types and copies, read through the table port."""
+    (plan,) = plan_column_readback()
+    outcome = sims.run(plan, latency_limit=te.BOUND)
+    reads = [read for read in outcome.log.table_reads
+             if (read["addr"] >> image.TAB_SEL_LSB) & 7 == image.TAB_COL]
+    if len(reads) != COLUMN_READS:
+        outcome.fail(f"{len(reads)} column table reads answered, {COLUMN_READS} issued")
     top.check(outcome)
