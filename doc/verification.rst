@@ -284,7 +284,7 @@ exclusion for cover points.
 4 Mutants
 =========
 
-``dv/mutants/mutants.tsv`` holds 30 one-line RTL faults. These are deliberate
+``dv/mutants/mutants.tsv`` holds 48 one-line RTL faults. These are deliberate
 test bugs, each applied by ``make mutants`` to its own copy of ``rtl/`` and run
 against the test named in its row, never switched into the product. The lines
 are drawn with ``shuf`` from a fixed random source by ``dv/mutants/draw.py``,
@@ -292,10 +292,63 @@ half from control logic and half from datapath logic, in proportion to each
 unit's lines, and each line gets the first operator of a fixed list that
 applies. A unit's rows are drawn when its RTL first lands with passing tests,
 and later draws only add rows. A row leaves the table only when its file does
-not elaborate or its line is gone. A mutant that survives needs a new test or
-an equivalence proof, and at most two are waived, each with its reason in
-``dv/mutants/waivers.tsv``. ``dv/mutants/ci_units.txt`` lists the units whose
-rows run in CI.
+not elaborate or its line is gone.
+
+The 32 rows M01 to M33 cover the units of release 1.0. The 16 rows M34 to M49
+were drawn for post-processing, eight over every line of ``tol_osd`` and its
+submodules and eight over the lines that the post-processing work changed in
+``tol_graph``, ``tol_iterctl`` and ``tol_csr``. ``draw.py --since`` restricts a
+draw to such lines, and its usage names the base commit. ``tol_cnp`` has no
+changed line, and the two changed lines of ``tol_vnp`` that an operator fits
+earn no row in proportion. Each row names the smallest test expected to catch
+it, which is ``test_top_osd`` for a line that only post-processing reaches.
+
+A mutant that survives needs a new test or an equivalence proof, and at most
+two are waived, each with its reason in ``dv/mutants/waivers.tsv``. A survivor
+listed in ``dv/mutants/proofs.tsv`` is then compared with ``rtl/`` by eqy on
+the module named there, with its unchanged submodules as black boxes and one
+partition per module, and it counts as equivalent only when eqy passes. The
+same configuration failed on a copy of ``tol_csr`` whose ``count_clear`` term
+had ``||`` in place of ``&&``, so it does find a difference there.
+``dv/mutants/ci_units.txt`` lists the units whose rows run in CI, and
+``run_mutants.py --rows`` runs chosen rows.
+
+M39 extends a loop past the end of its arrays. Verilator gives such a read a
+random value (``--x-assign unique``), as synthesis may resolve the same
+unknown either way, so ``test_osd`` kills it.
+
+The following table gives the outcome of the rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Rows
+     - Outcome
+   * - M01 to M33
+     - 31 killed in the CI run of section 8.4. M05 survived and is proved
+       equivalent by eqy.
+   * - M34 to M41 (``tol_osd``)
+     - 7 killed by ``test_osd``. M38 is waived, because its stale row of the
+       elimination array is cleared by the next start before it is read.
+   * - M42 to M47 (``tol_graph``, ``tol_iterctl``)
+     - M43 killed by ``test_engine`` (cycle watchdog), M45 and M46 by
+       ``test_top_osd``. M44 and M47 survived ``test_top_osd::test_schedules``
+       and are killed by the cases of ``test_top_osd_edges`` that their rows
+       now name: M44 by reading the column table back (cycle watchdog), M47
+       by two-iteration runs, which leave the best state in its copy. M42
+       has not yet been run to the end.
+   * - M48 and M49 (``tol_csr``)
+     - M48 killed by ``test_csr_unit``. M49 survived and is proved equivalent
+       by eqy.
+
+The new rows were run with ``run_mutants.py --rows`` on the shared eight-core
+machine at a load of about 25 to 30, so their times are upper bounds. A
+``tol_osd`` row took 39 to 101 s (460 s for the eight), the ``tol_csr`` rows
+29 s and 69 s, and the eqy proofs of M05 and M49 about 40 s of processor time
+each. A row on ``tb_top`` or ``tb_engine`` took 815 to 2,860 s, almost all of
+it in its build and the top-level simulations, so the rows on
+``test_top_osd`` set the time of ``make mutants`` on a two-core machine.
 
 5 Protocol models
 =================
