@@ -9,9 +9,11 @@ Usage: draw.py [--since COMMIT] UNIT COUNT TEST [FILE ...]
 With --since only the lines that ``git diff COMMIT -- FILE`` marks as added
 or changed are drawn, and the commit is part of the random source, so a
 second draw on a unit takes lines of its own. The draw of the
-post-processing work used ``--since 84c0c1d`` on tol_graph, tol_iterctl,
-tol_vnp, tol_cnp and tol_csr, and whole files on tol_osd, whose lines are all
-new. Lines are drawn once with ``shuf`` from a fixed random source, half from
+post-processing work took 8 rows over the whole files of tol_osd, whose
+lines are all new, and with ``--since 84c0c1d`` 4 rows on tol_graph, 2 on
+tol_iterctl and 2 on tol_csr. At eight rows in proportion to their changed
+lines, tol_vnp (two that an operator fits) and tol_cnp (none) get no row.
+Lines are drawn once with ``shuf`` from a fixed random source, half from
 control logic and half from datapath logic, and each line gets the first
 operator of the fixed list that applies to it. Existing rows are never
 changed; a later draw only adds rows.
