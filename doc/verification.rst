@@ -332,12 +332,11 @@ The following table gives the outcome of the rows.
      - 7 killed by ``test_osd``. M38 is waived, because its stale row of the
        elimination array is cleared by the next start before it is read.
    * - M42 to M47 (``tol_graph``, ``tol_iterctl``)
-     - M43 killed by ``test_engine`` (cycle watchdog), M45 and M46 by
+     - M43 killed by ``test_engine`` (cycle watchdog), M42, M45 and M46 by
        ``test_top_osd``. M44 and M47 survived ``test_top_osd::test_schedules``
        and are killed by the cases of ``test_top_osd_edges`` that their rows
        now name: M44 by reading the column table back (cycle watchdog), M47
-       by two-iteration runs, which leave the best state in its copy. M42
-       has not yet been run to the end.
+       by two-iteration runs, which leave the best state in its copy.
    * - M48 and M49 (``tol_csr``)
      - M48 killed by ``test_csr_unit``. M49 survived and is proved equivalent
        by eqy.

@@ -151,7 +151,7 @@ it and the make target that measured each.
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 56 proof and cover tasks pass (the cycle budget with L_osd among them), 27 of 27 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.4 % of lines, 96.5 % of branches, 53 of 53 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
-| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 48 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 13 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived, M42 not yet run to the end | `mutants` (the new rows with `run_mutants.py --rows`) |
+| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 48 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 14 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived | `mutants` (the new rows with `run_mutants.py --rows`) |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
 | Engine RTL against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29 | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--part rtl`) |
 | Bit-exact vs float64 model failure rate, 20,000 windows at sigma 0.29 | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--part sweep`) |
