@@ -146,6 +146,19 @@ that runs them.
        bits; every OSD-corrected window type is checked over GF(2) against
        its committed detectors
      - ``make test``
+   * - ``test_top_osd_edges``
+     - post-processing runs of two iterations, whose best state is still in
+       a posterior copy when the sweep starts, and column table words of
+       both types and copies read back through the table port, against the
+       model and GF(2)
+     - ``make test``
+   * - ``test_top_loads``
+     - window starts behind measurement load beats that meet on one bank
+       (a weight-8 column block beside the default code, one check per
+       group, the largest code with 18 checks of a beat on one bank) in both
+       schedules, with OSD set, with output backpressure and with rounds back
+       to back, each record against the model
+     - ``make test``
    * - ``test_top_budget``
      - a restart followed by a fall of the budget limit, from a closed round
        (BACKLOG) and from a newly queued window, with the fall placed before,

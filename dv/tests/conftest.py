@@ -32,7 +32,7 @@ KNOWN_ISSUES = {}
 # simulations (test_top_modes) and the other heavy testbench (test_engine)
 # lead.
 FIRST = ["test_top_modes.py", "test_engine.py", "test_top.py", "test_top_osd.py",
-         "test_top_budget.py",
+         "test_top_osd_edges.py", "test_top_budget.py", "test_top_loads.py",
          "test_top_collide.py", "test_top_resync.py", "test_cover_top.py",
          "test_frontend_unit.py", "test_msgmem.py", "test_cnp.py", "test_csr_unit.py"]
 
