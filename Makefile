@@ -80,7 +80,8 @@ mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS)
 
 # -----------------------------------------------------------------------------
-# Decoding quality: engine RTL against the model, then the sweep, outside CI
+# Decoding quality with OSD enabled: engine RTL against the model, then the
+# sweep and the rates beside it, outside CI (needs the Python package ldpc)
 # -----------------------------------------------------------------------------
 quality:
 	$(PYTHON) dv/quality/quality.py --workers $(QUALITY_JOBS)

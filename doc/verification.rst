@@ -172,8 +172,9 @@ that runs them.
        ``dv/coverage/cover_points.tsv`` over the whole suite
      - ``make coverage``
    * - decoding quality
-     - 500 windows of the engine RTL against the model, then the bit-exact
-       and float64 failure rates over 20,000 windows
+     - with OSD enabled, 500 windows of the engine RTL against the model, then
+       the bit-exact and float64 failure rates over 20,000 windows (section
+       2.1)
      - ``make quality``
    * - throughput soak
      - 2,000 rounds at one round per 768 cycles at sigma 0.30 through
@@ -187,6 +188,65 @@ that runs them.
      - no read misses an earlier write, no overlapping write phases, no
        deadlock, message memory port use
      - ``make model``
+
+2.1 Decoding quality
+--------------------
+
+``make quality`` runs the gross code at W = 12 and C = 6 in the reset
+configuration with CFG_ALGO.OSD set (``dv/quality/quality.py``). Every window
+runs without a cycle budget, so BP runs up to the cap of 24 iterations and
+OSD is never refused for lack of L_osd. The run has three parts, and each
+part can be run alone with ``--part``, which never passes.
+
+The noise point is the sigma, the same for data and ancilla modes, at which
+the float64 model with OSD fails about 1 % of windows. It is found with
+``--search``, which runs the float64 model at the given sigmas and
+interpolates the rate log-linearly, and it is kept in the script. The sweep
+fails when the float64 rate falls outside 0.67 % to 1.5 %, because the ratio
+is then judged at the wrong point.
+
+The RTL part takes the X and Z windows of the first 500 sweep windows of the
+bit-exact model and runs them through ``tb_engine`` with ``+osd=1`` and the
+column table loaded. Every done record, the four OSD fields after it and every
+readout decision must equal the model. The block code of the model must also
+agree with its compiled kernel on each of those windows, OSD included.
+
+The sweep slides both models with OSD over 20,000 windows of ground truth
+(streams of 302 rounds) and counts the logical failures by the rule of
+``floatmodel``. The bit-exact rate must be at most 1.25 times the float64
+rate. Beside it, with no target, the run gives the rates of both models with
+OSD clear and of the ldpc package's BP+LSD decoder on the same windows. A
+missing ldpc package fails the run at its start.
+
+The ldpc decoder (``BpLsdDecoder``) is slid over the same streams as the
+models, with its own Pauli frame and carry-in, and judged by the same rule.
+The following table gives how each window is handed to it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Setting
+   * - check matrix
+     - spacetime matrix of the window, check (j, t) over the data columns of
+       row j in round t and the measurement errors f(j, t - 1) and f(j, t),
+       variables in the order of the model's priors
+   * - priors
+     - float64 LLRs L of the window, as the float64 model decodes them
+   * - channel
+     - hard decision y = (L < 0), error probability 1 / (1 + exp(|L|)),
+       syndrome of the detectors plus H y, result y plus the decoded error
+   * - BP
+     - minimum-sum, scaling 0.75, serial schedule, 24 iterations
+   * - LSD
+     - LSD_0, order 0
+
+A run in parts, as when the RTL is shared among machines, uses
+``--rtl-from`` and ``--rtl-windows`` to run a range of sweep windows, and
+``--beside-windows`` to shorten the figures beside. ``--osd 0`` runs the
+same parts with OSD clear at its own noise point. Reports are written to
+``build/quality``.
 
 3 Cover points
 ==============
