@@ -19,7 +19,7 @@ from concurrent.futures import ProcessPoolExecutor
 import numpy as np
 import scipy.sparse
 
-from tolmodel import bitexact, codes, compiler, floatmodel, osd, stim
+from tolmodel import bitexact, codes, floatmodel, osd, stim
 
 # Run the BP part as the reset configuration runs its own: normalized min-sum
 # with ALPHA 12 / 16, a serial schedule and the iteration cap of 24.
@@ -44,11 +44,11 @@ def window_matrix(rows, n, m, length):
 class Slider:
     """Decoders, matrices and judges of one process."""
 
-    def __init__(self, code_name, sigma, w, c, seed):
+    def __init__(self, code_name, masks, sigma, w, c, seed):
         import ldpc
 
         self.code = codes.get(code_name)
-        self.tables = compiler.compile_pair(self.code, w=w, c=c)
+        self.masks = masks
         self.sigma, self.w, self.c, self.seed = sigma, w, c, seed
         distance = floatmodel.DISTANCE.get(code_name, 3)
         self.judges = [floatmodel.LogicalJudge(self.code.h(p), self.code.h(1 - p),
@@ -108,7 +108,7 @@ class Slider:
                                                   np.asarray(detectors, bool))
                 not_converged |= not converged
                 _, _, net, boundary, _ = bitexact.commit_state(
-                    decision, n, m, length, commit, self.tables[p].masks)
+                    decision, n, m, length, commit, self.masks[p])
                 slot["frame"] ^= net
                 slot["carry"] = boundary
                 label = self.judges[p].classify(stimulus.truth[p]["E"][last] ^ slot["frame"])
@@ -137,13 +137,17 @@ def _stream(job):
     return _SLIDER.stream(job)
 
 
-def failure_rate(windows, code_name, sigma, w, c, workers, progress=None):
-    """(windows, failures, unresolved, unconverged, seconds) of BP+LSD."""
+def failure_rate(windows, code_name, tables, sigma, w, c, workers, progress=None):
+    """(windows, failures, unresolved, unconverged, seconds) of BP+LSD.
+
+    The tables are compiled by the caller, because the MIP solver of the
+    compiler hangs in a process forked after it has run.
+    """
     started = time.time()
     per_stream = len(floatmodel.window_plan(ROUNDS_PER_STREAM, w, c))
     jobs = [(number, min(per_stream, windows - number * per_stream))
             for number in range(-(-windows // per_stream))]
-    arguments = (code_name, sigma, w, c, stim.SEEDS["stats"])
+    arguments = (code_name, [table.masks for table in tables], sigma, w, c, stim.SEEDS["stats"])
     totals = np.zeros(4, np.int64)
     with ProcessPoolExecutor(workers, initializer=_start, initargs=(arguments,)) as pool:
         for outcome in pool.map(_stream, jobs):

@@ -238,9 +238,10 @@ def sweep(tables, enabled, sigma, count, workers, report):
     return within and at_point and result.windows == count
 
 
-def beside(tables, enabled, sigma, count, workers, report):
+def beside(tables, enabled, sigma, count, workers, report, models=True):
     """Rates without a target: the other OSD setting and the ldpc package."""
-    model_rates(tables, not enabled, sigma, count, workers, report)
+    if models:
+        model_rates(tables, not enabled, sigma, count, workers, report)
     import bplsd
 
     step = max(1, count // 10)
@@ -252,7 +253,7 @@ def beside(tables, enabled, sigma, count, workers, report):
             print(f"beside: ldpc, {windows} windows, {failures} failures", flush=True)
 
     windows, failures, unresolved, unconverged, seconds = bplsd.failure_rate(
-        count, CODE, sigma, W, C, workers, progress)
+        count, CODE, tables, sigma, W, C, workers, progress)
     say(f"beside: ldpc BpLsdDecoder failures {failures:5d} of {windows} rate "
         f"{failures / windows:.5f} unresolved {unresolved} BP unconverged {unconverged}, "
         f"{seconds:.0f} s", report)
@@ -299,7 +300,8 @@ def main():
     parser.add_argument("--workers", type=int, default=os.cpu_count())
     parser.add_argument("--search", type=float, nargs="+", metavar="SIGMA")
     parser.add_argument("--search-windows", type=int, default=2000)
-    parser.add_argument("--part", choices=("all", "rtl", "sweep", "beside"), default="all",
+    parser.add_argument("--part", choices=("all", "rtl", "sweep", "beside", "ldpc"),
+                        default="all",
                         help="a run of one part never passes")
     args = parser.parse_args()
     enabled = bool(args.osd)
@@ -309,7 +311,7 @@ def main():
     OUT.mkdir(parents=True, exist_ok=True)
     started = time.time()
     report = []
-    if args.part in ("all", "beside") and not args.search:
+    if args.part in ("all", "beside", "ldpc") and not args.search:
         try:
             import ldpc  # noqa: F401
         except ImportError as error:
@@ -336,8 +338,9 @@ def main():
             swept = sweep(tables, enabled, sigma, args.windows, args.workers, report)
         else:
             say("sweep: not run", report)
-        if args.part in ("all", "beside"):
-            listed = beside(tables, enabled, sigma, beside_windows, args.workers, report)
+        if args.part in ("all", "beside", "ldpc"):
+            listed = beside(tables, enabled, sigma, beside_windows, args.workers, report,
+                            models=args.part != "ldpc")
         else:
             say("beside: not run", report)
         passed = matched and swept and listed and args.part == "all" and args.rtl_from == 0
