@@ -244,7 +244,8 @@ The following table gives how each window is handed to it.
 
 A run in parts, as when the RTL is shared among machines, uses
 ``--rtl-from`` and ``--rtl-windows`` to run a range of sweep windows, and
-``--beside-windows`` to shorten the figures beside. ``--osd 0`` runs the
+``--beside-windows`` to shorten the figures beside. ``--part ldpc`` gives
+the ldpc rate alone. ``--osd 0`` runs the
 same parts with OSD clear at its own noise point. Reports are written to
 ``build/quality``.
 

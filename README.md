@@ -89,7 +89,7 @@ built.
 | `dv/protocol/` | Murphi models of the round-tag rules and the posterior pipeline |
 | `dv/mutants/` | mutant table (deliberate test bugs) and its scripts |
 | `dv/coverage/` | coverage switch, cover points, exclusions and report |
-| `dv/quality/` | decoding-quality run against the engine RTL and the float64 model |
+| `dv/quality/` | decoding-quality run against the engine RTL, the float64 model and the ldpc package's BP+LSD |
 | `formal/` | SymbiYosys harnesses, their deliberate faults, known failures and results |
 | `syn/` | elaboration, synthesis and timing scripts, SDC, layout flow config (`syn/pnr/`) |
 | `doc/` | specification, architecture, design review, verification plan |
@@ -123,7 +123,7 @@ formal` in 3,210 s (641 s, 77 of 77 as expected). It was stopped after
 and no run on eight cores was made (section 8.4 of `doc/verification.rst`).
 
 The following targets run outside CI: `make model` (Murphi models, Debian
-package `rumur`), `make quality`, `make soak` (the 2,000-round throughput
+package `rumur`), `make quality` (Python package `ldpc`), `make soak` (the 2,000-round throughput
 run), `make synth` (Yosys, OpenROAD and OpenSTA with the ASAP7 platform of the
 OpenROAD flow in `$FLOW_HOME`), `make pnr` (the OpenROAD flow, unit by unit)
 and `make gate` (the gate-level run of `tol_top` in Icarus).
@@ -153,8 +153,13 @@ it and the make target that measured each.
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.4 % of lines, 96.5 % of branches, 53 of 53 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 31 killed, 1 waived, of 32 | `mutants` |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
-| Engine RTL against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29 | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--part rtl`) |
-| Bit-exact vs float64 model failure rate, 20,000 windows at sigma 0.29 | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--part sweep`) |
+| Noise point with OSD enabled, float64 model failing 1 % of windows, 4,000 windows at each of sigma 0.284, 0.290 and 0.296 | | sigma 0.2937 (0.10, 0.55 and 1.45 %), 0.294 taken | `quality` (`--search`) |
+| Engine RTL with OSD enabled against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.294 | every record equal | 1,000 of 1,000 equal with their OSD fields, in three runs over sweep windows 0 to 149, 150 to 239 and 240 to 499, 688 to 4,080 cycles, no stall, 4,315 s | `quality` (`--part rtl`) |
+| Bit-exact vs float64 model failure rate with OSD enabled, 20,000 windows at sigma 0.294 | 1.25 | 1.081 (268 and 248 failures, float64 1.24 %), model against model only | `quality` (`--part sweep`) |
+| Failure rates with OSD clear on the same 20,000 windows, bit-exact and float64 | | 1.79 % and 1.63 % (357 and 325 failures) | `quality` (`--part beside`) |
+| Failure rate of the ldpc package's BpLsdDecoder (2.4.1) on the same 20,000 windows | | 0.21 % (42 failures) | `quality` (`--part ldpc`) |
+| Engine RTL with OSD clear against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29, design before post-processing | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--osd 0 --part rtl`) |
+| Bit-exact vs float64 model failure rate with OSD clear, 20,000 windows at sigma 0.29, design before post-processing | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--osd 0 --part sweep`) |
 | Layout of `tol_crc32` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,411 ps WC and +1,637 ps BC, hold +50.1 ps WC and +41.4 ps BC, 248 um2 at 42 % | `pnr` |
 | Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 8,041 nets unrouted, 0 DRC, setup +257 ps WC and +691 ps BC, hold +22.1 ps WC and +20.9 ps BC, 1,037 um2 at 46 % | `pnr` |
 | Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 15,335 nets unrouted, 0 DRC, setup +291 ps WC and +1,150 ps BC, hold +16.6 ps WC and +16.3 ps BC, 1,526 um2 at 45 % | `pnr` |
@@ -178,7 +183,10 @@ as such, and the report on the same data with them marked passes with 98.4 %
 of lines, 96.5 % of branches and 53 of 53 points. No whole `.ci/run` has run
 after these two changes. The latency figures of release 1.0 above come from
 earlier runs of the same tests, and this run checked every window against
-the same bound. `make quality`, `make soak`, `make gate` and `make model` ran
+the same bound. `make quality` ran with OSD enabled on the design as
+committed, in parts (`--search`, `--part rtl` in three ranges of sweep
+windows, `--part sweep`, `--part beside` and `--part ldpc`), so no single run
+of the whole target was made. `make soak`, `make gate` and `make model` ran
 on earlier designs, before post-processing, and `make pnr` ran on the units as
 committed except `tol_iterctl`, `tol_decimate` and `tol_csr`, which changed
 after their layouts.
@@ -291,7 +299,8 @@ CI runs both and reports them.
 | Post-processing length | The sweep's start and the sequencer's idle margin take about 14 cycles beyond I + P, so a `tol_osd` run that used the whole of C_osd would overrun L_osd. The longest unit-test run took 422 cycles of the 800 (`test_osd::test_full_size_cost`), and `a_osd_length` in `tol_iterctl` asserts the bound in every test. |
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
 | Size of `tol_osd` | 214,516 cells per instance before repair (above), mostly the content-addressed variable and check lists and the 128 x 65 elimination array. It is past the cell count that routes on the project machine, so its layout needs a reduced size, which is not yet defined. |
-| Release 1.1 | Post-processing is built, specified and tested at the top level against the model, and its budget proofs are in `make formal`. Not yet done: `make quality` with OSD (and the ldpc package's figures beside it), the proof that an applied correction satisfies every cluster row, OSD cover points and a coverage figure for `tol_osd`, mutant rows on `tol_osd` and the changed units, `make synth` rows and a layout of `tol_osd`. VERSION still reads 0x0001_0000. |
+| Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
+| Release 1.1 | Post-processing is built, specified and tested at the top level against the model, and its budget proofs are in `make formal`. Not yet done: the proof that an applied correction satisfies every cluster row, OSD cover points and a coverage figure for `tol_osd`, mutant rows on `tol_osd` and the changed units, `make synth` rows and a layout of `tol_osd`. VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` pass. The other units were not run. |
