@@ -114,13 +114,19 @@ shared by the tests. Its C++ is compiled through ccache, with the cache in
 (`TOL_CCACHE=0` builds without it). A suite run prints the time of every test
 file and of every testbench build at its end.
 
-CI is meant to finish within about 60 minutes on a two-core machine with
-24 GB. A run of `.ci/run` on two cores (`taskset -c 0,1`) of the shared
-eight-core machine, at a load of 13 to 45 from other work, passed `make lint`
-in 781 s (103 s of processor time), `make elab` in 31 s (6 s) and `make
-formal` in 3,210 s (641 s, 77 of 77 as expected). It was stopped after
-6,250 s, when `make test` had passed 81 tests and skipped 4 with none failed,
-and no run on eight cores was made (section 8.4 of `doc/verification.rst`).
+CI must finish within 120 minutes, also on a machine with only two cores and
+24 GB. `.ci/run` on a clean clone, limited to two cores of the eight-core
+machine (`taskset -c 0,1`, which gives `JOBS=2`, `TOL_BUILD_JOBS=2` and
+`FORMAL_JOBS=1`) while other work ran on the other six, passed in 119.9
+minutes: `make lint` 308 s (123 s of processor time), `make elab` 71 s
+(28 s), `make formal` 2,436 s (1,115 s) beside the suite, `make test`
+5,894 s (10,223 s, 374 passed, 3 skipped, 2 expected failures), `make
+coverage` 6 s and `make mutants` 1,303 s (2,200 s, 32 rows). That run was
+made on the design before the changes below that add tests, proofs and
+mutant rows, so CI on two cores now takes longer than 120 minutes (known
+issues). The four longest test files were `test_top` (2,553 s),
+`test_top_modes` (2,535 s), `test_top_osd` (2,199 s) and `test_engine`
+(1,652 s), and the coverage build of `tb_top` took 1,276 s.
 
 The following targets run outside CI: `make model` (Murphi models, Debian
 package `rumur`), `make quality` (Python package `ldpc`), `make soak` (the 2,000-round throughput
@@ -147,7 +153,8 @@ it and the make target that measured each.
 | Soak: 2,000 rounds at one round per 768 cycles, sigma 0.30, default table | no input overflow, every window within 4,608 cycles | 333 records, all equal to the model, no overflow, latency 1,237 to 3,781 cycles over 1,542,681 cycles (10,498 s of simulation) | `soak` |
 | Post-processing unit against the model and galois: consistent, inconsistent, rank-deficient, empty, limit, seed-count, weight-8 and random systems | every result equal, run within C_osd = 800 cycles | 16 of 16 cases equal, longest run 422 cycles from the sweep's end | `test` (`test_osd`) |
 | Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,706, iterations per type 20, 12, 5, 20, 23 and 23 | `test` (`test_top_osd::test_worst_case`) |
-| Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 12 of 14 pass, the two gross-paired runs fail (known issues) | `test` (`test_top_osd`) |
+| Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 14 of 14 pass, and the 2 cases of `test_top_osd_edges` (runs of two iterations, column words read back) pass | `test` (`test_top_osd`) |
+| Window starts behind load beats that meet on one bank: a weight-8 column block beside the default code in both schedules and with backpressure, one check per group, the largest code with 18 checks of a beat on one bank, OSD set with rounds back to back | every record equal, latency within 4,608 cycles at the default configuration | 5 of 5 pass | `test` (`test_top_loads`) |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 60 proof and cover tasks pass (the cycle budget with L_osd among them), 31 of 31 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.4 % of lines, 96.5 % of branches, 53 of 53 points (before the 17 OSD points were added) | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
@@ -301,13 +308,13 @@ CI runs both and reports them.
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
 | Size of `tol_osd` | 214,516 cells per instance before repair (above), mostly the content-addressed variable and check lists and the 128 x 65 elimination array. It is past the cell count that routes on the project machine, so its layout needs a reduced size, which is not yet defined. |
 | Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
-| Release 1.1 | Post-processing is built, specified and tested at the top level against the model, and its budget proofs are in `make formal`. Not yet done: the proof that an applied correction satisfies every cluster row, OSD cover points and a coverage figure for `tol_osd`, mutant rows on `tol_osd` and the changed units, `make synth` rows and a layout of `tol_osd`. VERSION still reads 0x0001_0000. |
+| Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). Not yet done: a layout of `tol_osd` at its reduced size (`syn/pnr/config.mk`), and `make synth` rows of `tol_osd` and the changed units from the committed RTL (Synthesis, above). Release 1.0 is not met either, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` pass. The other units were not run. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
-| CI time | CI took 43 minutes on the eight-core machine with other work beside it (above), against about 30 in the requirements and about 60 on a two-core machine. `.ci/run` now starts the suite first with formal, lint and elaboration beside it, sizes its jobs for two cores and splits the generated functions, which cut a cold `tb_engine` coverage compile from 429 s to 250 s of processor time. Its time on two cores has not been measured to the end, because the shared machine was loaded by other work (Use, above), so whether 60 minutes is met is not known. The suite's coverage builds are still compiled cold in every CI run. |
+| CI time on two cores | `.ci/run` limited to two cores passed in 119.9 minutes on the design before the tests, proofs and mutant rows added with the post-processing closure (Use, above), against 120 minutes and the aim of finishing well within them. Those additions (`test_top_loads`, `test_top_osd_edges`, `test_cover_osd`, four proof tasks and four faults, and 16 mutant rows, five of them on top-level tests) bring CI on two cores past 120 minutes, and the run was not repeated. Most of the time is top-level simulation on coverage builds, which run about four times slower than plain builds, and mutant runs of top-level tests. CI on two cores therefore needs shorter top-level runs or a faster coverage build, which is not done. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
