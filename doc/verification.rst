@@ -854,9 +854,10 @@ section 9.1.1, no timing exceptions). The unit is chosen by
 corners. The RAM macros named in ``rtl/`` are given to the flow as LEF and
 Liberty views, with a halo of 2 um.
 
-The block is laid out unit by unit at the full size, because ``tol_top`` is
-far past the 40,000 cells that route on the project machine even at its
-smallest size. At the size of the lint build (``N_MAX`` 8, ``M_MAX`` 8,
+The block is laid out unit by unit, because ``tol_top`` is far past the
+40,000 cells that route on the project machine even at its smallest size.
+A unit under that count is laid out at the full size, and a larger one at a
+reduced size (section 9.1.2). At the size of the lint build (``N_MAX`` 8, ``M_MAX`` 8,
 ``W_MAX`` 3, ``G_MAX`` 4, ``K_MAX`` 4, ``NCP`` 1, ``MSG_WORDS`` 64) the flow
 synthesizes it to 320,977 cells, 59,728 of them flops, in 18 minutes and
 4.5 GB. Of the flops, 11,180 are in ``tol_window``, 9,345 in
@@ -870,8 +871,9 @@ final report. ``syn/pnr/check.py`` then fails the run on any of the following:
 
 1. a missing report or report section, or a line of the corner or DRC report
    that it cannot parse,
-2. for ``tol_top``, array depths in the synthesis log that do not follow from
-   the parameters,
+2. for ``tol_top`` and for a unit at a reduced size, array depths in the
+   synthesis log that do not follow from the parameters, and for a reduced
+   unit a macro type other than those of its full size,
 3. arrays shrunk to one row by the flow's memory mock,
 4. a clock period other than the one in the SDC,
 5. an unrouted signal net or a violation left by the detailed router,
@@ -1022,6 +1024,92 @@ reference flop and the other flops of the tree is what remains for the
 hold repair at the ports. The layouts of ``tol_crc32``, ``tol_iterctl``,
 ``tol_decimate`` and ``tol_csr`` in the table above were run with the port
 delays taken from the ideal edge.
+
+9.1.2 Reduced sizes
+~~~~~~~~~~~~~~~~~~~
+
+A unit past about 40,000 cells is laid out at a reduced set of its own
+parameters, named ``TOL_PARAMS_<unit>`` in ``syn/pnr/config.mk``. A reduced
+set keeps every pipeline stage of the unit and every macro type of its full
+size, which ``TOL_MACRO_TYPES_<unit>`` lists for the check. The engine units
+keep fewer lanes than the 64 of the full size. Their lanes are copies of one
+another, and no parameter other than ``NCP`` brings them under the limit.
+``N_MAX`` is cut with ``NCP`` so that a bank's words still fit the 9-bit bank
+address. ``tol_osd`` sizes its variable list, check list and elimination
+array by package constants rather than parameters, so it is laid out as its
+three large units (``tol_osd_vars``, ``tol_osd_checks``, ``tol_osd_elim``), each
+at half of its entries. Its own logic and the small units ``tol_osd_seeds``
+and ``tol_osd_write`` are not laid out.
+
+The following table gives each reduced set with the cell count and macros
+of the flow's synthesis step (``make pnr``, first step) at that set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 26 12 22
+
+   * - Unit
+     - Full size
+     - Reduced set
+     - Cells
+     - Macros
+   * - ``tol_osd_vars``
+     - ``VARS`` 64
+     - ``VARS`` 32, ``TAG_W`` 7
+     - 33,199
+     - none
+   * - ``tol_osd_checks``
+     - ``CHECKS`` 128, ``LANES`` 8
+     - ``CHECKS`` 64, ``LANES`` 8
+     - 37,264
+     - none
+   * - ``tol_osd_elim``
+     - ``VARS`` 64, ``CHECKS`` 128
+     - ``VARS`` 32, ``CHECKS`` 64
+     - 24,359
+     - none
+   * - ``tol_vnp``
+     - ``NCP`` 32
+     - ``NCP`` 8
+     - 29,380
+     - 11 ``fakeregfile_64x64``
+   * - ``tol_graph``
+     - ``NCP`` 32, ``N_MAX`` 1,152, ``M_MAX`` 576
+     - ``NCP`` 8, ``N_MAX`` 384, ``M_MAX`` 256
+     - 41,114
+     - 30 ``fakeregfile_128x64``, 4 ``fakeregfile_32x46``
+   * - ``tol_msgmem``
+     - ``NCP`` 32, ``N_MAX`` 1,152
+     - ``NCP`` 4, ``N_MAX`` 192
+     - 30,853
+     - 3 ``fakeram7_256x256``, 32 ``fakeregfile_128x64``, 4
+       ``fakeregfile_64x64``
+   * - ``tol_commit``
+     - ``N_MAX`` 1,152, ``M_MAX`` 576
+     - ``N_MAX`` 576, ``M_MAX`` 288
+     - 30,152
+     - 18 ``fakeregfile_128x64``
+
+``tol_msgmem`` is laid out whole, with its arbiter, banks and crossbar muxes.
+``W_MAX``, ``G_MAX`` and ``K_MAX`` keep their full values in every set.
+
+Three units have no reduced set. ``tol_gkp_llr`` has no lane parameter, and
+its eight lanes are built in its own generate loop rather than as a module,
+so its only parameter leaves 75,612 cells at ``SAMPLES_MAX`` 520, the smallest size that keeps its tables on
+``fakeregfile_128x64``. In ``tol_window`` the round tracking, the window queue
+and the ring's read-out muxes over its macro rows do not shrink with the
+lanes. ``NLANE`` 16 with ``N_MAX`` 920 and ``M_MAX`` 456 keeps both macro types
+at 68,631 cells and 144 macros. Below 1,361 samples per round the row array
+of the ring falls under 4,096 bits and leaves ``fakeregfile_32x46``, and
+``NLANE`` 16 with ``N_MAX`` 304 and ``M_MAX`` 152 still gives 66,566 cells.
+Either unit could be laid out unit by unit only once its lanes or its ring
+are modules of their own. ``tol_cnp``'s own logic is meant to be laid out at
+the full size with its 32 rows as blocks from the abstract of the
+``tol_cnp_row`` layout (the flow's ``generate_abstract``). With the rows read
+as black boxes the flow's synthesis leaves 8,815 cells and 56
+``fakeregfile_32x46`` macros, but it writes the rows' parameters onto their
+instances, which the flow's timer refuses (``STA-0171``), so this layout has
+not run.
 
 9.2 Gate level
 --------------

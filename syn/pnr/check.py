@@ -7,7 +7,8 @@
 Usage: check.py WORK_HOME CONFIG SDC [DESIGN]. DESIGN is tol_top or the unit
 laid out (tol_top if left out). Fails on a missing report or section, an
 unparsed line in a strictly read report, mocked memories, top parameters
-that did not reach the elaborated design, a clock other than the SDC's, an
+of tol_top or of a reduced unit that did not reach the elaborated design, a
+macro type other than the unit's own, a clock other than the SDC's, an
 unrouted net, a router DRC violation, or negative setup or hold slack at
 any corner of the run.
 """
@@ -48,16 +49,27 @@ def read(check, path):
 def config_values(config):
     values = {}
     for line in Path(config).read_text().splitlines():
-        match = re.match(r"\s*export\s+(\w+)\s*\??=\s*(.*?)\s*$", line)
+        match = re.match(r"\s*(?:export\s+)?(\w+)\s*\??=\s*(.*?)\s*$", line)
         if match:
-            values[match.group(1)] = match.group(2)
+            values.setdefault(match.group(1), match.group(2))
     return values
 
 
-def top_params(check, values):
-    words = values.get("VERILOG_TOP_PARAMS", "").split()
-    if not words or len(words) % 2:
-        check.fail("VERILOG_TOP_PARAMS missing or malformed in the config")
+def unit_params(check, values, design):
+    """The reduced parameters of the design, empty at the full size.
+
+    tol_top's are the first VERILOG_TOP_PARAMS of the config, a unit's its
+    own TOL_PARAMS_ entry.
+    """
+    name = "VERILOG_TOP_PARAMS" if design == TOP else f"TOL_PARAMS_{design}"
+    text = values.get(name)
+    if text is None:
+        if design == TOP:
+            check.fail(f"{name} missing in the config")
+        return {}
+    words = text.split()
+    if not words or len(words) % 2 or not all(word.isdigit() for word in words[1::2]):
+        check.fail(f"{name} malformed in the config")
         return {}
     return {key: int(value) for key, value in zip(words[::2], words[1::2])}
 
@@ -77,12 +89,17 @@ def sdc_period(check, sdc):
 # Synthesis
 # =============================================================================
 
-def expected_arrays(params):
-    """Array shapes that follow from the top parameters.
+def expected_arrays(design, params):
+    """Flop array shapes that follow from the parameters, None without a rule.
 
     Each entry is (instance pattern, depth, count or None). Depths are those
-    of the RAM wrappers in rtl/ for the given parameters.
+    of the RAM wrappers in rtl/ for the given parameters. Arrays on macros
+    are not in the log, so a reduced unit's macros are checked by type.
     """
+    if design in REDUCED_ARRAYS:
+        return REDUCED_ARRAYS[design](params)
+    if design != TOP:
+        return None
     n, m, w, g, k = (params[key] for key in ("N_MAX", "M_MAX", "W_MAX", "G_MAX", "K_MAX"))
     ncp, words = params["NCP"], params["MSG_WORDS"]
     return [
@@ -96,7 +113,25 @@ def expected_arrays(params):
     ]
 
 
-def check_synthesis(check, logs, reports, design, params, max_bits):
+# Flop arrays of the reduced units whose depth follows a parameter. Every
+# array of tol_vnp, tol_msgmem and tol_commit that grows with the
+# parameters is on macros, which are checked by type only.
+REDUCED_ARRAYS = {
+    "tol_osd_vars":   lambda params: [(r"u_words", params["VARS"], 1),
+                                      (r"^tol_osd_vars/(index|rel|round|pos)_r$",
+                                       params["VARS"], 4)],
+    "tol_osd_checks": lambda params: [(r"^tol_osd_checks/(check|round)_r$", params["CHECKS"], 2)],
+    "tol_osd_elim":   lambda params: [(r"^tol_osd_elim/pivot_row_r$", params["VARS"], 1)],
+    "tol_vnp":        lambda params: [],
+    "tol_graph":      lambda params: [(r"u_hazard/predict_r$", params["G_MAX"], 1)],
+    "tol_msgmem":     lambda params: [],
+    "tol_commit":     lambda params: [],
+}
+
+MACRO_CELL = re.compile(r"\b((?:fakeram7|fakeregfile)_\d+x\d+)\b")
+
+
+def check_synthesis(check, logs, reports, design, params, max_bits, macro_types):
     text = read(check, logs / "1_1_yosys_canonicalize.log")
     if text is not None:
         lines = [line for line in text.splitlines() if line.startswith("tol_array")]
@@ -111,8 +146,11 @@ def check_synthesis(check, logs, reports, design, params, max_bits):
                 check.fail(f"unparsed array line in the synthesis log: {line}")
                 continue
             arrays.append((fields[1], int(fields[2]), int(fields[3])))
-        if "tol_array_end" in lines and params:
-            for pattern, depth, count in expected_arrays(params):
+        rules = expected_arrays(design, params) if params else []
+        if params and rules is None:
+            check.fail(f"no array rule for the reduced unit {design} in check.py")
+        if "tol_array_end" in lines and rules:
+            for pattern, depth, count in rules:
                 found = [a for a in arrays if re.search(pattern, a[0])]
                 if not found:
                     check.fail(f"synthesis log: no array matching {pattern}")
@@ -142,6 +180,12 @@ def check_synthesis(check, logs, reports, design, params, max_bits):
         match = re.search(rf"Chip area for (?:top )?module '\\?{design}':\s+([0-9.]+)", text)
         if match:
             check.figure("cell area after synthesis (um2)", float(match.group(1)))
+        if macro_types is not None:
+            found = sorted(set(MACRO_CELL.findall(text)))
+            check.figure("macro types after synthesis", " ".join(found) or "none")
+            if found != sorted(macro_types):
+                check.fail(f"macro types {found or 'none'} differ from the full size's "
+                           f"{sorted(macro_types) or 'none'}")
 
 
 # =============================================================================
@@ -315,7 +359,13 @@ def main():
     design = sys.argv[4] if len(sys.argv) == 5 else TOP
     values = config_values(sys.argv[2])
     check = Check()
-    params = top_params(check, values) if design == TOP else {}
+    params = unit_params(check, values, design)
+    macro_types = None
+    if params and design != TOP:
+        if f"TOL_MACRO_TYPES_{design}" not in values:
+            check.fail(f"TOL_MACRO_TYPES_{design} missing in the config")
+        else:
+            macro_types = values[f"TOL_MACRO_TYPES_{design}"].split()
     period = sdc_period(check, sys.argv[3])
     corners = values.get("CORNERS", "").split()
     if not corners:
@@ -324,7 +374,7 @@ def main():
     reports = work / "reports" / PLATFORM / design / VARIANT
     max_bits = int(values.get("SYNTH_MEMORY_MAX_BITS", "4096"))
 
-    check_synthesis(check, logs, reports, design, params, max_bits)
+    check_synthesis(check, logs, reports, design, params, max_bits, macro_types)
     check_routing(check, logs, reports)
     check_corners(check, reports, corners, period)
     check_finish(check, reports)

@@ -11,10 +11,10 @@ endif
 # =============================================================================
 # Design
 # =============================================================================
-# TOL_UNIT picks the module laid out. Units are laid out at the full size.
-# tol_top takes the smallest size of the lint build, which is still past
-# the cell count that routes on the project machine, so it is synthesized
-# for the gate-level run and not laid out.
+# TOL_UNIT picks the module laid out. A unit without a TOL_PARAMS_ entry is
+# laid out at the full size. tol_top takes the smallest size of the lint
+# build, which is still past the cell count that routes on the project
+# machine, so it is synthesized for the gate-level run and not laid out.
 TOL_UNIT ?= tol_top
 
 export PLATFORM    = asap7
@@ -23,8 +23,38 @@ export DESIGN_NAME = $(TOL_UNIT)
 export VERILOG_FILES = $(addprefix $(TOL_ROOT)/,$(shell grep -v '^//' $(TOL_ROOT)/rtl/tol_top.f))
 export SDC_FILE      = $(TOL_ROOT)/syn/tol_top.sdc
 
+# =============================================================================
+# Reduced sizes
+# =============================================================================
+# A unit past about 40,000 cells is laid out at a reduced set of its own
+# parameters that keeps its pipeline stages and the macro types of its full
+# size. The engine units keep fewer lanes (NCP check processors of 32, and
+# as many banks in tol_msgmem), with N_MAX cut so that a bank's words fit
+# its 9-bit address. The elimination array and the variable and check lists
+# of tol_osd are sized by package constants, so tol_osd is laid out as its
+# three large units, each at half of its entries.
+TOL_PARAMS_tol_osd_vars   = VARS 32 TAG_W 7
+TOL_PARAMS_tol_osd_checks = CHECKS 64 LANES 8
+TOL_PARAMS_tol_osd_elim   = VARS 32 CHECKS 64
+TOL_PARAMS_tol_vnp        = NCP 8 NLANE 16
+TOL_PARAMS_tol_graph      = NCP 8 N_MAX 384 M_MAX 256 W_MAX 12 G_MAX 36
+TOL_PARAMS_tol_msgmem     = NCP 4 N_MAX 192 W_MAX 12 G_MAX 36
+TOL_PARAMS_tol_commit     = N_MAX 576 M_MAX 288 K_MAX 64
+
+# Macro types of each reduced unit at the full size, which the check
+# requires of the reduced one
+TOL_MACRO_TYPES_tol_osd_vars   =
+TOL_MACRO_TYPES_tol_osd_checks =
+TOL_MACRO_TYPES_tol_osd_elim   =
+TOL_MACRO_TYPES_tol_vnp        = fakeregfile_64x64
+TOL_MACRO_TYPES_tol_graph      = fakeregfile_128x64 fakeregfile_32x46
+TOL_MACRO_TYPES_tol_msgmem     = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
+TOL_MACRO_TYPES_tol_commit     = fakeregfile_128x64
+
 ifeq ($(TOL_UNIT),tol_top)
   export VERILOG_TOP_PARAMS = N_MAX 8 M_MAX 8 W_MAX 3 G_MAX 4 K_MAX 4 NCP 1 MSG_WORDS 64
+else ifneq ($(TOL_PARAMS_$(TOL_UNIT)),)
+  export VERILOG_TOP_PARAMS = $(TOL_PARAMS_$(TOL_UNIT))
 endif
 
 # =============================================================================
