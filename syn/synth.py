@@ -5,7 +5,8 @@
 """Synthesize every unit once, time it alone and over its units' models.
 
 Usage: synth.py OUTDIR [UNIT...]. With UNIT names only those units are
-synthesized again, and the netlists of the others are taken from OUTDIR.
+synthesized again, and the netlists, array shapes and timing models of the
+others are taken from OUTDIR, except the models of the units above them.
 """
 
 import concurrent.futures
@@ -482,9 +483,11 @@ def main():
         failures.update(parallel(flow, lambda name: synthesize(flow, sources, name,
                                                                variants[name]), selected))
 
+    # array shapes of the units named, and of any unit without them
     failures.update({name + " arrays": error for name, error in parallel(
         flow, lambda name: array_shapes(flow, sources, name, variants[name]),
-        [name for name in variants if name not in failures]).items()})
+        [name for name in variants if name not in failures
+         and (name in selected or not (flow.out / name / "arrays.txt").is_file())]).items()})
 
     links = {}
     for name in variants:
@@ -531,8 +534,20 @@ def main():
     # Timing models bottom-up. A unit is modelled as soon as every unit below
     # it has a model, and timed over those models, so every path between two
     # units is timed at the level of their common parent.
-    modelled = set()
-    pending = {name for name in variants if name in links and name not in failures}
+    # A unit keeps the models of an earlier run unless it was named, has no
+    # model, or sits above a unit that gets a new one.
+    stale = {name for name in variants
+             if name in selected or not all((flow.out / name / "model" / f"{name}_{corner}.lib")
+                                            .is_file() for corner in ("slow", "fast"))}
+    grew = True
+    while grew:
+        above = {name for name in links if name not in stale and set(links[name]) & stale}
+        grew = bool(above)
+        stale |= above
+    modelled = {name for name in variants if name in links and name not in stale
+                and name not in failures}
+    pending = {name for name in variants if name in links and name not in failures
+               and name not in modelled}
     with concurrent.futures.ThreadPoolExecutor(max_workers=flow.jobs) as pool:
         running = {}
         while pending or running:
