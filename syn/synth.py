@@ -535,10 +535,14 @@ def main():
     # it has a model, and timed over those models, so every path between two
     # units is timed at the level of their common parent.
     # A unit keeps the models of an earlier run unless it was named, has no
-    # model, or sits above a unit that gets a new one.
-    stale = {name for name in variants
-             if name in selected or not all((flow.out / name / "model" / f"{name}_{corner}.lib")
-                                            .is_file() for corner in ("slow", "fast"))}
+    # finished model, or sits above a unit that gets a new one.
+    def finished(name):
+        log = flow.out / name / "model" / "model.log"
+        return log.is_file() and "model done" in log.read_text() and all(
+            (flow.out / name / "model" / f"{name}_{corner}.lib").is_file()
+            for corner in ("slow", "fast"))
+
+    stale = {name for name in variants if name in selected or not finished(name)}
     grew = True
     while grew:
         above = {name for name in links if name not in stale and set(links[name]) & stale}
