@@ -1217,14 +1217,14 @@ with the units below it read as black boxes.
      - ``tol_msgmem_arb``, ``tol_msgmem_bank``
    * - ``tol_bp_engine``
      - ``tol_cnp``, ``tol_vnp``, ``tol_msgmem``, ``tol_graph``,
-       ``tol_iterctl``, ``tol_decimate``
+       ``tol_iterctl``, ``tol_decimate``, ``tol_osd``
    * - ``tol_top``
      - ``tol_csr``, ``tol_ingest``, ``tol_gkp_llr``, ``tol_window``,
        ``tol_bp_engine``, ``tol_commit``
 
 ``tol_cnp_row``, ``tol_vnp``, ``tol_msgmem_arb``, the three crossbar muxes of
 ``tol_msgmem_bank``, ``tol_graph``, ``tol_iterctl``, ``tol_decimate``,
-``tol_csr``, ``tol_ingest``, ``tol_gkp_llr``, ``tol_window`` and
+``tol_osd``, ``tol_csr``, ``tol_ingest``, ``tol_gkp_llr``, ``tol_window`` and
 ``tol_commit`` contain no other unit. Each output of the posterior-bank
 crossbars is one instance of a crossbar mux (read address of a bank, written
 address and word of a bank, returned word of a lane), so each of the three is
@@ -1246,6 +1246,11 @@ full-adder extraction, as the layout flow does. RAM arrays above 4,096 bits
 are platform macros behind the RAM wrappers. They are timed with their
 Liberty views, which the platform gives at the typical corner only, so those
 views stand for both corners.
+
+``syn/synth.py OUTDIR UNIT...`` synthesizes only the units named again and
+takes the netlists, array shapes and timing models of the others from an
+earlier run in the same folder. The units named and every unit above them
+get new models, so ``tol_top`` is always timed again over the models.
 
 10.2 Repair step
 ----------------

@@ -198,81 +198,70 @@ timed again over their models.
 
 | Unit | Instances | Cells | Flops | Macros | Macro bits | Setup slack, slow | Hold slack, fast |
 |---|---|---|---|---|---|---|---|
-| `tol_cnp_row` | 64 | 28,423 | 5,194 | 0 | 0 | +1,116 ps (+1,169) | +36.7 ps (+26.9) |
-| `tol_cnp`, own logic | 2 | 16,466 | 2,805 | 40 | 163,840 | +1,383 ps (+87) | +29.2 ps (+26.9) |
+| `tol_cnp_row` | 64 | 28,423 | 5,194 | 0 | 0 | +1,115.8 ps (+1,169.4) | +36.7 ps (+26.9) |
+| `tol_cnp`, own logic | 2 | 19,156 | 2,810 | 56 | 82,432 | +1,383.1 ps (-499.3) | +29.2 ps (+26.9) |
 | `tol_cnp`, over its units | 2 | | | | | +1,010.3 ps | +29.2 ps |
-| `tol_vnp` | 2 | 137,066 | 17,614 | 41 | 167,936 | +296 ps (+30) | +25.5 ps (+19.4) |
-| `tol_msgmem_arb` | 2 | 126,620 | 7,238 | 0 | 0 | +88 ps (+186) | +40.6 ps (+26.9) |
-| `tol_msgmem_read_mux` | 128 | 2,045 | 9 | 0 | 0 | +1,497 ps (+1,543) | +40.6 ps (+26.9) |
-| `tol_msgmem_write_mux` | 128 | 5,934 | 44 | 0 | 0 | +1,593 ps (+1,609) | +40.6 ps (+26.9) |
-| `tol_msgmem_return_mux` | 128 | 6,900 | 34 | 0 | 0 | +1,463 ps (+1,522) | +40.6 ps (+26.9) |
-| `tol_msgmem_bank`, own logic | 2 | 69,349 | 6,400 | 256 | 2,097,152 | +1,490 ps (+1,422) | +25.2 ps (+7.3) |
+| `tol_vnp` | 2 | 137,524 | 17,807 | 41 | 167,936 | +318.4 ps (+8.2) | +25.5 ps (+19.4) |
+| `tol_msgmem_arb` | 2 | 127,097 | 7,242 | 0 | 0 | +103.6 ps (+193.6) | +40.6 ps (+26.9) |
+| `tol_msgmem_read_mux` | 128 | 2,045 | 9 | 0 | 0 | +1,496.9 ps (+1,542.9) | +40.6 ps (+26.9) |
+| `tol_msgmem_write_mux` | 128 | 5,934 | 44 | 0 | 0 | +1,592.9 ps (+1,608.7) | +40.6 ps (+26.9) |
+| `tol_msgmem_return_mux` | 128 | 6,900 | 34 | 0 | 0 | +1,463.1 ps (+1,522.2) | +40.6 ps (+26.9) |
+| `tol_msgmem_bank`, own logic | 2 | 69,349 | 6,400 | 256 | 2,097,152 | +1,490.4 ps (+1,421.6) | +25.2 ps (+7.3) |
 | `tol_msgmem_bank`, over its units | 2 | | | | | +1,409.0 ps | +25.2 ps |
-| `tol_msgmem`, own logic | 2 | 129,285 | 26,496 | 35 | 880,640 | +535 ps (+573) | +25.9 ps (+26.9) |
-| `tol_msgmem`, over its units | 2 | | | | | -212.4 ps | +25.9 ps |
-| `tol_graph` | 2 | 87,198 | 10,757 | 77 | 585,728 | +250 ps (-1,045) | +26.4 ps (+21.5) |
-| `tol_iterctl` | 2 | 7,271 | 1,001 | 0 | 0 | +433 ps (+516) | +36.7 ps (+26.9) |
-| `tol_decimate` | 2 | 13,754 | 497 | 0 | 0 | +593 ps (+730) | +36.7 ps (+26.9) |
-| `tol_bp_engine`, own logic | 2 | 1,424 | 0 | 0 | 0 | no register path | no register path |
-| `tol_bp_engine`, over its units | 2 | | | | | -181.7 ps | +49.4 ps |
-| `tol_csr` | 1 | 17,381 | 1,885 | 0 | 0 | +651 ps (+737) | +40.6 ps (+26.9) |
-| `tol_ingest` | 1 | 14,165 | 2,191 | 6 | 24,576 | +907 ps (+987) | +11.4 ps (-2.3) |
-| `tol_gkp_llr` | 1 | 79,847 | 8,725 | 16 | 131,072 | +481 ps (+537) | +36.7 ps (+26.9) |
-| `tol_window` | 1 | 165,514 | 18,929 | 200 | 1,605,632 | +512 ps (+546) | +22.5 ps (+7.5) |
-| `tol_commit` | 1 | 59,786 | 7,236 | 36 | 294,912 | +697 ps (+775) | +28.9 ps (+19.1) |
-| `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608 ps (+1,601) | +69.4 ps (+52.1) |
-| `tol_top`, all units over unit models | 1 | 5,238,060 | 528,166 | 1,156 | 9,846,784 | +220.5 ps | +67.0 ps |
+| `tol_msgmem`, own logic | 2 | 134,461 | 26,736 | 35 | 880,640 | +647.7 ps (+700.1) | +24.0 ps (+26.9) |
+| `tol_msgmem`, over its units | 2 | | | | | not run | not run |
+| `tol_graph` | 2 | 115,241 | 13,271 | 118 | 859,136 | +586.7 ps (-1,112.2) | +27.6 ps (+23.2) |
+| `tol_iterctl` | 2 | 8,221 | 1,084 | 0 | 0 | +395.5 ps (+455.5) | +36.7 ps (+26.9) |
+| `tol_decimate` | 2 | 13,810 | 497 | 0 | 0 | +607.0 ps (+716.8) | +36.7 ps (+26.9) |
+| `tol_osd` | 2 | 235,235 | 19,383 | 0 | 0 | +843.8 ps (+1,106.7) | +36.7 ps (+26.9) |
+| `tol_bp_engine`, own logic | 2 | 1,468 | 9 | 0 | 0 | +1,671.1 ps (+1,682.9) | +41.2 ps (+27.2) |
+| `tol_bp_engine`, over its units | 2 | | | | | not run | not run |
+| `tol_csr` | 1 | 18,591 | 1,966 | 0 | 0 | +702.9 ps (+734.7) | +40.6 ps (+26.9) |
+| `tol_ingest` | 1 | 13,996 | 2,191 | 8 | 11,776 | +907.2 ps (+989.4) | +11.4 ps (-2.3) |
+| `tol_gkp_llr` | 1 | 79,847 | 8,725 | 16 | 131,072 | +481.2 ps (+537.1) | +36.7 ps (+26.9) |
+| `tol_window` | 1 | 165,236 | 18,949 | 202 | 1,587,584 | +556.2 ps (+604.9) | +11.0 ps (+10.5) |
+| `tol_commit` | 1 | 58,082 | 7,248 | 36 | 294,912 | +709.4 ps (+773.9) | +28.9 ps (+18.9) |
+| `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608.3 ps (+1,601.1) | +69.4 ps (+52.1) |
+| `tol_top`, all units over unit models | 1 |  |  |  |  | not run | not run |
 
-The rows come from one run of `make synth` on the design before the
-register-file tiling change below, the register on the table port's ready,
-the removal of `tol_vnp`'s write-kill input and post-processing, and its
-timing over unit models was run again on the same netlists (`SYN_FROM=sta`)
-once that step was in the flow. Every engine unit, `tol_csr`, `tol_commit`,
-`tol_window` and the units with register-file arrays have changed since, and
-`tol_osd` (a unit of `make synth` below each engine) has not been run through
-the flow. A standalone Yosys synthesis of `tol_osd` with the flow's script
-(not a make target, no repair) gave 214,516 cells, 19,383 flops, no macro and
-+1,107 ps of setup slack at SS.
-Cells include the buffers of the repair step, about 360,000 of them at the
-ports of the crossbar muxes in each engine.
+Every row comes from one run of `make synth` on commit 8d37c82 of `rtl/`,
+the design with post-processing and with the register on the table port's
+ready. The `tol_graph` and `tol_msgmem` rows stand for both engines, whose
+copies (`TYPE` 0 and 1) gave the same figures. `tol_csr` and `tol_iterctl`
+have since been split into submodules (`tol_csr_regs`,
+`tol_iterctl_measure`), and their rows and the rows above them were not taken
+again on that split. Cells include the buffers of the repair step. The
+slowest steps were the synthesis of `tol_msgmem_arb` (38 minutes), that of
+`tol_osd` (16 minutes) and the timing model of `tol_msgmem_arb`
+(57 minutes), and no step took more than 3.5 GB.
 
 A unit with units below it is also timed over their timing models (the rows
 "over its units", section 10.3 of `doc/verification.rst`), so every path
 between two units is timed at the level of their common parent. `tol_top` over
-the models of all its units is the timing of the whole design at full size,
-with +220.5 ps of setup slack at SS and +67.0 ps of hold slack at FF. Its
-worst path leaves a flop of `tol_window` (the backlog level), runs through
-`tol_iterctl` and `tol_graph` of an engine without a register and ends at
-the table ready input of `tol_csr`. Two units miss the SDC's port budgets
-over their units, and `make synth` fails on them. In `tol_bp_engine` the path
-from `i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph` has
--181.7 ps, and in `tol_msgmem` the path from `i_slot_valid` to `o_slot_done`
-through `tol_msgmem_arb` has -212.4 ps. Both are combinational from an input
-port to an output port, which the budgets leave 40 % of the period. In
-`tol_top` both ends lie in flops of other units, where they pass. The model
-of `tol_msgmem_arb` took 53 minutes in OpenSTA and that of `tol_vnp` 8
-minutes, and no step of the run took more than 1.7 GB.
+the models of all its units is the timing of the whole design at full size.
+The run was stopped at the end of the session while `tol_msgmem` was timed
+over the models of its units, after the model of `tol_msgmem_arb` had taken 57
+minutes, so `tol_msgmem`, `tol_bp_engine` and `tol_top` were not timed over
+the models of their units, and this run gives no full-size timing of the whole
+design (known issues). Every unit timed alone, and `tol_cnp` and
+`tol_msgmem_bank` over their units, have no negative slack.
 
-These figures predate the change that registers the table port's ready.
-The `i_backlog` to `o_tab_ready` path ran from the budget inputs through the
-iteration grant and the sequencer's row-table read to the free-port test of
-the table port. The table port now takes a request into a register at once
-and borrows the RAM port in a later free cycle, so `o_tab_ready` comes from
-flops. A Yosys cone check at the lint size (`select %ci*` stopped at flops,
-not a make target) finds no engine input left in its cone. The engines were
-not synthesized or timed again after this change. `tol_bp_engine`'s own
-logic is glue without a register, which `make synth` reports as a failed
-unit.
+The models written list the combinational port-to-port paths of each unit.
+`tol_decimate`, `tol_osd`, `tol_cnp`, `tol_cnp_row` and the crossbar muxes
+have none. In `tol_graph`, `i_tab`, `i_col_rd_en` and `i_rst_n` reach
+`o_tab_ready`, and `i_iter_go`, `i_iter_cancel` and `i_slot_ready` reach
+`o_iter_begin`. `tol_iterctl` passes `i_backlog`, `i_cfg`, `i_deadline` and
+`i_queue_limit` to its grant outputs (`o_iter_go`, `o_iter_start`,
+`o_iter_abort`, `o_iter_cancel`). `o_tab_ready` of `tol_graph` no longer
+depends on the iteration grant, so the former path from `i_backlog` to the
+engine's `o_tab_ready` through `tol_iterctl` and `tol_graph` is gone at the
+unit, and the engine's own list was not taken.
 
 The summary also gives the bits of every array beside the bits of its macros.
-With the former tiling, five arrays used less than half of their macro bits:
-the queue of `tol_ingest` (44 %), the row arrays of `tol_window` (32 %), the
-results of `tol_cnp` (38 %), the column map of `tol_graph` (28 %) and the 64
-banks of `tol_msgmem_bank` (45 %). The register-file wrapper now takes the
-macro of least footprint with the placement halo, which puts the first four on
-`fakeregfile_32x46` at 92 %, 70 %, 75 % and 54 % and leaves every other array
-as it was. The banks keep four `fakeregfile_128x64` each (known issues). The
-layout of `tol_ingest` used the new tiling, and the rows above do not.
+One array uses less than half of its macro bits: the 64 banks of each
+`tol_msgmem_bank`, 432 words of 34 bits on four `fakeregfile_128x64` each
+(45 %, known issues). The row arrays of `tol_window` and the column map of
+`tol_graph` are at 70 % and 54 %, and every other array is at 53 % or more.
 
 ## Known issues
 
@@ -284,18 +273,18 @@ CI runs both and reports them.
 
 | Item | Reason |
 |---|---|
-| Full-size timing of `tol_top` | `make synth` times `tol_top` at full size over the timing models of every unit, with +220.5 ps of setup slack at SS and +67.0 ps of hold slack at FF, and fails because two units miss the SDC's port budgets on combinational paths from an input to an output port: `tol_bp_engine` by -181.7 ps (`i_backlog` to `o_tab_ready` through `tol_iterctl` and `tol_graph`) and `tol_msgmem` by -212.4 ps (`i_slot_valid` to `o_slot_done` through `tol_msgmem_arb`). That run predates the register on the table port's ready, which removes the first path from `o_tab_ready`'s cone (above), and the engines have not been timed again. The models are taken from ideal clocks with a 10 ps edge at every input, so they hold for a layout with a balanced clock tree only. |
-| Port-to-port paths through two units | Before the table port's ready was registered, in `tol_bp_engine`, `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` reach `o_tab_ready` through `tol_iterctl` and `tol_graph`, and `i_ld_valid`, `i_ld_meas`, `i_rd_valid` and `i_rd_meas` reach it through `tol_msgmem` (`o_cmap_rd_en`) and `tol_graph`. No other unit has such a path. The register removes these paths from `o_tab_ready`, and the list has not been taken again on the current design. |
+| Full-size timing of `tol_top` | The run of `make synth` on commit 8d37c82 (Synthesis, above) synthesized, repaired and timed every unit alone with no negative slack, and timed `tol_cnp` and `tol_msgmem_bank` over their units' models. It was stopped at the end of the session while `tol_msgmem` was timed over its units' models, after the model of `tol_msgmem_arb` had taken 57 minutes, so `tol_msgmem`, `tol_bp_engine` and `tol_top` were not timed over their units' models, and the whole design has no full-size timing from this run. `make synth` counts that as a failure. The models are taken from ideal clocks with a 10 ps edge at every input, so they hold for a layout with a balanced clock tree only. |
+| Port-to-port paths through two units | The models of this run list the combinational port-to-port paths of every unit below `tol_msgmem` and `tol_bp_engine` (summary of `make synth`). In `tol_graph` only `i_tab`, `i_col_rd_en` and `i_rst_n` reach `o_tab_ready`, so the former path from `i_backlog` through `tol_iterctl` and `tol_graph` to the engine's `o_tab_ready` is gone at that unit. `tol_iterctl` still passes `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` to its iteration grant outputs, and `tol_graph` passes `i_iter_go`, `i_iter_cancel` and `i_slot_ready` to `o_iter_begin`, both inside the engine. The list of paths through two units of `tol_msgmem`, `tol_bp_engine` and `tol_top` was not taken, because their models were not written. |
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
 | Loads still queued at a window start | `test_top_osd::test_limits[paired]` and `test_top_osd::test_weight8` stop on the assertion `a_write_sources` of `tol_msgmem`. Both run the gross code beside a block of weight-8 columns, whose load beats hit one bank many times and take many cycles each. `tol_window` starts the engines once it has handed over the last load beat, while some of those beats still wait in `tol_msgmem`'s port, and slots go ahead of port operations, so the first slots can read a word before its prior lands, and a late load write met a write of the sweep. The same order would give a BP run stale priors on such a code with OSD clear. No test on the default code shows it, because its load beats never wait that long. The fix, in which a load waiting in the port goes ahead of slots in `tol_msgmem`, is not yet in the design. The two tests stay in the suite as strict expected failures (`dv/tests/conftest.py`). This is a data fault, so neither release is declared. |
 | Post-processing budget | With OSD set, every iteration and restart keeps L_osd (about 990 cycles at the default table) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 20, 12, 5, 20, 23 and 23 iterations per type, and the largest latency was 3,706 cycles. |
 | Post-processing length | The sweep's start and the sequencer's idle margin take about 14 cycles beyond I + P, so a `tol_osd` run that used the whole of C_osd would overrun L_osd. The longest unit-test run took 422 cycles of the 800 (`test_osd::test_full_size_cost`), and `a_osd_length` in `tol_iterctl` asserts the bound in every test. |
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
-| Size of `tol_osd` | 214,516 cells per instance before repair (above), mostly the content-addressed variable and check lists and the 128 x 65 elimination array. It is past the cell count that routes on the project machine, so its layout needs a reduced size, which is not yet defined. |
-| Release 1.1 | Post-processing is built, specified and tested at the top level against the model, and its budget proofs are in `make formal`. Not yet done: `make quality` with OSD (and the ldpc package's figures beside it), the proof that an applied correction satisfies every cluster row, OSD cover points and a coverage figure for `tol_osd`, mutant rows on `tol_osd` and the changed units, `make synth` rows and a layout of `tol_osd`. VERSION still reads 0x0001_0000. |
+| Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array. These are sized by the package constants `OSD_VARS` and `OSD_CHECKS` rather than by parameters of `tol_osd`, so no reduced `tol_osd` can be built. Its three large units are to be laid out at half of their entries instead (section 9.1.2 of `doc/verification.rst`), and its own logic, `tol_osd_seeds` and `tol_osd_write` are not. The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which no planned layout contains. |
+| Release 1.1 | Post-processing is built, specified and tested at the top level against the model, and its budget proofs are in `make formal`. Not yet done: `make quality` with OSD (and the ldpc package's figures beside it), the proof that an applied correction satisfies every cluster row, OSD cover points and a coverage figure for `tol_osd`, mutant rows on `tol_osd` and the changed units, the timing of the engines and of `tol_top` over the unit models with `tol_osd` in them (`make synth` stopped before it) and a layout of the units of `tol_osd`. VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit at full size (`make pnr`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` pass. The other units were not run. |
+| Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells and at the reduced sizes of `syn/pnr/config.mk` above it (section 9.1.2 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules. No layout was run on the current design, because the full-size synthesis held the machine until the end of the session. The reduced units (`tol_osd_vars`, `tol_osd_checks`, `tol_osd_elim`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_commit`) have reduced sets checked by the flow's synthesis step only. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells, and the layout of `tol_cnp`'s own logic waits on the abstract of a `tol_cnp_row` layout and on instance parameters that the flow's timer refuses. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | CI time | CI took 43 minutes on the eight-core machine with other work beside it (above), against about 30 in the requirements and about 60 on a two-core machine. `.ci/run` now starts the suite first with formal, lint and elaboration beside it, sizes its jobs for two cores and splits the generated functions, which cut a cold `tb_engine` coverage compile from 429 s to 250 s of processor time. Its time on two cores has not been measured to the end, because the shared machine was loaded by other work (Use, above), so whether 60 minutes is met is not known. The suite's coverage builds are still compiled cold in every CI run. |
