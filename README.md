@@ -26,13 +26,15 @@ table and the verification plan are in `doc/`. The register header for
 software is `sw/tol_regs.h`.
 
 The VERSION register reads 0x0001_0000 (1.0), but the release criteria of
-1.0 are not yet all met. `make synth` times the whole design at full size and
-fails on two combinational port-to-port paths against the SDC's port budgets,
-six units have been laid out and the others have not, and `make gate` has not
-been run on the current design (known issues). Post-processing on small
-clusters, the first item of the later work, is built and tested at the top
-level, and the criteria of its own release (1.1) are not yet all measured.
-
+1.0 are not yet all met. `make synth` synthesizes and times every unit at full
+size with no negative slack, but its last run stopped before the engines and
+`tol_top` were timed over the unit models, six units have been laid out and
+the others have not, `make gate` has not been run on the current design, and
+CI does not fit 120 minutes on two cores (known issues). Post-processing on
+small clusters, the first item of the later work, is built and tested at the
+top level against the model with its quality, proof, coverage and mutant
+figures, and its release (1.1) still lacks the timing and layout of
+`tol_osd`.
 
 ## Features
 
@@ -176,28 +178,17 @@ it and the make target that measured each.
 | Layout of `tol_cnp_row` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,104 ps WC and +1,482 ps BC, hold +51.9 ps WC and +21.8 ps BC, 3,917 um2 at 42 % | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 325,977 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-`.ci/run` on a clean clone of the design, on the eight-core machine with a
-trial build beside it, ran in 43 minutes: `make lint` 181 s, `make elab` 36 s,
-`make formal` 415 s beside the others, `make test` 1,863 s on coverage builds
-(374 passed, 3 skipped: the soak and the two long top-level variants, which
-need `TOL_LONG=1`, and 2 expected failures, the known issues), `make coverage`
-6 s and `make mutants` 539 s (31 killed, 1 waived, of 32). Two targets failed
-in that run and were mended after it. `make formal` gave 80 of 83 as
-expected, because the ingest proofs had no formal model of the 32x46 register
-file that now holds the ingest queue, and `make formal` on the mended design
-gave 83 of 83. `make coverage` refused the runs of the two known-issue tests,
-which stop on a design assertion and leave no data. Those runs are now marked
-as such, and the report on the same data with them marked passes with 98.4 %
-of lines, 96.5 % of branches and 53 of 53 points. No whole `.ci/run` has run
-after these two changes. The latency figures of release 1.0 above come from
-earlier runs of the same tests, and this run checked every window against
-the same bound. `make quality` ran with OSD enabled on the design as
-committed, in parts (`--search`, `--part rtl` in three ranges of sweep
-windows, `--part sweep`, `--part beside` and `--part ldpc`), so no single run
-of the whole target was made. `make soak`, `make gate` and `make model` ran
-on earlier designs, before post-processing, and `make pnr` ran on the units as
-committed except `tol_iterctl`, `tol_decimate` and `tol_csr`, which changed
-after their layouts.
+@@CI8@@ The latency figures of release 1.0 above come from earlier runs of
+the same tests, and every run checks every window against the same bound.
+`make quality` ran with OSD enabled in parts (`--search`, `--part rtl` in
+three ranges of sweep windows, `--part sweep`, `--part beside` and `--part
+ldpc`), so no single run of the whole target was made, and it ran on the
+design before the load-order fix and the registered slot done pulse of
+`tol_msgmem` and the split of `tol_csr` and `tol_iterctl`. `make synth` ran
+on the same earlier design. `make soak`, `make gate` and `make model` ran on
+designs before post-processing, and `make pnr` ran on the units as committed
+except `tol_iterctl`, `tol_decimate` and `tol_csr`, which changed after their
+layouts.
 
 ## Synthesis
 
@@ -294,6 +285,7 @@ CI runs both and reports them.
 | Loads and slots in one cycle | `tol_msgmem` holds slots back while any load beat taken at its load port has not been written to its bank, so the first slots of a window wait for the last priors (`test_msgmem::test_msgmem[loads_then_slots]`). A slot taken in the very cycle a load beat is taken would still go ahead of that beat. `tol_window` starts the engines only after its last load beat, so this does not occur in the design, and the assertion `a_slot_after_loads` of `tol_msgmem` checks it in every simulation. |
 | Post-processing budget | With OSD set, every iteration and restart keeps L_osd (about 990 cycles at the default table) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 20, 12, 5, 20, 23 and 23 iterations per type, and the largest latency was 3,706 cycles. |
 | Post-processing length | The sweep's start and the sequencer's idle margin take about 14 cycles beyond I + P, so a `tol_osd` run that used the whole of C_osd would overrun L_osd. The longest unit-test run took 422 cycles of the 800 (`test_osd::test_full_size_cost`), and `a_osd_length` in `tol_iterctl` asserts the bound in every test. |
+| Flush beside the end of an OSD run in `tb_osd` | A flush in the very cycle that `tol_osd` raises its done is reported by the unit testbench as a done outside a run, because the task that ends the run and the monitor act on the same clock edge. This is a testbench race, found by a probe that is not in the suite. The top-level flush tests do not place a flush on that cycle. |
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
 | Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array. These are sized by the package constants `OSD_VARS` and `OSD_CHECKS` rather than by parameters of `tol_osd`, so no reduced `tol_osd` can be built. Its three large units are to be laid out at half of their entries instead (section 9.1.2 of `doc/verification.rst`), and its own logic, `tol_osd_seeds` and `tol_osd_write` are not. The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which no planned layout contains. |
 | Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
