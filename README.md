@@ -159,8 +159,8 @@ it and the make target that measured each.
 | Window starts behind load beats that meet on one bank: a weight-8 column block beside the default code in both schedules and with backpressure, one check per group, the largest code with 18 checks of a beat on one bank, OSD set with rounds back to back | every record equal, latency within 4,608 cycles at the default configuration | 5 of 5 pass | `test` (`test_top_loads`) |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 60 proof and cover tasks pass (the cycle budget with L_osd among them), 31 of 31 faults caught | `formal` |
-| Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.4 % of lines, 96.5 % of branches, 53 of 53 points (before the 17 OSD points were added) | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
-| Line and branch coverage of `tol_osd*.sv`, OSD cover points | 90 % each, every point hit | 100.0 % of lines (533), 100.0 % of branches (159), 17 of 17 points, over `test_osd` and `test_cover_osd` alone | `dv/coverage/report.py` on coverage runs of those two files (section 5.3 of `dv/coverage/README.md`), not yet `coverage` |
+| Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.6 % of lines, 97.0 % of branches, 70 of 70 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
+| Line and branch coverage of `tol_osd*.sv`, OSD cover points | 90 % each, every point hit | 100.0 % of lines (533 of 533), 100.0 % of branches (159 of 159), 17 of 17 OSD points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 48 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 14 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived | `mutants` (the new rows with `run_mutants.py --rows`) |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
 | Noise point with OSD enabled, float64 model failing 1 % of windows, 4,000 windows at each of sigma 0.284, 0.290 and 0.296 | | sigma 0.2937 (0.10, 0.55 and 1.45 %), 0.294 taken | `quality` (`--search`) |
@@ -178,7 +178,17 @@ it and the make target that measured each.
 | Layout of `tol_cnp_row` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,104 ps WC and +1,482 ps BC, hold +51.9 ps WC and +21.8 ps BC, 3,917 um2 at 42 % | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 325,977 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-@@CI8@@ The latency figures of release 1.0 above come from earlier runs of
+`.ci/run` on a clean clone of the design as committed, on the eight-core
+machine, passed `make lint` in 177 s, `make elab` in 48 s, `make formal` in
+1,980 s beside the suite (91 of 91 as expected), `make test` in 3,902 s on
+coverage builds (386 passed, 3 skipped: the soak and the two long top-level
+variants, which need `TOL_LONG=1`, and no known-issue test) and `make
+coverage` in 5 s. `make mutants` was still running when
+these figures were written. The 16 rows added with post-processing were run
+one by one on the design before the load-order fix and the splits, and the
+rows whose lines moved in `tol_msgmem`, `tol_csr` and its split (M06, M08,
+M19, M20, M23, M48, M49) were run again on the design as committed, all
+killed or, for M49, proved equivalent. The latency figures of release 1.0 above come from earlier runs of
 the same tests, and every run checks every window against the same bound.
 `make quality` ran with OSD enabled in parts (`--search`, `--part rtl` in
 three ranges of sweep windows, `--part sweep`, `--part beside` and `--part
