@@ -639,20 +639,8 @@ def check_limits(code, ptype, w, c, params):
         raise TableError(", ".join(problems))
 
 
-def compile_table(code, ptype, w=12, c=6, params=Params(), order="balanced",
-                  time_limit=10.0) -> Table:
-    """Compile the tables of type ptype for a window of w rounds."""
-    ptype = codes_module.type_index(ptype)
-    check_limits(code, ptype, w, c, params)
-    h = code.h(ptype)
-    masks = code.masks(ptype)
-    if masks.shape[0] > params.K_MAX:
-        raise TableError(f"K = {masks.shape[0]} > {params.K_MAX}")
-
-    groups = group_rows(h, params.NCP, time_limit)
-    if len(groups) > params.G_MAX:
-        raise TableError(f"G = {len(groups)} > {params.G_MAX}")
-
+def build_table(code, ptype, h, masks, groups, w, c, params, order, time_limit) -> Table:
+    """Order the columns of every group and build the table on those groups."""
     slots, columns, slot_cycles = [], [], []
     for group in groups:
         data_slots = max(1, -(-int(h[group].sum(axis=1).max()) // 2))
@@ -681,6 +669,23 @@ def compile_table(code, ptype, w=12, c=6, params=Params(), order="balanced",
                   order=order)
     table.timing = table.timing_for()
     return table
+
+
+def compile_table(code, ptype, w=12, c=6, params=Params(), order="balanced",
+                  time_limit=10.0) -> Table:
+    """Compile the tables of type ptype for a window of w rounds."""
+    ptype = codes_module.type_index(ptype)
+    check_limits(code, ptype, w, c, params)
+    h = code.h(ptype)
+    masks = code.masks(ptype)
+    if masks.shape[0] > params.K_MAX:
+        raise TableError(f"K = {masks.shape[0]} > {params.K_MAX}")
+
+    groups = group_rows(h, params.NCP, time_limit)
+    if len(groups) > params.G_MAX:
+        raise TableError(f"G = {len(groups)} > {params.G_MAX}")
+
+    return build_table(code, ptype, h, masks, groups, w, c, params, order, time_limit)
 
 
 def compile_pair(code, w=12, c=6, params=Params(), order="balanced"):
@@ -717,31 +722,4 @@ def compile_grouped(code, ptype, groups, w=12, c=6, params=Params(), order="natu
         if int(h[group].sum(axis=0).max()) > 1:
             raise TableError(f"group {g} has two rows on one column")
 
-    slots, columns, slot_cycles = [], [], []
-    for group in groups:
-        data_slots = max(1, -(-int(h[group].sum(axis=1).max()) // 2))
-        group_columns, cycles = order_columns(h, group, data_slots, params, order,
-                                              time_limit)
-        slots.append(data_slots + 1)
-        columns.append(group_columns)
-        slot_cycles.append(cycles)
-    words = w * sum(slots)
-    if words > params.MSG_WORDS_MAX:
-        raise TableError(f"message memory {words} > {params.MSG_WORDS_MAX}")
-
-    check_group = np.full(h.shape[0], -1, dtype=np.int64)
-    check_pos = np.full(h.shape[0], -1, dtype=np.int64)
-    for g, group in enumerate(groups):
-        for k, check in enumerate(group):
-            check_group[check] = g
-            check_pos[check] = k
-
-    layers, distance = layer_sequence(len(groups), w)
-    table = Table(ptype=ptype, code_name=code.name, n=code.n, m=h.shape[0],
-                  k=masks.shape[0], w=w, c=c, h=h, masks=masks, groups=groups,
-                  slots=slots, columns=columns, slot_cycles=slot_cycles,
-                  layers=layers, check_group=check_group, check_pos=check_pos,
-                  min_distance=distance, timing=None, params=params,
-                  order=order)
-    table.timing = table.timing_for()
-    return table
+    return build_table(code, ptype, h, masks, groups, w, c, params, order, time_limit)
