@@ -19,6 +19,7 @@ import sys
 import numpy as np
 import pytest
 
+import test_top_osd as top_osd
 import topenv as te
 from topenv import BOUND, CTRL_ENABLE
 from tolmodel import bitexact as bx
@@ -40,32 +41,10 @@ RATE_FAST = 16 | (15 << 16)
 # Codes
 # =============================================================================
 
-def paired_block(pairs):
-    """X checks on pairs of equal columns, every column of weight 8.
-
-    Pair p sits in the checks of the circulant graph edges (p, p + d) for
-    d = 1 to 4, and the Z checks are the pairs themselves.
-    """
-    edges = [(p, (p + d) % pairs) for p in range(pairs) for d in range(1, 5)]
-    hx = np.zeros((len(edges), 2 * pairs), dtype=np.uint8)
-    for row, (a, b) in enumerate(edges):
-        hx[row, [2 * a, 2 * a + 1, 2 * b, 2 * b + 1]] = 1
-    hz = np.zeros((pairs, 2 * pairs), dtype=np.uint8)
-    for p in range(pairs):
-        hz[p, [2 * p, 2 * p + 1]] = 1
-    return hx, hz
-
-
 @functools.lru_cache(maxsize=None)
 def paired():
     """Gross code beside 16 pairs of weight-8 columns, compiled as usual."""
-    gross = codes.get("gross")
-    block_x, block_z = paired_block(16)
-    hx = np.block([[gross.hx, np.zeros((gross.hx.shape[0], block_x.shape[1]), np.uint8)],
-                   [np.zeros((block_x.shape[0], gross.n), np.uint8), block_x]])
-    hz = np.block([[gross.hz, np.zeros((gross.hz.shape[0], block_z.shape[1]), np.uint8)],
-                   [np.zeros((block_z.shape[0], gross.n), np.uint8), block_z]])
-    code = codes.Code("gross-paired", hx, hz, "weight-8 columns")
+    code = top_osd.paired_code()
     return code, compiler.compile_pair(code), 12, 6
 
 
