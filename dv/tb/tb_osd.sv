@@ -361,6 +361,7 @@ module tb_osd;
   // ===========================================================================
   // Program driver
   // ===========================================================================
+  // run state, kept by the monitor
   logic        done_seen;
   logic        run_open;
   logic        sweep_open;
@@ -380,8 +381,6 @@ module tb_osd;
     $fwrite(events_file, "FL %0d\n", cycle);
     @(posedge clk);
     idle_inputs();
-    run_open   = 1'b0;
-    sweep_open = 1'b0;
   endtask
 
   // A run ends at o_done, or with a flush flush_after cycles after i_sweep_done.
@@ -400,7 +399,6 @@ module tb_osd;
       pulse_flush();
       repeat (FLUSH_QUIET) @(posedge clk);
     end
-    run_open = 1'b0;
   endtask
 
   initial begin
@@ -414,11 +412,8 @@ module tb_osd;
     logic [63:0] unsat_value;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    rst_n      = 1'b0;
-    run_open   = 1'b0;
-    sweep_open = 1'b0;
-    done_seen  = 1'b0;
-    errors     = 0;
+    rst_n  = 1'b0;
+    errors = 0;
     idle_inputs();
     commit <= '0;
     code_n <= '0;
@@ -474,12 +469,9 @@ module tb_osd;
           start     <= 1'b1;
           commit    <= tol_pkg::ROUND_W'(values[0]);
           code_n    <= tol_pkg::QUBIT_W'(values[1]);
-          done_seen = 1'b0;
-          run_open  = 1'b1;
           $fwrite(events_file, "ST %0d %0d %0d\n", cycle, values[0], values[1]);
           @(posedge clk);
           idle_inputs();
-          sweep_open = 1'b1;
         end
         "G": begin
           fields = $fscanf(program_file, " %d", values[0]);
@@ -510,7 +502,6 @@ module tb_osd;
           @(posedge clk);
           idle_inputs();
           sweep_done <= 1'b1;
-          sweep_open = 1'b0;
           $fwrite(events_file, "SD %0d\n", cycle);
           @(posedge clk);
           idle_inputs();
@@ -526,8 +517,6 @@ module tb_osd;
           $fwrite(events_file, "RS %0d\n", cycle);
           repeat (values[0]) @(posedge clk);
           rst_n <= 1'b1;
-          run_open   = 1'b0;
-          sweep_open = 1'b0;
           @(posedge clk);
         end
         default: $fatal(1, "tb_osd: unknown program line %s", op);
@@ -544,6 +533,10 @@ module tb_osd;
   // ===========================================================================
   // Monitor
   // ===========================================================================
+  // The run state follows i_start, i_sweep_done, i_flush and o_done as sampled
+  // on the same edge as o_done, never the driver's view of them. A done in the
+  // cycle of a flush was raised before the flush and belongs to the run, and a
+  // done in any later cycle does not.
   always @(posedge clk) begin
     if (rst_n && done) begin
       $fwrite(events_file, "O %0d %0d %0d %0d %0d\n", cycle, result.satisfied,
@@ -552,8 +545,21 @@ module tb_osd;
       else if (sweep_open) fail("o_done before i_sweep_done");
       if (writes_pending != 0) fail("o_done while a best-bit write is in flight");
       if (post_wr_valid) fail("o_done with a write still offered");
-      done_seen <= 1'b1;
     end
+
+    if (!rst_n || flush) begin
+      run_open   <= 1'b0;
+      sweep_open <= 1'b0;
+    end else if (start) begin
+      run_open   <= 1'b1;
+      sweep_open <= 1'b1;
+    end else begin
+      if (sweep_done) sweep_open <= 1'b0;
+      if (done) run_open <= 1'b0;
+    end
+
+    if (!rst_n || start) done_seen <= 1'b0;
+    else if (done) done_seen <= 1'b1;
   end
 
   // ===========================================================================

@@ -295,7 +295,6 @@ CI runs both and reports them.
 | Loads and slots in one cycle | `tol_msgmem` holds slots back while any load beat taken at its load port has not been written to its bank, so the first slots of a window wait for the last priors (`test_msgmem::test_msgmem[loads_then_slots]`). A slot taken in the very cycle a load beat is taken would still go ahead of that beat. `tol_window` starts the engines only after its last load beat, so this does not occur in the design, and the assertion `a_slot_after_loads` of `tol_msgmem` checks it in every simulation. |
 | Post-processing budget | With OSD set, every iteration and restart keeps L_osd (about 990 cycles at the default table) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 20, 12, 5, 20, 23 and 23 iterations per type, and the largest latency was 3,706 cycles. |
 | Post-processing length | The sweep's start and the sequencer's idle margin take about 14 cycles beyond I + P, so a `tol_osd` run that used the whole of C_osd would overrun L_osd. The longest unit-test run took 422 cycles of the 800 (`test_osd::test_full_size_cost`), and `a_osd_length` in `tol_iterctl` asserts the bound in every test. |
-| Flush beside the end of an OSD run in `tb_osd` | A flush in the very cycle that `tol_osd` raises its done is reported by the unit testbench as a done outside a run, because the task that ends the run and the monitor act on the same clock edge. This is a testbench race, found by a probe that is not in the suite. The top-level flush tests do not place a flush on that cycle. |
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
 | Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array. These are sized by the package constants `OSD_VARS` and `OSD_CHECKS` rather than by parameters of `tol_osd`, so no reduced `tol_osd` can be built. Its three large units are to be laid out at half of their entries instead (section 9.1.2 of `doc/verification.rst`), and its own logic, `tol_osd_seeds` and `tol_osd_write` are not. The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which no planned layout contains. |
 | Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
