@@ -415,6 +415,7 @@ def simulate(binary, name, program, seed=1, rd_ready=100, wr_ready=100,
                         f"{len(program.runs)}")
     results = []
     for number, (planned, seen) in enumerate(zip(program.runs, runs)):
+        planned["seen"] = seen
         if planned["aborted"]:
             if seen["results"]:
                 failures.append(f"{name} run {number}: o_done after the run was aborted")
@@ -745,6 +746,102 @@ def test_flush_and_reset(binary):
     if not program.late_aborts:
         failures.append("flush_and_reset: no flush after the sweep came before o_done")
     report("flush_and_reset", results, failures)
+
+
+# Flush cycle minus the cycle of o_done. The event log gives the cycle in
+# which i_flush is high, and the edge after the cycle of o_done.
+FLUSH_OFFSETS = (-2, -1, 0, 1, 2)
+
+
+def flush_windows(rng):
+    """A corrected, an inconsistent and a satisfied window of the gross code."""
+    wanted = ["corrected", "inconsistent", "satisfied"]
+    found = {}
+    while len(found) < len(wanted):
+        kind = wanted[len(found)]
+        if kind == "corrected":
+            window = make_window(GROSS, 12, 6, spread_errors(GROSS, rng, [2, 3], 2), rng)
+        elif kind == "inconsistent":
+            window = make_window(GROSS, 12, 6, set(), rng)
+            window.det[(rng.randrange(GROSS.m), 2)] ^= 1
+        else:
+            window = make_window(GROSS, 12, 6, spread_errors(GROSS, rng, [8, 9], 2), rng)
+        e = window.expected()
+        outcome = ("corrected" if e.corrected and e.flips
+                   else "inconsistent" if e.reason == osd.FAIL_INCONSISTENT
+                   else "satisfied" if e.satisfied else None)
+        if outcome == kind:
+            found[kind] = window
+    return [found[kind] for kind in wanted]
+
+
+def test_flush_beside_done(binary):
+    """A flush two and one cycles before o_done, in its cycle and after it.
+
+    A flush before o_done abandons the run, so no o_done, read or write
+    follows it. A done in the cycle of the flush is not specified either way,
+    and when it comes it must carry the model's result and writes. A flush
+    after o_done leaves the run complete. A clean run of the same window
+    follows every flush.
+    """
+    rng = random.Random(113)
+    windows = flush_windows(rng)
+    calibration = Program(rng)
+    for window in windows:
+        calibration.run(window)
+    results, failures = simulate(binary, "flush_beside_done_calibration", calibration)
+    took = [seen.get("took") for _, seen in results]
+    if failures or len(took) != len(windows):
+        report("flush_beside_done_calibration", results, failures)
+
+    program = Program(rng)
+    placed, unplaced = [], []
+    for window, length in zip(windows, took):
+        for offset in FLUSH_OFFSETS:
+            flush_after = length - 3 + offset
+            if flush_after < 0:
+                unplaced.append(f"flush_beside_done: a run of {length} cycles leaves no "
+                                f"room for a flush at offset {offset}")
+                continue
+            placed.append((len(program.runs), window, length, offset))
+            program.run(window, flush_after=flush_after, gaps=(0, 0))
+            program.run(window, gaps=(0, 0))
+    results, failures = simulate(binary, "flush_beside_done", program, cost_bound=False)
+    failures += unplaced
+
+    done_in_flush_cycle = []
+    for number, window, length, offset in placed:
+        where = f"flush_beside_done run {number} (offset {offset})"
+        seen = program.runs[number].get("seen")
+        if seen is None or seen["sweep"] is None or not seen["aborts"]:
+            failures.append(f"{where}: no flush after the sweep in the event log")
+            continue
+        flush = seen["aborts"][0]
+        if flush - (seen["sweep"] + length - 1) != offset:
+            failures.append(f"{where}: flush in cycle {flush}, sweep done in cycle "
+                            f"{seen['sweep']}, not {offset} cycles from o_done")
+        dones = [edge - 1 for edge, _ in seen["results"]]
+        if offset < 0 and dones:
+            failures.append(f"{where}: o_done in cycle {dones[0]} after the flush in "
+                            f"cycle {flush}")
+        if offset > 0 and dones != [flush - offset]:
+            failures.append(f"{where}: o_done in cycles {dones}, expected only in cycle "
+                            f"{flush - offset}")
+        if offset == 0:
+            done_in_flush_cycle.append(bool(dones))
+            if dones and dones != [flush]:
+                failures.append(f"{where}: o_done in cycles {dones}, flush in {flush}")
+        late = [edge - 1 for edge, *_ in seen["reads"] + seen["writes"] if edge - 1 > flush]
+        if late:
+            failures.append(f"{where}: posterior transfers in cycles {late} after the "
+                            f"flush in cycle {flush}")
+        after = program.runs[number + 1].get("seen")
+        if after is not None and after.get("took") != length:
+            failures.append(f"{where}: the next run took {after.get('took')} cycles, "
+                            f"{length} before the flush")
+    print(f"flush_beside_done: o_done in the cycle of the flush for "
+          f"{sum(done_in_flush_cycle)} of {len(done_in_flush_cycle)} windows")
+    report("flush_beside_done", results, failures)
 
 
 
