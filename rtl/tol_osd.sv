@@ -3,11 +3,13 @@
 // =============================================================================
 
 module tol_osd #(
-    parameter int unsigned NCP   = tol_pkg::NCP,
-    parameter int unsigned N_MAX = tol_pkg::N_MAX,
-    parameter int unsigned M_MAX = tol_pkg::M_MAX,
-    parameter int unsigned W_MAX = tol_pkg::W_MAX,
-    parameter int unsigned G_MAX = tol_pkg::G_MAX
+    parameter int unsigned NCP    = tol_pkg::NCP,
+    parameter int unsigned N_MAX  = tol_pkg::N_MAX,
+    parameter int unsigned M_MAX  = tol_pkg::M_MAX,
+    parameter int unsigned W_MAX  = tol_pkg::W_MAX,
+    parameter int unsigned G_MAX  = tol_pkg::G_MAX,
+    parameter int unsigned VARS   = tol_pkg::OSD_VARS,
+    parameter int unsigned CHECKS = tol_pkg::OSD_CHECKS
 ) (
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
@@ -65,8 +67,6 @@ module tol_osd #(
   localparam int unsigned CHECK_W = tol_pkg::CHECK_W;
   localparam int unsigned GROUP_W = tol_pkg::GROUP_W;
   localparam int unsigned POS_W = tol_pkg::POS_W;
-  localparam int unsigned VARS = tol_pkg::OSD_VARS;
-  localparam int unsigned CHECKS = tol_pkg::OSD_CHECKS;
   localparam int unsigned LANES = tol_pkg::COL_CHECKS_MAX;
   localparam int unsigned LATENCY = tol_pkg::TAB_RD_LATENCY;
   localparam int unsigned VIDX_W = $clog2(VARS);
@@ -223,6 +223,7 @@ module tol_osd #(
   tol_osd_seeds #(
       .NCP    (NCP),
       .DEPTH  (VARS),
+      .CHECKS (CHECKS),
       .COUNT_W(SEED_W)
   ) u_seeds (
       .i_clk      (i_clk),

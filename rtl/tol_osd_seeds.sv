@@ -5,6 +5,7 @@
 module tol_osd_seeds #(
     parameter int unsigned NCP     = tol_pkg::NCP,
     parameter int unsigned DEPTH   = tol_pkg::OSD_VARS,
+    parameter int unsigned CHECKS  = tol_pkg::OSD_CHECKS,
     parameter int unsigned COUNT_W = 8
 ) (
     input  logic                        i_clk,
@@ -33,7 +34,7 @@ module tol_osd_seeds #(
   localparam int unsigned LEVEL_W = $clog2(DEPTH + 1);
   localparam int unsigned POP_W = $clog2(NCP + 1);
   localparam int unsigned SUM_W = COUNT_W + 1;
-  localparam int unsigned COUNT_MAX = tol_pkg::OSD_CHECKS + 1;
+  localparam int unsigned COUNT_MAX = CHECKS + 1;
 
   // one layer with at least one seed
   typedef struct packed {
