@@ -9,6 +9,8 @@ module tb_osd;
   parameter int unsigned M_MAX = tol_pkg::M_MAX;
   parameter int unsigned W_MAX = tol_pkg::W_MAX;
   parameter int unsigned G_MAX = tol_pkg::G_MAX;
+  parameter int unsigned VARS = tol_pkg::OSD_VARS;
+  parameter int unsigned CHECKS = tol_pkg::OSD_CHECKS;
 
   localparam int unsigned ROW_COLS = tol_pkg::ROW_COLS_MAX;
   localparam int unsigned COL_CHECKS = tol_pkg::COL_CHECKS_MAX;
@@ -89,11 +91,13 @@ module tb_osd;
   end
 
   tol_osd #(
-      .NCP  (NCP),
-      .N_MAX(N_MAX),
-      .M_MAX(M_MAX),
-      .W_MAX(W_MAX),
-      .G_MAX(G_MAX)
+      .NCP   (NCP),
+      .N_MAX (N_MAX),
+      .M_MAX (M_MAX),
+      .W_MAX (W_MAX),
+      .G_MAX (G_MAX),
+      .VARS  (VARS),
+      .CHECKS(CHECKS)
   ) u_dut (
       .i_clk           (clk),
       .i_rst_n         (rst_n),

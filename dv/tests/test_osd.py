@@ -287,15 +287,36 @@ def parse_events(path):
 # Build, run and checks
 # =============================================================================
 
-@pytest.fixture(scope="module")
-def binary():
+def build_tb_osd(variables=osd.OSD_VARS, checks=osd.OSD_CHECKS):
+    """Build tb_osd with tol_osd #(.VARS(variables), .CHECKS(checks)).
+
+    The package sizes give the build in build/osd that every other case
+    uses. Any other size is set through the parameters VARS and CHECKS of
+    tb_osd and gets its own folder, build/osd_v<variables>_c<checks>.
+    """
     sources = vsim.testbench_sources("tol_top", "tb_osd")
     missing = [s for s in sources if not Path(s).exists()]
     if missing:
         raise FileNotFoundError("sources missing: " + ", ".join(missing))
     if not list(vsim.RTL.glob("tol_osd*.sv")):
         raise FileNotFoundError(f"no rtl/tol_osd*.sv in {vsim.RTL}")
-    return vsim.build("tb_osd", sources, BUILD_NAME)
+    if (variables, checks) == (osd.OSD_VARS, osd.OSD_CHECKS):
+        return vsim.build("tb_osd", sources, BUILD_NAME)
+    return vsim.build("tb_osd", sources, f"{BUILD_NAME}_v{variables}_c{checks}",
+                      params={"VARS": variables, "CHECKS": checks})
+
+
+@pytest.fixture(scope="module")
+def binary():
+    return build_tb_osd()
+
+
+REDUCED_VARS, REDUCED_CHECKS = 32, 64
+
+
+@pytest.fixture(scope="module")
+def reduced_binary():
+    return build_tb_osd(REDUCED_VARS, REDUCED_CHECKS)
 
 
 def cluster_matrix(window, expected):
@@ -792,3 +813,28 @@ def test_seed_counts(binary):
             if per_layer == 1 and len(seed_layers) != layers:
                 failures.append(f"{where}: seeds in {len(seed_layers)} layers, wanted {layers}")
     report("seed_counts", results, failures)
+
+
+def test_reduced_size(reduced_binary, monkeypatch):
+    """tol_osd built at VARS 32 and CHECKS 64, against the model at those limits."""
+    monkeypatch.setattr(osd, "OSD_VARS", REDUCED_VARS)
+    monkeypatch.setattr(osd, "OSD_CHECKS", REDUCED_CHECKS)
+    rng = random.Random(113)
+    program = Program(rng)
+    wanted = []
+    for variables, checks, reason in [
+        ((1, REDUCED_VARS), (1, REDUCED_CHECKS), None),
+        ((1, REDUCED_VARS), (1, REDUCED_CHECKS), None),
+        ((REDUCED_VARS, REDUCED_VARS), (0, REDUCED_CHECKS), None),
+        ((REDUCED_VARS + 1, REDUCED_VARS + 1), (0, REDUCED_CHECKS), osd.FAIL_VARS),
+    ]:
+        program.run(limit_window(GROSS, rng, 6, variables, checks))
+        wanted.append((variables, reason))
+    results, failures = simulate(reduced_binary, "reduced_size", program)
+    for (e, _), (variables, reason) in zip(results, wanted):
+        if reason is None and not (e.corrected or e.reason == osd.FAIL_INCONSISTENT):
+            failures.append(f"reduced_size: {variables} variables gave reason {e.reason}")
+        if reason is not None and e.reason != reason:
+            failures.append(f"reduced_size: {variables} variables gave reason {e.reason}, "
+                            f"wanted {reason}")
+    report("reduced_size", results, failures)
