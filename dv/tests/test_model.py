@@ -1620,6 +1620,60 @@ def test_osd_core_failure_order():
     assert out.fields == (0, 1, 0, 0) and len(out.checks) == 128
 
 
+def test_osd_core_sizes():
+    """Reduced list sizes fail at their own limits and agree below them."""
+    h = codes.get("bb72").h(0)
+    rows, columns = osd.rows_of_h(h), osd.columns_of_h(h)
+    rng = np.random.default_rng(11)
+    seen = {"same": 0, "vars": 0, "checks": 0}
+    for trial in range(300):
+        commit = int(rng.integers(1, 4))
+        pool = [(j, t) for t in range(commit) for j in range(h.shape[0])]
+        count = int(rng.integers(1, min(len(pool), 80)))
+        seeds = [pool[i] for i in rng.choice(len(pool), size=count, replace=False)]
+        weights = {}
+
+        def reliability(variable):
+            return weights.setdefault(variable, int(rng.integers(0, 16)))
+
+        full = osd.osd_core(seeds, reliability, rows, columns, commit)
+        assert osd.osd_core(seeds, reliability, rows, columns, commit,
+                            osd_vars=osd.OSD_VARS, osd_checks=osd.OSD_CHECKS) == full
+        small = osd.osd_core(seeds, reliability, rows, columns, commit,
+                             osd_vars=32, osd_checks=64)
+        if len(seeds) > 64:
+            want = osd.FAIL_CHECKS
+        elif full.reason == osd.FAIL_VARS or len(full.variables) > 32:
+            want = osd.FAIL_VARS
+        elif len(full.checks) > 64:
+            want = osd.FAIL_CHECKS
+        else:
+            want = None
+        if want is None:
+            seen["same"] += 1
+            assert (small.fields, small.flips, small.pivots) == \
+                (full.fields, full.flips, full.pivots)
+            assert small.matrix == [(row & ((1 << osd.RHS_BIT) - 1))
+                                    | (((row >> osd.RHS_BIT) & 1) << 32)
+                                    for row in full.matrix]
+        else:
+            seen["vars" if want == osd.FAIL_VARS else "checks"] += 1
+            assert small.fields == (0, 0, 1, want)
+    assert all(seen.values()), seen
+
+    # weight-8 columns: 16 variables bring in 64 checks, 18 bring in 72
+    heavy = np.zeros((136, 17), dtype=np.uint8)
+    heavy[np.arange(136), np.arange(136) // 8] = 1
+    rows, columns = osd.rows_of_h(heavy), osd.columns_of_h(heavy)
+    flat = lambda v: 0  # noqa: E731
+    out = osd.osd_core([(8 * q, 0) for q in range(8)], flat, rows, columns, 1,
+                       osd_vars=32, osd_checks=64)
+    assert out.fields == (0, 1, 0, 0) and len(out.checks) == 64
+    out = osd.osd_core([(8 * q, 0) for q in range(9)], flat, rows, columns, 1,
+                       osd_vars=32, osd_checks=64)
+    assert out.fields == (0, 0, 1, osd.FAIL_CHECKS) and len(out.checks) == 72
+
+
 def test_osd_reliability_of_older_best_state():
     # flooding, best state one iteration older than the newest copy
     result = decoder.DecodeResult(state=np.array([False, True]))

@@ -17,6 +17,8 @@ the flipped variables.
 
 Elimination works on Python integers as bit rows, bit c for the cluster
 variable at sorted position c and bit OSD_VARS for the right-hand side.
+The list sizes OSD_VARS and OSD_CHECKS are arguments of ``osd_core``, so a
+reduced ``tol_osd`` can be compared at its own sizes.
 """
 
 from __future__ import annotations
@@ -133,7 +135,8 @@ def rows_of_engine(engine):
 def eliminate(matrix, width):
     """Gauss-Jordan over GF(2) in column order, first free row as pivot.
 
-    ``matrix`` holds one int per row with the right-hand side at RHS_BIT.
+    ``matrix`` holds one int per row with the right-hand side in a bit
+    above the first ``width`` (RHS_BIT at the package sizes).
     Returns the reduced rows and the pivot row of every column (None when
     no row is left with a 1 there).
     """
@@ -158,21 +161,24 @@ def eliminate(matrix, width):
 # Core
 # =============================================================================
 
-def osd_core(seeds, reliability, rows, columns, commit, decisions=None):
+def osd_core(seeds, reliability, rows, columns, commit, decisions=None,
+             osd_vars=OSD_VARS, osd_checks=OSD_CHECKS):
     """Cluster, order, matrix, elimination and result of one window.
 
     ``seeds`` are the unsatisfied checks (j, t), t < commit, in sweep
     order. ``reliability`` maps a variable to its magnitude (a dict or a
     callable). ``decisions`` optionally maps a variable to its best bit,
     and the result then holds the best bit of every cluster variable after
-    OSD. An empty seed list gives a satisfied result.
+    OSD. An empty seed list gives a satisfied result. ``osd_vars`` and
+    ``osd_checks`` are the list sizes, and the right-hand side of a matrix
+    row is at bit ``osd_vars``.
     """
     lookup = reliability if callable(reliability) else reliability.__getitem__
     out = OsdResult(ran=True, seeds=[tuple(s) for s in seeds])
     if not out.seeds:
         out.satisfied = True
         return out
-    if len(out.seeds) > OSD_CHECKS:
+    if len(out.seeds) > osd_checks:
         out.failed, out.reason = True, FAIL_CHECKS
         return out
 
@@ -184,7 +190,7 @@ def osd_core(seeds, reliability, rows, columns, commit, decisions=None):
             if variable not in seen:
                 seen.add(variable)
                 found.append(variable)
-    if len(found) > OSD_VARS:
+    if len(found) > osd_vars:
         out.failed, out.reason = True, FAIL_VARS
         return out
 
@@ -202,11 +208,12 @@ def osd_core(seeds, reliability, rows, columns, commit, decisions=None):
                 known.add(check)
                 listed.append(check)
     out.checks = listed
-    if len(listed) > OSD_CHECKS:
+    if len(listed) > osd_checks:
         out.failed, out.reason = True, FAIL_CHECKS
         return out
 
     # matrix
+    rhs_bit = osd_vars
     column_of = {v: c for c, v in enumerate(out.variables)}
     seed_set = set(out.seeds)
     matrix = []
@@ -216,21 +223,21 @@ def osd_core(seeds, reliability, rows, columns, commit, decisions=None):
             if variable in column_of:
                 row |= 1 << column_of[variable]
         if check in seed_set:
-            row |= 1 << RHS_BIT
+            row |= 1 << rhs_bit
         matrix.append(row)
     out.matrix = matrix
 
     # elimination and result
     reduced, out.pivots = eliminate(matrix, len(out.variables))
     pivot_rows = {p for p in out.pivots if p is not None}
-    consistent = all(not (row >> RHS_BIT) & 1
+    consistent = all(not (row >> rhs_bit) & 1
                      for r, row in enumerate(reduced) if r not in pivot_rows)
     if not consistent:
         out.failed, out.reason = True, FAIL_INCONSISTENT
     else:
         out.corrected = True
         out.flips = [out.variables[c] for c, p in enumerate(out.pivots)
-                     if p is not None and (reduced[p] >> RHS_BIT) & 1]
+                     if p is not None and (reduced[p] >> rhs_bit) & 1]
     if decisions is not None:
         get = decisions if callable(decisions) else decisions.__getitem__
         flipped = set(out.flips)
