@@ -67,9 +67,13 @@ that runs them.
        OSD_VARS and OSD_CHECKS seeds and one past each (OSD_VARS + 1 in more
        sweep layers than the seed records hold), weight-8 columns, equal
        reliabilities, measurement variables, seeds in round 0 and in round R-1, random codes with
-       posterior and write backpressure, flushes and resets in a run; every
-       corrected run solves its cluster and its committed checks over GF(2),
-       and no run takes more than OSD_COST cycles after the sweep
+       posterior and write backpressure, flushes and resets in a run, a flush
+       in each cycle from two before ``o_done`` to two after it; the same
+       kinds of system on a second build at VARS 32 and CHECKS 64, compared
+       with the model at those sizes, with every failure for size at the
+       reduced limits; every corrected run solves its cluster and its
+       committed checks over GF(2), and no run takes more than OSD_COST
+       cycles after the sweep
      - ``make test``
    * - ``test_msgmem``
      - conflict in every slot, odd and even holds, odd slot counts, replay,
@@ -333,7 +337,8 @@ named beside it.
        seeds, on more than OSD_VARS cluster variables and on more than
        OSD_CHECKS cluster checks
      - ``test_osd``
-   * - OSD aborted by a flush during the sweep and after it
+   * - OSD aborted by a flush during the sweep and after it, flush in the
+       cycles around ``o_done``
      - ``test_osd``
    * - OSD skipped because L_osd does not fit the budget
      - ``test_cover_osd``

@@ -155,9 +155,12 @@ class Window:
         return [(self.code.groups[g][k], t) for g, t, _, unsat in self.sweep()
                 for k in range(NCP) if (unsat >> k) & 1 and t < self.commit]
 
-    def expected(self):
+    def expected(self, limits=None):
+        """Model result at the list sizes (variables, checks) of the build."""
+        variables, checks = limits or (osd.OSD_VARS, osd.OSD_CHECKS)
         return osd.osd_core(self.seeds(), self.rel, self.code.rows, self.code.columns,
-                            self.commit, decisions=self.hd)
+                            self.commit, decisions=self.hd, osd_vars=variables,
+                            osd_checks=checks)
 
 
 def make_window(code, length, commit, errors, rng, rel=None, low_errors=True):
@@ -312,6 +315,7 @@ def binary():
 
 
 REDUCED_VARS, REDUCED_CHECKS = 32, 64
+REDUCED = (REDUCED_VARS, REDUCED_CHECKS)
 
 
 @pytest.fixture(scope="module")
@@ -346,9 +350,9 @@ def committed_system(window, decisions):
     return GF2(h), GF2(x), GF2(det)
 
 
-def check_run(name, number, window, seen, failures, cost_bound):
+def check_run(name, number, window, seen, failures, cost_bound, limits=None):
     where = f"{name} run {number}"
-    expected = window.expected()
+    expected = window.expected(limits)
     want = expected.fields
     if len(seen["results"]) != 1:
         failures.append(f"{where}: {len(seen['results'])} o_done pulses, expected 1 "
@@ -413,7 +417,7 @@ def check_run(name, number, window, seen, failures, cost_bound):
 
 
 def simulate(binary, name, program, seed=1, rd_ready=100, wr_ready=100,
-             ret_latency=RD_LATENCY, ret_spread=0, cost_bound=True):
+             ret_latency=RD_LATENCY, ret_spread=0, cost_bound=True, limits=None):
     folder = OUT / "runs" / name
     folder.mkdir(parents=True, exist_ok=True)
     program.write(folder / "program.txt")
@@ -446,7 +450,8 @@ def simulate(binary, name, program, seed=1, rd_ready=100, wr_ready=100,
         if planned.get("late_flush") and not seen["results"]:
             program.late_aborts += 1
             continue
-        expected = check_run(name, number, planned["window"], seen, failures, cost_bound)
+        expected = check_run(name, number, planned["window"], seen, failures, cost_bound,
+                             limits)
         results.append((expected, seen))
     return results, failures
 
@@ -912,10 +917,8 @@ def test_seed_counts(binary):
     report("seed_counts", results, failures)
 
 
-def test_reduced_size(reduced_binary, monkeypatch):
+def test_reduced_size(reduced_binary):
     """tol_osd built at VARS 32 and CHECKS 64, against the model at those limits."""
-    monkeypatch.setattr(osd, "OSD_VARS", REDUCED_VARS)
-    monkeypatch.setattr(osd, "OSD_CHECKS", REDUCED_CHECKS)
     rng = random.Random(113)
     program = Program(rng)
     wanted = []
@@ -927,7 +930,7 @@ def test_reduced_size(reduced_binary, monkeypatch):
     ]:
         program.run(limit_window(GROSS, rng, 6, variables, checks))
         wanted.append((variables, reason))
-    results, failures = simulate(reduced_binary, "reduced_size", program)
+    results, failures = simulate(reduced_binary, "reduced_size", program, limits=REDUCED)
     for (e, _), (variables, reason) in zip(results, wanted):
         if reason is None and not (e.corrected or e.reason == osd.FAIL_INCONSISTENT):
             failures.append(f"reduced_size: {variables} variables gave reason {e.reason}")
@@ -935,3 +938,183 @@ def test_reduced_size(reduced_binary, monkeypatch):
             failures.append(f"reduced_size: {variables} variables gave reason {e.reason}, "
                             f"wanted {reason}")
     report("reduced_size", results, failures)
+
+
+# =============================================================================
+# Reduced size, VARS 32 and CHECKS 64
+# =============================================================================
+
+RV, RC = REDUCED
+WEIGHT5 = random_code(14, 48, 96, 4, 5)         # reaches 32 variables with 64 checks
+REDUCED_LIMITS = [  # code, variable range, check range, expected failure reason
+    (GROSS, (RV, RV), (0, RC), None),
+    (GROSS, (RV + 1, RV + 1), (0, RC), osd.FAIL_VARS),
+    (WEIGHT5, (RV, RV), (RC, RC), None),
+    (WEIGHT5, (RV + 1, RV + 1), (0, RC), osd.FAIL_VARS),
+    (WEIGHT5, (0, RV), (RC + 1, RC + 1), osd.FAIL_CHECKS),
+    (WEIGHT8, (0, RV), (RC, RC), None),
+    (WEIGHT8, (0, RV), (RC + 1, RC + 1), osd.FAIL_CHECKS),
+    (WEIGHT8, (RV, RV), (RC + 1, 4 * RC), osd.FAIL_CHECKS),
+    (WEIGHT8, (RV + 1, RV + 1), (RC + 1, 4 * RC), osd.FAIL_VARS),
+    (DENSE, (0, RV), (RC + 1, RC + 1), osd.FAIL_CHECKS),
+]
+
+
+def reduced_reasons(results, cases, name, failures):
+    """Model reasons at the reduced sizes, and a different outcome at 64 and 128."""
+    if len(results) != len(cases):
+        failures.append(f"{name}: {len(results)} results for {len(cases)} cases")
+        return
+    for (e, _), (window, where, reason, variables, checks) in zip(results, cases):
+        if reason is not None:
+            if e.reason != reason:
+                failures.append(f"{name}: {where}: model reason {e.reason}, wanted {reason}")
+            if window.expected().reason == reason:
+                failures.append(f"{name}: {where}: reason {reason} at 64 and 128 as well")
+            continue
+        if e.reason in (osd.FAIL_VARS, osd.FAIL_CHECKS):
+            failures.append(f"{name}: {where}: model reason {e.reason}")
+        if not (variables[0] <= len(e.variables) <= variables[1]
+                and checks[0] <= len(e.checks) <= checks[1]):
+            failures.append(f"{name}: {where}: model cluster of {len(e.variables)} "
+                            f"variables and {len(e.checks)} checks")
+
+
+def test_reduced_limits(reduced_binary):
+    """Exactly VARS and CHECKS of the reduced build, one past each, too many seeds."""
+    rng = random.Random(301)
+    program = Program(rng)
+    cases = []
+    for code, variables, checks, reason in REDUCED_LIMITS:
+        window = limit_window(code, rng, 9, variables, checks)
+        program.run(window)
+        cases.append((window, f"{code.name} with {variables} variables and {checks} checks",
+                      reason, variables, checks))
+
+    # 72 seeds, every check of one committed round
+    window = make_window(GROSS, 12, 6, set(), rng)
+    for j in range(GROSS.m):
+        window.det[(j, 2)] ^= 1
+    program.run(window)
+    cases.append((window, f"{GROSS.m} seeds", osd.FAIL_CHECKS, None, None))
+
+    results, failures = simulate(reduced_binary, "reduced_limits", program, limits=REDUCED)
+    reduced_reasons(results, cases, "reduced_limits", failures)
+    report("reduced_limits", results, failures)
+
+
+REDUCED_SEED_COUNTS = [  # code, layers with seeds, seeds per layer, extra seeds, seeds, reason
+    (GROSS, 0, 0, RV, RV, osd.FAIL_VARS),
+    (WIDE, RV + 1, 1, 0, RV + 1, osd.FAIL_VARS),
+    (WIDE, RV, 2, 0, RC, osd.FAIL_VARS),
+    (WIDE, RV, 2, 1, RC + 1, osd.FAIL_CHECKS),
+]
+
+
+def test_reduced_seed_counts(reduced_binary):
+    """VARS seeds, one past it in VARS + 1 layers, exactly CHECKS seeds and one past it."""
+    rng = random.Random(302)
+    program = Program(rng)
+    for code, layers, per_layer, extra, _, _ in REDUCED_SEED_COUNTS:
+        program.run(seeded_window(code, rng, layers, per_layer, extra), gaps=(0, 1))
+    results, failures = simulate(reduced_binary, "reduced_seed_counts", program,
+                                 limits=REDUCED)
+    if len(results) == len(REDUCED_SEED_COUNTS):
+        for (e, _), (code, layers, per_layer, _, seeds, reason) in zip(results,
+                                                                       REDUCED_SEED_COUNTS):
+            where = f"reduced_seed_counts: {code.name} with {seeds} seeds"
+            if len(e.seeds) != seeds or e.reason != reason:
+                failures.append(f"{where}: model found {len(e.seeds)} seeds, reason {e.reason}")
+            seed_layers = {(code.place[j][0], t) for j, t in e.seeds}
+            if per_layer == 1 and len(seed_layers) != layers:
+                failures.append(f"{where}: seeds in {len(seed_layers)} layers, wanted {layers}")
+    else:
+        failures.append(f"reduced_seed_counts: {len(results)} results")
+    if results and results[-1][0].reason == osd.FAIL_CHECKS:
+        full = program.runs[-1]["window"].expected()
+        if full.reason == osd.FAIL_CHECKS:
+            failures.append("reduced_seed_counts: 65 seeds fail for checks at 128 as well")
+    report("reduced_seed_counts", results, failures)
+
+
+def test_reduced_consistent(reduced_binary):
+    """Consistent systems up to the reduced sizes, most above half of them."""
+    rng = random.Random(303)
+    program = Program(rng)
+    for number in range(12):
+        commit = rng.choice([3, 6, 9])
+        if number % 3 == 0:
+            errors = spread_errors(GROSS, rng, list(range(1, commit - 1)), rng.randint(1, 2))
+        else:
+            errors = errors_for_size(GROSS, rng, commit, (RV // 2 + 1, RV), (0, RC))
+        program.run(make_window(GROSS, 12, commit, errors, rng))
+    results, failures = simulate(reduced_binary, "reduced_consistent", program,
+                                 limits=REDUCED)
+    upper = [e for e, _ in results if e.corrected and e.flips and len(e.variables) > RV // 2]
+    if len(upper) < 4:
+        failures.append(f"reduced_consistent: {len(upper)} corrected systems of more than "
+                        f"{RV // 2} variables, wanted 4")
+    report("reduced_consistent", results, failures)
+
+
+def test_reduced_inconsistent(reduced_binary):
+    rng = random.Random(304)
+    program = Program(rng)
+    for number in range(8):
+        window = make_window(GROSS, 12, 6, set(), rng)
+        for _ in range(rng.randint(1, 3)):
+            j, t = rng.randrange(GROSS.m), rng.randrange(1, 4)
+            window.det[(j, t)] ^= 1
+        program.run(window)
+    results, failures = simulate(reduced_binary, "reduced_inconsistent", program,
+                                 limits=REDUCED)
+    if sum(e.reason == osd.FAIL_INCONSISTENT for e, _ in results) < 4:
+        failures.append(f"reduced_inconsistent: model results {reasons(results)}, "
+                        f"wanted 4 inconsistent")
+    report("reduced_inconsistent", results, failures)
+
+
+def test_reduced_rank_deficient(reduced_binary):
+    """Errors in round R-1 and a skipped column, at the reduced sizes."""
+    rng = random.Random(305)
+    program = Program(rng)
+    for number in range(8):
+        commit = rng.choice([4, 6])
+        errors = spread_errors(GROSS, rng, [commit - 1], rng.randint(1, 2))
+        program.run(make_window(GROSS, 12, commit, errors, rng, low_errors=number % 2 == 0))
+    results, failures = simulate(reduced_binary, "reduced_rank_deficient", program,
+                                 limits=REDUCED)
+    if not any(e.corrected and any(p is None for p in e.pivots) for e, _ in results):
+        failures.append("reduced_rank_deficient: no corrected system had a skipped column")
+    report("reduced_rank_deficient", results, failures)
+
+
+def test_reduced_full_size_cost(reduced_binary):
+    """Clusters of exactly VARS 32 variables and CHECKS 64 checks, cycles timed."""
+    rng = random.Random(306)
+    program = Program(rng)
+    for _ in range(6):
+        program.run(limit_window(WEIGHT5, rng, 9, (RV, RV), (RC, RC)))
+    results, failures = simulate(reduced_binary, "reduced_full_size_cost", program,
+                                 limits=REDUCED)
+    if not any(e.corrected for e, _ in results):
+        failures.append("reduced_full_size_cost: no full-size system was corrected")
+    report("reduced_full_size_cost", results, failures)
+
+
+@pytest.mark.parametrize("seed", (311, 312, 313, 314))
+def test_reduced_random(reduced_binary, seed):
+    """Random codes, windows and errors at the reduced sizes, with backpressure."""
+    rng = random.Random(seed)
+    program = Program(rng)
+    code = [GROSS, WEIGHT8, DENSE, random_code(seed, 40, 30, 6, 4)][seed % 4]
+    for number in range(10):
+        length = rng.randint(2, 12)
+        commit = rng.randint(1, length)
+        errors = spread_errors(code, rng, list(range(length)), rng.randint(0, 3))
+        program.run(make_window(code, length, commit, errors, rng,
+                                low_errors=rng.random() < 0.7))
+    results, failures = simulate(reduced_binary, f"reduced_random_{seed}", program,
+                                 seed=seed, rd_ready=60, wr_ready=50, ret_latency=2,
+                                 ret_spread=9, cost_bound=False, limits=REDUCED)
+    report(f"reduced_random_{seed}", results, failures)

@@ -153,7 +153,7 @@ it and the make target that measured each.
 | Drain split at the edges of section 5.3 (Q - C = 1, 34, 2, 33) | final at C + 1, ordinary at C + 34 | final at C + 1, ordinary at C + 34, no failure | `test` (`test_top::test_drain_split_edges`) |
 | Noise table read wait, beats at one per cycle, both types and one type only | 216 cycles (section 9.3) | 216 at most, items at most 2 cycles late | `test` (`test_noise_read`) |
 | Soak: 2,000 rounds at one round per 768 cycles, sigma 0.30, default table | no input overflow, every window within 4,608 cycles | 333 records, all equal to the model, no overflow, latency 1,237 to 3,781 cycles over 1,542,681 cycles (10,498 s of simulation) | `soak` |
-| Post-processing unit against the model and galois: consistent, inconsistent, rank-deficient, empty, limit, seed-count, weight-8 and random systems | every result equal, run within C_osd = 800 cycles | 16 of 16 cases equal, longest run 422 cycles from the sweep's end | `test` (`test_osd`) |
+| Post-processing unit against the model and galois: consistent, inconsistent, rank-deficient, empty, limit, seed-count, weight-8 and random systems, flushes from two cycles before `o_done` to two after it, and a second build at VARS 32 and CHECKS 64 with its own limit, seed-count, consistent, inconsistent, rank-deficient and random systems | every result equal, run within C_osd = 800 cycles | 28 of 28 cases equal, longest run 422 cycles from the sweep's end at the package sizes and 227 at VARS 32, CHECKS 64 | `test` (`test_osd`) |
 | Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,706, iterations per type 20, 12, 5, 20, 23 and 23 | `test` (`test_top_osd::test_worst_case`) |
 | Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 14 of 14 pass, and the 2 cases of `test_top_osd_edges` (runs of two iterations, column words read back) pass | `test` (`test_top_osd`) |
 | Window starts behind load beats that meet on one bank: a weight-8 column block beside the default code in both schedules and with backpressure, one check per group, the largest code with 18 checks of a beat on one bank, OSD set with rounds back to back | every record equal, latency within 4,608 cycles at the default configuration | 5 of 5 pass | `test` (`test_top_loads`) |
@@ -310,4 +310,4 @@ CI runs both and reports them.
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Last write at the budget edge | An iteration that begins exactly at D - TAIL - I accepts its last slot I cycles later, and the write phase P is measured from the cycle after that, so its last write can land at D - TAIL + P + 1. `test_budget.py` checks D - TAIL + P and passes with SETTLE at 26 cycles, but a trial with SETTLE at 28 put its `osc` and `flooding` cases on that cycle. TAIL has to cover that cycle as well. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
-| Outcomes where requests meet | `test_top_collide` was written against the specification before sections 8.1 to 8.3 gave the outcome of a table beat in the cycle of the SWAP write (kept), a table beat in the cycle of a CRC_CLEAR write (written, not in the CRC), the read delay of an event's count (four cycles) and a LATENCY_MAX clear beside a latency, so for these it checks only that the outcome is consistent, and the design's outcome agrees with the new text. Still not specified: whether DRAIN and FLUSH in one write set the DRAIN interrupt bit, a swap requested between the close of a window's last round and the window's start (the design gives it to that window up to 16 cycles after the close), and whether a flush one cycle before a record's first accepted beat lets the record complete (the design completes it). |
+| Outcomes where requests meet | `test_top_collide` was written against the specification before sections 8.1 to 8.3 gave the outcome of a table beat in the cycle of the SWAP write (kept), a table beat in the cycle of a CRC_CLEAR write (written, not in the CRC), the read delay of an event's count (four cycles) and a LATENCY_MAX clear beside a latency, so for these it checks only that the outcome is consistent, and the design's outcome agrees with the new text. Still not specified: whether DRAIN and FLUSH in one write set the DRAIN interrupt bit, a swap requested between the close of a window's last round and the window's start (the design gives it to that window up to 16 cycles after the close), and whether a flush one cycle before a record's first accepted beat lets the record complete (the design completes it). In the unit, whether `tol_osd` raises `o_done` in the very cycle of `i_flush` is not specified either. The design raises it, and `test_osd::test_flush_beside_done` accepts either outcome but requires such a done to carry the model's result and writes. |
