@@ -537,10 +537,9 @@ module tb_osd;
   // ===========================================================================
   // Monitor
   // ===========================================================================
-  // The run state follows i_start, i_sweep_done, i_flush and o_done as sampled
-  // on the same edge as o_done, never the driver's view of them. A done in the
-  // cycle of a flush was raised before the flush and belongs to the run, and a
-  // done in any later cycle does not.
+  // The run state follows the inputs as sampled on the edge that samples
+  // o_done, not the driver's view of them. A done in the cycle of a flush was
+  // raised before the flush and belongs to the run.
   always @(posedge clk) begin
     if (rst_n && done) begin
       $fwrite(events_file, "O %0d %0d %0d %0d %0d\n", cycle, result.satisfied,
