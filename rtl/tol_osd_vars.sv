@@ -60,6 +60,11 @@ module tol_osd_vars #(
   localparam logic [QUBIT_W-1:0] COLUMN_NONE = QUBIT_W'(tol_pkg::COLUMN_NONE);
   localparam int unsigned TREE = 1 << $clog2(VARS);
 
+  // A row brings up to NCAND new variables, counted over VARS bits.
+  if (VARS < NCAND) begin : g_bad_size
+    $fatal(1, "tol_osd_vars: VARS %0d is below the %0d candidates of a row", VARS, NCAND);
+  end
+
   // adder trees, so the depth grows with the log of the width
   function automatic logic [CNT_W-1:0] count_ones(input logic [VARS-1:0] bits);
     logic [CNT_W-1:0] sum[TREE];
