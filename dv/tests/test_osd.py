@@ -287,12 +287,13 @@ def parse_events(path):
 # Build, run and checks
 # =============================================================================
 
-def build_tb_osd(variables=osd.OSD_VARS, checks=osd.OSD_CHECKS):
+def build_tb_osd(variables=None, checks=None):
     """Build tb_osd with tol_osd #(.VARS(variables), .CHECKS(checks)).
 
-    The package sizes give the build in build/osd that every other case
-    uses. Any other size is set through the parameters VARS and CHECKS of
-    tb_osd and gets its own folder, build/osd_v<variables>_c<checks>.
+    Without sizes tb_osd is built at the package sizes into build/osd, the
+    build of every other case. Sizes are set through the parameters VARS and
+    CHECKS of tb_osd, and that build gets its own folder,
+    build/osd_v<variables>_c<checks>.
     """
     sources = vsim.testbench_sources("tol_top", "tb_osd")
     missing = [s for s in sources if not Path(s).exists()]
@@ -300,8 +301,10 @@ def build_tb_osd(variables=osd.OSD_VARS, checks=osd.OSD_CHECKS):
         raise FileNotFoundError("sources missing: " + ", ".join(missing))
     if not list(vsim.RTL.glob("tol_osd*.sv")):
         raise FileNotFoundError(f"no rtl/tol_osd*.sv in {vsim.RTL}")
-    if (variables, checks) == (osd.OSD_VARS, osd.OSD_CHECKS):
+    if variables is None and checks is None:
         return vsim.build("tb_osd", sources, BUILD_NAME)
+    if variables is None or checks is None:
+        raise ValueError("build_tb_osd takes both sizes or neither")
     return vsim.build("tb_osd", sources, f"{BUILD_NAME}_v{variables}_c{checks}",
                       params={"VARS": variables, "CHECKS": checks})
 
