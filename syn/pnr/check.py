@@ -117,11 +117,13 @@ def expected_arrays(design, params):
 # array of tol_vnp, tol_msgmem and tol_commit that grows with the
 # parameters is on macros, which are checked by type only.
 REDUCED_ARRAYS = {
-    "tol_osd_vars":   lambda params: [(r"u_words", params["VARS"], 1),
-                                      (r"^tol_osd_vars/(index|rel|round|pos)_r$",
-                                       params["VARS"], 4)],
-    "tol_osd_checks": lambda params: [(r"^tol_osd_checks/(check|round)_r$", params["CHECKS"], 2)],
-    "tol_osd_elim":   lambda params: [(r"^tol_osd_elim/pivot_row_r$", params["VARS"], 1)],
+    "tol_osd":        lambda params: [
+        (r"\.u_vars\.u_words/", params["VARS"], 1),
+        (r"\.u_seeds\.u_records/", params["VARS"], 1),
+        (r"\.u_vars/(meas|index|rel|round|pos|rank)_r$", params["VARS"], 6),
+        (r"\.u_checks/(check|round)_r$", params["CHECKS"], 2),
+        (r"\.u_elim/pivot_row_r$", params["VARS"], 1),
+    ],
     "tol_vnp":        lambda params: [],
     "tol_graph":      lambda params: [(r"u_hazard/predict_r$", params["G_MAX"], 1)],
     "tol_msgmem":     lambda params: [],

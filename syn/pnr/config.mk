@@ -30,12 +30,9 @@ export SDC_FILE      = $(TOL_ROOT)/syn/tol_top.sdc
 # parameters that keeps its pipeline stages and the macro types of its full
 # size. The engine units keep fewer lanes (NCP check processors of 32, and
 # as many banks in tol_msgmem), with N_MAX cut so that a bank's words fit
-# its 9-bit address. The elimination array and the variable and check lists
-# of tol_osd are sized by package constants, so tol_osd is laid out as its
-# three large units, each at half of its entries.
-TOL_PARAMS_tol_osd_vars   = VARS 32 TAG_W 7
-TOL_PARAMS_tol_osd_checks = CHECKS 64 LANES 8
-TOL_PARAMS_tol_osd_elim   = VARS 32 CHECKS 64
+# its 9-bit address. tol_osd keeps 16 variables and 16 checks, because 16
+# variables with 32 checks synthesize to 43,703 cells.
+TOL_PARAMS_tol_osd        = VARS 16 CHECKS 16
 TOL_PARAMS_tol_vnp        = NCP 8 NLANE 16
 TOL_PARAMS_tol_graph      = NCP 8 N_MAX 384 M_MAX 256 W_MAX 12 G_MAX 36
 TOL_PARAMS_tol_msgmem     = NCP 4 N_MAX 192 W_MAX 12 G_MAX 36
@@ -43,9 +40,7 @@ TOL_PARAMS_tol_commit     = N_MAX 576 M_MAX 288 K_MAX 64
 
 # Macro types of each reduced unit at the full size, which the check
 # requires of the reduced one
-TOL_MACRO_TYPES_tol_osd_vars   =
-TOL_MACRO_TYPES_tol_osd_checks =
-TOL_MACRO_TYPES_tol_osd_elim   =
+TOL_MACRO_TYPES_tol_osd        =
 TOL_MACRO_TYPES_tol_vnp        = fakeregfile_64x64
 TOL_MACRO_TYPES_tol_graph      = fakeregfile_128x64 fakeregfile_32x46
 TOL_MACRO_TYPES_tol_msgmem     = fakeram7_256x256 fakeregfile_128x64 fakeregfile_64x64
