@@ -326,19 +326,35 @@ the best-decision bit, and the check processors deliver one unsatisfied flag
 per row. ``tol_osd`` keeps the rows of rounds below R as seeds, then reads
 each cluster variable once through the posterior port. The variable list is
 kept sorted by insertion, one variable per cycle, and the variable and check
-lists are small content-addressed tables (OSD_VARS and OSD_CHECKS entries)
-that map a variable or check to its column or row. One column-table word
+lists are small content-addressed tables (VARS and CHECKS entries) that map a
+variable or check to its column or row. One column-table word
 holds every check of a data column, and the check list takes all new checks
 of that word in one cycle, so the list build costs one cycle per variable
 whatever the column weight. The matrix rows are filled from the row table.
 
-The elimination array holds OSD_CHECKS rows of OSD_VARS + 1 bits in flops.
+The elimination array holds CHECKS rows of VARS + 1 bits in flops.
 Each column takes two cycles: the pivot search over the rows, then the xor
 of the pivot row into every other row with a 1 in that column. The flips
 are written back as best-bit toggles through the posterior port, and
 ``o_done`` waits until every write has landed. The whole run after the
 sweep is bounded by OSD_COST (800 cycles), and an assertion checks that no
 run exceeds L_osd.
+
+The following table lists the parameters of ``tol_osd``. ``tol_bp_engine``
+passes its own NCP and limits and leaves VARS and CHECKS at their defaults.
+Smaller lists serve the unit testbench and the layout, and every pipeline
+stage is kept at any size.
+
+============  ===================  ========================================
+Parameter     Default              Meaning
+============  ===================  ========================================
+NCP           ``tol_pkg::NCP``     rows of one sweep layer
+N_MAX, M_MAX  as in ``tol_pkg``    limits that the assertions check on the
+W_MAX, G_MAX                       inputs
+VARS          OSD_VARS (64)        cluster variables, at least 10 (the
+                                   candidates of one row)
+CHECKS        OSD_CHECKS (128)     cluster checks and seeds
+============  ===================  ========================================
 
 The following table lists the ports of ``tol_osd`` beyond clock and reset.
 

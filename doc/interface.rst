@@ -763,7 +763,11 @@ list that holds:
      - inconsistent system
 
 Unsatisfied checks of rounds R and later never make OSD fail. OSD_VARS,
-OSD_CHECKS and COL_CHECKS_MAX (8) are parameters of ``tol_pkg``.
+OSD_CHECKS and COL_CHECKS_MAX (8) are parameters of ``tol_pkg``. The lists of
+``tol_osd`` are sized by its own parameters VARS and CHECKS, which default to
+OSD_VARS and OSD_CHECKS, and ``tol_top`` builds it at those defaults. A
+``tol_osd`` built at other sizes applies the limits of the table at VARS and
+CHECKS.
 
 A flush during OSD abandons the window without a record, as during BP. A
 swap request during OSD is performed after the window (section 9.5). The

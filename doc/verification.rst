@@ -67,9 +67,11 @@ that runs them.
        OSD_VARS and OSD_CHECKS seeds and one past each (OSD_VARS + 1 in more
        sweep layers than the seed records hold), weight-8 columns, equal
        reliabilities, measurement variables, seeds in round 0 and in round R-1, random codes with
-       posterior and write backpressure, flushes and resets in a run; every
-       corrected run solves its cluster and its committed checks over GF(2),
-       and no run takes more than OSD_COST cycles after the sweep
+       posterior and write backpressure, flushes and resets in a run, and
+       ``tol_osd`` built at 32 variables and 64 checks against the model at
+       those limits; every corrected run solves its cluster and its
+       committed checks over GF(2), and no run takes more than OSD_COST
+       cycles after the sweep
      - ``make test``
    * - ``test_msgmem``
      - conflict in every slot, odd and even holds, odd slot counts, replay,
@@ -721,7 +723,8 @@ The following table lists them.
    * - the padding leaves of the adder trees of ``tol_osd_checks``,
        ``tol_osd_seeds`` and ``tol_osd_vars``
      - each tree is sized to the next power of two of COL_CHECKS_MAX, NCP or
-       OSD_VARS, which are powers of two in every build, so no leaf is padding
+       VARS, which are powers of two in every build of the suite, so no leaf
+       is padding
    * - the implicit ``else`` of the accepted-beat bitmap update in
        ``tol_ingest`` when a round is created
      - a created round always accepts the confirming beat, so the test
@@ -1198,11 +1201,11 @@ size, which ``TOL_MACRO_TYPES_<unit>`` lists for the check. The engine units
 keep fewer lanes than the 64 of the full size. Their lanes are copies of one
 another, and no parameter other than ``NCP`` brings them under the limit.
 ``N_MAX`` is cut with ``NCP`` so that a bank's words still fit the 9-bit bank
-address. ``tol_osd`` sizes its variable list, check list and elimination
-array by package constants rather than parameters, so it is laid out as its
-three large units (``tol_osd_vars``, ``tol_osd_checks``, ``tol_osd_elim``), each
-at half of its entries. Its own logic and the small units ``tol_osd_seeds``
-and ``tol_osd_write`` are not laid out.
+address. ``tol_osd`` is laid out whole, with its own logic, ``tol_osd_seeds``
+and ``tol_osd_write``, at 16 variables and 16 checks. It has no macros at any
+size. The flow's synthesis gives 43,703 cells at 16 variables and 32 checks
+and 39,991 at 16 and 24, which leaves no room for a change of the design,
+so the check list is cut to the size of the variable list.
 
 The following table gives each reduced set with the cell count and macros
 of the flow's synthesis step (``make pnr``, first step) at that set.
@@ -1216,20 +1219,10 @@ of the flow's synthesis step (``make pnr``, first step) at that set.
      - Reduced set
      - Cells
      - Macros
-   * - ``tol_osd_vars``
-     - ``VARS`` 64
-     - ``VARS`` 32, ``TAG_W`` 7
-     - 33,199
-     - none
-   * - ``tol_osd_checks``
-     - ``CHECKS`` 128, ``LANES`` 8
-     - ``CHECKS`` 64, ``LANES`` 8
-     - 37,264
-     - none
-   * - ``tol_osd_elim``
+   * - ``tol_osd``
      - ``VARS`` 64, ``CHECKS`` 128
-     - ``VARS`` 32, ``CHECKS`` 64
-     - 24,359
+     - ``VARS`` 16, ``CHECKS`` 16
+     - 34,715
      - none
    * - ``tol_vnp``
      - ``NCP`` 32

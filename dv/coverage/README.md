@@ -103,8 +103,8 @@ of the state is a named state with its own arm. In `tol_iterctl` and `tol_osd` t
 clocked in the block that resets the state, so it never sees the value from
 before reset. The `else` arm of the leaf loads of the adder trees of
 `tol_osd_checks`, `tol_osd_seeds` and `tol_osd_vars` takes the padding leaves
-of a tree sized to the next power of two. COL_CHECKS_MAX, NCP and OSD_VARS
-are powers of two in every build, so there is no padding leaf. The other `default` arms of state machines are left in, because
+of a tree sized to the next power of two. COL_CHECKS_MAX, NCP and VARS
+are powers of two in every build of the suite, so there is no padding leaf. The other `default` arms of state machines are left in, because
 a combinational case can see the random state from before the first reset
 edge. Those of `tol_csr`, `tol_gkp_llr`, `tol_window` and `tol_commit`
 (sections) were reached that way. One arm is excluded by its kind. The
