@@ -157,8 +157,9 @@ by yices, boolector, bitwuzla and `abc pdr` after five minutes each.
 
 The elimination array of `tol_osd` is proved on `tol_osd_elim` alone
 (`formal/osd/`). The module takes its size as parameters (VARS and CHECKS,
-which `tol_osd` sets to OSD_VARS 64 and OSD_CHECKS 128), and the proofs use
-4 variables by 6 checks (task suffix `v4c6`) and 5 by 8 (`v5c8`).
+which `tol_osd` passes on from its own parameters of the same names, OSD_VARS
+64 and OSD_CHECKS 128 in the decoder), and the proofs use 4 variables by 6
+checks (task suffix `v4c6`) and 5 by 8 (`v5c8`).
 
 The harness resets the array and loads it for CHECKS cycles through its
 write port, which is the port `tol_osd` uses. Every write is free, so any
