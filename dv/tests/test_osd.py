@@ -308,8 +308,10 @@ def build_tb_osd(variables=None, checks=None):
         return vsim.build("tb_osd", sources, BUILD_NAME)
     if variables is None or checks is None:
         raise ValueError("build_tb_osd takes both sizes or neither")
+    # A plain build, so the coverage of tol_osd and its cover points, whose
+    # limits follow the instance's sizes, count full-size runs only.
     return vsim.build("tb_osd", sources, f"{BUILD_NAME}_v{variables}_c{checks}",
-                      params={"VARS": variables, "CHECKS": checks})
+                      params={"VARS": variables, "CHECKS": checks}, coverage=False)
 
 
 @pytest.fixture(scope="module")

@@ -69,6 +69,9 @@ COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
 
+# Left beside a plain build made during a coverage run
+PLAIN_MARK = "plain-build"
+
 # A coverage build simulates about four times slower, so its wall-clock limits
 # are stretched by that much.
 COVERAGE_SLOWDOWN = 4
@@ -143,7 +146,7 @@ def _file_digest(path):
 _VERSION = []
 
 
-def _build_key(options, sources):
+def _build_key(options, sources, coverage):
     """Digest of what the build makes: options, version and source text."""
     if not _VERSION:
         result = subprocess.run(["verilator", "--version"], capture_output=True, text=True)
@@ -160,7 +163,7 @@ def _build_key(options, sources):
         digest.update(token.encode() + b"\0")
     for source in sources:
         # coverage points name their file, so a coverage build keeps its paths
-        name = str(source) if COVERAGE else Path(source).name
+        name = str(source) if coverage else Path(source).name
         digest.update(f"{name}:{_file_digest(source)}\0".encode())
     return digest.hexdigest()[:20]
 
@@ -215,24 +218,24 @@ def _ccache_used():
     return os.environ.get("TOL_CCACHE", "1") != "0" and shutil.which("ccache") is not None
 
 
-def _cached_marker(top):
-    return CACHE / f"{top}-{'coverage' if COVERAGE else 'plain'}.cached"
+def _cached_marker(top, coverage):
+    return CACHE / f"{top}-{'coverage' if coverage else 'plain'}.cached"
 
 
 @contextlib.contextmanager
-def _first_build(top):
+def _first_build(top, coverage):
     """Hold other builds of top back until one of them is in the compiler cache.
 
     Builds of one testbench with other parameters or from a mutant's copy share
     most of their generated files, and two cold builds at once would both
     compile all of them.
     """
-    if not _ccache_used() or _cached_marker(top).is_file():
+    if not _ccache_used() or _cached_marker(top, coverage).is_file():
         yield
         return
-    with open(_cached_marker(top).with_suffix(".lock"), "w") as lock:
+    with open(_cached_marker(top, coverage).with_suffix(".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        if _cached_marker(top).is_file():
+        if _cached_marker(top, coverage).is_file():
             fcntl.flock(lock, fcntl.LOCK_UN)
         yield
 
@@ -294,17 +297,19 @@ def _install(binary, target):
     os.replace(temporary, target)
 
 
-def build(top, sources, build_name, params=None, defines=None, extra=None):
+def build(top, sources, build_name, params=None, defines=None, extra=None, coverage=None):
     """Verilate top from sources, or reuse that build; return the binary path.
 
-    The binary is placed in build/<prefix>/<build_name>.
+    The binary is placed in build/<prefix>/<build_name>. coverage=False makes
+    a plain build even with TOL_COVERAGE=1, and its runs record no coverage.
     """
+    coverage = COVERAGE if coverage is None else (COVERAGE and coverage)
     sources = [str(s) for s in sources]
     sources += [s for s in sim_sources() if s not in sources]
-    if COVERAGE:
+    if coverage:
         sources.append(str(COVER_BIND))
     options = [*VERILATOR_FLAGS, "--top-module", top]
-    if COVERAGE:
+    if coverage:
         options = [*COVERAGE_FLAGS, *options]
     for key, value in (params or {}).items():
         options.append(f"-G{key}={value}")
@@ -314,7 +319,7 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
     if not BUILD_ONLY & set(options):
         options += ["--build-jobs", os.environ.get("TOL_BUILD_JOBS", "2")]
 
-    key = _build_key(options, sources)
+    key = _build_key(options, sources, coverage)
     entry = CACHE / f"{top}-{key}"
     CACHE.mkdir(parents=True, exist_ok=True)
     with open(CACHE / f"{top}-{key}.lock", "w") as lock:
@@ -327,13 +332,13 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
             obj.mkdir(parents=True)
 
             # coverage points name their file, so a coverage build keeps its paths
-            if COVERAGE:
+            if coverage:
                 named = [*sources, f"-I{RTL}", f"-I{TB}"]
             else:
                 named = [*_link_sources(obj, sources), "-Irtl", "-Itb"]
             cmd = ["verilator", *options, "-Mdir", ".", "-o", str(entry / top), *named]
             log = entry / "build.log"
-            with _first_build(top), _heavy_slot(top), open(log, "w") as handle:
+            with _first_build(top, coverage), _heavy_slot(top), open(log, "w") as handle:
                 env = _compile_env(handle)
                 started = time.time()
                 returncode, cpu = _run_counted(cmd, handle, obj, env)
@@ -349,7 +354,7 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
             # the objects are not needed again, the binary and its log are kept
             read = _read_files(obj, top, sources)
             shutil.rmtree(obj)
-            _cached_marker(top).touch()
+            _cached_marker(top, coverage).touch()
             done.write_text(json.dumps({"top": top, "build_name": build_name, "cmd": cmd,
                                         "read": read, "seconds": round(seconds),
                                         "cpu_seconds": round(cpu)}, indent=1))
@@ -357,6 +362,11 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
     out = out_dir(build_name)
     out.mkdir(parents=True, exist_ok=True)
     _install(entry / top, out / top)
+    plain = out / PLAIN_MARK
+    if COVERAGE and not coverage:
+        plain.touch()
+    elif plain.exists():
+        plain.unlink()
     (out / "build.log").write_text(f"testbench {entry.name}\n"
                                    + (entry / "build.log").read_text())
     return out / top
@@ -396,7 +406,7 @@ def run(binary, plusargs=None, timeout=900, cwd=None, seed=1, expect_failure=Fal
     cmd = [str(binary), f"+verilator+seed+{int(seed)}", "+verilator+rand+reset+2"]
     cmd += [f"+{arg}" for arg in (plusargs or [])]
     record = None
-    if COVERAGE:
+    if COVERAGE and not (Path(binary).parent / PLAIN_MARK).exists():
         timeout *= COVERAGE_SLOWDOWN
         data, record, entry = _coverage_record(binary, cmd, expect_failure)
         cmd.append(f"+verilator+coverage+file+{data}")
