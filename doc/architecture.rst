@@ -362,9 +362,10 @@ o_post_wr_*, i_post_wr_idle     -       best-bit writes
 
 When a window stops unconverged and CFG_ALGO.OSD is set, ``tol_iterctl``
 tests ``now + L_osd`` against the budget limit, with L_osd = I + P +
-``OSD_COST``. If it fits, the sequencer issues one more iteration with the
-``sweep`` flag of ``slot_info_t`` set, and ``tol_osd`` runs once the sweep's
-writes have landed. If it does not fit, the window is flagged budget-limited.
+``OSD_SETTLE`` + ``OSD_COST``. If it fits, the sequencer issues one more
+iteration with the ``sweep`` flag of ``slot_info_t`` set, and ``tol_osd``
+runs once the sweep's writes have landed. If it does not fit, the window is
+flagged budget-limited.
 With OSD set, every iteration and restart of the window keeps L_osd in
 reserve in its own fit test. The sweep is not counted as an iteration.
 

@@ -687,13 +687,36 @@ of section 6.6. L_osd is
 
 ::
 
-    L_osd = I + P + C_osd,    C_osd = 800 cycles (OSD_COST in tol_pkg)
+    L_osd = I + P + S + C_osd
 
-with I and P as in section 6.6. C_osd covers every step after the sweep's
-write-back at its worst case and does not depend on the tables. No OSD run
-takes longer than L_osd from the decision to its last best-bit write. When
-OSD is due but L_osd does not fit, the type is flagged budget-limited, OSD
-does not run and the BP decision is committed.
+with I and P as in section 6.6, S = 14 cycles (``OSD_SETTLE`` in
+``tol_pkg``) and C_osd = 800 cycles (``OSD_COST`` in ``tol_pkg``). The
+sweep takes one iteration and its write phase, I + P. S holds the cycles
+that the run adds around the sweep and ``tol_osd``, and C_osd bounds
+``tol_osd`` from the end of the sweep to its done, which follows its last
+best-bit write. Neither depends on the tables. No OSD run takes longer than
+L_osd from the decision to the done of the window, so its last best-bit
+write also lands within L_osd. ``tol_iterctl`` asserts both parts in
+simulation. When OSD is due but L_osd does not fit, the type is flagged
+budget-limited, OSD does not run and the BP decision is committed.
+
+The following table lists the parts of S, in cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 80 20
+
+   * - Interval
+     - Cycles
+   * - decision to the begin of the sweep
+     - 2
+   * - end of the sweep's issue (I from its begin) to the issue that starts P
+     - 1
+   * - last write of the sweep, as ``tol_iterctl`` sees it, to the end of
+       the sweep at ``tol_osd`` (idle margin of the sequencer and hand-over)
+     - 9
+   * - done of ``tol_osd`` to the done of the window
+     - 2
 
 The steps are the following.
 
@@ -769,6 +792,38 @@ A flush during OSD abandons the window without a record, as during BP. A
 swap request during OSD is performed after the window (section 9.5). The
 final window of a drain runs OSD with R = L, so (j,L) is never a cluster
 check.
+
+C_osd is well above the longest run of ``tol_osd``, which follows from its
+steps. During OSD ``tol_msgmem`` serves no other port, so it takes one
+posterior word a cycle, returns a read 10 cycles after taking it and issues
+a write 3 cycles after taking it. The following table gives the last cycle
+of each step, counted from the end of the sweep at ``tol_osd``, with V =
+OSD_VARS and C = OSD_CHECKS. A run that fails ends after the elimination or
+earlier.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 15 15
+
+   * - Step
+     - Cycle
+     - At 64, 128
+   * - seeds, one a cycle, and the last cluster read taken
+     - V + 9
+     - 73
+   * - reads returned and inserted in reliability order
+     - V + 23
+     - 87
+   * - check list and the last matrix row requested, one variable and one
+       check a cycle
+     - 2V + C + 27
+     - 283
+   * - matrix rows written and elimination, two cycles a column
+     - 4V + C + 40
+     - 424
+   * - best-bit writes landed and done
+     - 5V + C + 46
+     - 494
 
 7 Output record
 ===============

@@ -715,7 +715,7 @@ module tol_iterctl #(
     ref_limit     = (diff[tol_pkg::CYCLE_W-1] ? queue_tail : deadline_tail)
         - (32'(i_backlog) * 32'(i_cfg.backlog_step));
     ref_osd_len = tol_pkg::CYCLE_W'(iter_len_r) + tol_pkg::CYCLE_W'(write_len_r)
-        + tol_pkg::CYCLE_W'(OSD_CYCLES);
+        + tol_pkg::CYCLE_W'(tol_pkg::OSD_SETTLE) + tol_pkg::CYCLE_W'(OSD_CYCLES);
     ref_reserve = i_cfg.osd ? ref_osd_len : '0;
     ref_need = i_cycle + tol_pkg::CYCLE_W'(iter_len_r) + ref_reserve;
     ref_osd_slack = ref_limit - (i_cycle + ref_osd_len);
@@ -770,6 +770,14 @@ module tol_iterctl #(
   endproperty
   property p_osd_budget;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) osd_go |-> !ref_osd_slack[tol_pkg::CYCLE_W-1];
+  endproperty
+  // The sweep hands over to tol_osd within I + P + OSD_SETTLE - 2 of the
+  // decision, and the window ends 2 cycles after tol_osd, so a run of at most
+  // OSD_COST cycles in tol_osd keeps the whole within L_osd.
+  property p_sweep_length;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      sweep_done_r |-> (i_cycle - osd_at_r
+        <= osd_room_r - tol_pkg::CYCLE_W'(OSD_CYCLES) - tol_pkg::CYCLE_W'(2));
   endproperty
   property p_osd_length;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
@@ -881,6 +889,8 @@ module tol_iterctl #(
   assert property (p_restart_drain);
   a_osd_budget :
   assert property (p_osd_budget);
+  a_sweep_length :
+  assert property (p_sweep_length);
   a_osd_length :
   assert property (p_osd_length);
   a_sweep_quiet :

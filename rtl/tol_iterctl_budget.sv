@@ -29,7 +29,7 @@ module tol_iterctl_budget #(
   localparam int unsigned SETTLE = 3;
   localparam logic [CYCLE_W-1:0] ITER_AHEAD = 2;
   localparam logic [18:0] RESTART_SETTLE = 19'(tol_pkg::RESTART_SETTLE);
-  localparam logic [18:0] OSD_COST = 19'(OSD_CYCLES);
+  localparam logic [18:0] OSD_FIXED = 19'(tol_pkg::OSD_SETTLE + OSD_CYCLES);
 
   // modular a <= b for cycle numbers less than 2^31 apart
   function automatic logic not_after(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
@@ -78,14 +78,16 @@ module tol_iterctl_budget #(
   // The need registers hold now + 1 + I, so the flags below are valid for
   // the cycle in which they are read. A restart needs its drain, at most
   // I + P + RESTART_SETTLE, and the first iteration of the next run. With
-  // post-processing on, both keep L_osd = I + P + OSD_COST in reserve, the
-  // restart inside its drain, and the post-processing run itself needs L_osd.
+  // post-processing on, both keep L_osd = I + P + OSD_SETTLE + OSD_COST in
+  // reserve, the restart inside its drain, and the post-processing run itself
+  // needs L_osd.
   assign reserve     = osd_r ? osd_len_r : '0;
   assign drain_plain = 19'(i_iter_len) + 19'(i_write_len) + RESTART_SETTLE;
-  assign drain_osd   = (19'(i_iter_len) << 1) + (19'(i_write_len) << 1) + RESTART_SETTLE + OSD_COST;
+  assign drain_osd   = (19'(i_iter_len) << 1) + (19'(i_write_len) << 1) + RESTART_SETTLE
+      + OSD_FIXED;
 
   always_ff @(posedge i_clk) begin
-    osd_len_r      <= 19'(i_iter_len) + 19'(i_write_len) + OSD_COST;
+    osd_len_r      <= 19'(i_iter_len) + 19'(i_write_len) + OSD_FIXED;
     drain_r        <= i_osd ? drain_osd : drain_plain;
     iter_add_r     <= CYCLE_W'(i_iter_len) + CYCLE_W'(reserve) + ITER_AHEAD;
     osd_add_r      <= CYCLE_W'(osd_len_r) + ITER_AHEAD;
@@ -156,7 +158,7 @@ module tol_iterctl_budget #(
     ref_queue = i_queue_limit - CYCLE_W'(i_tail);
     ref_limit = (not_after(ref_deadline, ref_queue) ? ref_deadline : ref_queue) -
         (32'(i_backlog) * 32'(i_step));
-    ref_osd = CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(OSD_COST);
+    ref_osd = CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(OSD_FIXED);
     ref_reserve = i_osd ? ref_osd : '0;
     ref_room = 2 * CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(RESTART_SETTLE)
         + ref_reserve;

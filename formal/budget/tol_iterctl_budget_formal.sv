@@ -19,6 +19,7 @@ module tol_iterctl_budget_formal (
   localparam int unsigned SETTLE = 3;
   localparam int unsigned NEAR = 1 << 28;  // cycles between now and a limit
   localparam logic [CYCLE_W-1:0] RESTART_SETTLE = CYCLE_W'(tol_pkg::RESTART_SETTLE);
+  localparam logic [CYCLE_W-1:0] OSD_SETTLE = CYCLE_W'(tol_pkg::OSD_SETTLE);
   localparam logic [CYCLE_W-1:0] OSD_COST = CYCLE_W'(tol_pkg::OSD_COST);
 
   // modular a <= b for cycle numbers less than 2^31 apart
@@ -149,8 +150,8 @@ module tol_iterctl_budget_formal (
   // The BACKLOG x STEP product is taken in the cycle of its inputs and then
   // delayed, because the solvers cannot match a product of delayed inputs
   // with the design's delayed product. With post-processing on, an
-  // iteration and a restart keep L_osd = I + P + OSD_COST in reserve, and
-  // the post-processing run itself needs L_osd.
+  // iteration and a restart keep L_osd = I + P + OSD_SETTLE + OSD_COST in
+  // reserve, and the post-processing run itself needs L_osd.
   logic [CYCLE_W-1:0] osd_len;
   logic [CYCLE_W-1:0] reserve;
   logic [CYCLE_W-1:0] room;
@@ -169,10 +170,10 @@ module tol_iterctl_budget_formal (
   logic [CYCLE_W-1:0] past_reserve;
   logic [CYCLE_W-1:0] past_osd_end;
 
-  assign osd_len = CYCLE_W'(19'(i_iter_len) + 19'(i_write_len) + 19'(OSD_COST));
+  assign osd_len = CYCLE_W'(19'(i_iter_len) + 19'(i_write_len) + 19'(OSD_SETTLE) + 19'(OSD_COST));
   assign reserve = i_osd ? osd_len : '0;
   assign room = CYCLE_W'(i_iter_len) + (i_osd ? CYCLE_W'((19'(i_iter_len) << 1)
-      + (19'(i_write_len) << 1) + 19'(RESTART_SETTLE) + 19'(OSD_COST))
+      + (19'(i_write_len) << 1) + 19'(RESTART_SETTLE) + 19'(OSD_SETTLE) + 19'(OSD_COST))
       : CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + RESTART_SETTLE);
   assign iter_end = cycle_r + CYCLE_W'(i_iter_len) + reserve;
   assign restart_end = cycle_r + room;
@@ -186,9 +187,10 @@ module tol_iterctl_budget_formal (
   assign past_product = product_r[4];
   assign past_limit = past_nearest - CYCLE_W'(past_product);
   assign past_drain = osd_r[4] ? CYCLE_W'((19'(iter_len_r[4]) << 1) + (19'(write_len_r[4]) << 1)
-      + 19'(RESTART_SETTLE) + 19'(OSD_COST)) : CYCLE_W'(iter_len_r[4]) + CYCLE_W'(write_len_r[4])
-      + RESTART_SETTLE;
-  assign past_osd_len = CYCLE_W'(19'(iter_len_r[4]) + 19'(write_len_r[4]) + 19'(OSD_COST));
+      + 19'(RESTART_SETTLE) + 19'(OSD_SETTLE) + 19'(OSD_COST))
+      : CYCLE_W'(iter_len_r[4]) + CYCLE_W'(write_len_r[4]) + RESTART_SETTLE;
+  assign past_osd_len = CYCLE_W'(19'(iter_len_r[4]) + 19'(write_len_r[4]) + 19'(OSD_SETTLE)
+      + 19'(OSD_COST));
   assign past_reserve = osd_r[4] ? past_osd_len : '0;
   assign past_iter_end = cycle_2ago_r + (CYCLE_W'(iter_len_r[3]) + past_reserve + 2);
   assign past_restart_end = cycle_2ago_r + (CYCLE_W'(iter_len_r[3]) + past_drain + 2);

@@ -326,15 +326,18 @@ class WindowGraph:
 RESTART_SETTLE = 26
 
 
-# fixed part of the post-processing length L_osd
+# fixed parts of the post-processing length L_osd of section 6.7: the
+# settle S around the sweep and tol_osd, and the cost C_osd after the sweep
+OSD_SETTLE = 14
 OSD_COST = 800
 
 
 def osd_length(iteration, write=None):
-    """L_osd = I + P + OSD_COST, P being I + 44 before one is measured."""
+    """L_osd = I + P + OSD_SETTLE + OSD_COST, P being I + 44 before one is
+    measured."""
     if write is None:
         write = iteration + 44
-    return iteration + write + OSD_COST
+    return iteration + write + OSD_SETTLE + OSD_COST
 
 
 def iteration_room(iteration, write=None, osd=False):

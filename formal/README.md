@@ -127,7 +127,8 @@ properties are:
    `o_restart_ok` equals now + 2 I + P + SETTLE + R <= limit and `o_osd_ok`
    equals now + L_osd <= limit, with the limit of section 6.6 of the
    specification computed from the inputs the pipeline sampled, L_osd = I +
-   P + OSD_COST, and the reserve R = L_osd when OSD is set and 0 otherwise,
+   P + OSD_SETTLE + OSD_COST, and the reserve R = L_osd when OSD is set and
+   0 otherwise,
 3. while `o_valid` is high, an allowed iteration ends by D - TAIL less R, an
    allowed restart ends its drain and the first iteration of the new run by
    D - TAIL less R, and an allowed post-processing run ends by D - TAIL.
