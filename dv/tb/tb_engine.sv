@@ -34,7 +34,14 @@ module tb_engine;
   //   P kind cycle                                R restart, N restart refused,
   //                                               B iteration begins, I issued,
   //                                               W last write, X fix done,
-  //                                               C begin refused
+  //                                               C begin refused,
+  //                                               O post-processing starts,
+  //                                               Z sweep write, S sweep done,
+  //                                               G posterior read taken,
+  //                                               H posterior read returned,
+  //                                               V best-bit write taken,
+  //                                               Y best-bit write issued,
+  //                                               E OSD done
   // flush events, counted from the K line:
   //   0 load beat accepted      1 slot issued        2 replay cycle
   //   3 decimation result       4 restart fix        5 new run
@@ -228,6 +235,30 @@ module tb_engine;
       end
       if (u_dut.u_iterctl.budget_cancel) begin
         $fwrite(log_file, "P C %0d\n", cycle);
+      end
+      if (u_dut.u_iterctl.osd_go) begin
+        $fwrite(log_file, "P O %0d\n", cycle);
+      end
+      if ((u_dut.wr_replay != '0) && u_dut.wr_info.sweep) begin
+        $fwrite(log_file, "P Z %0d\n", cycle);
+      end
+      if (u_dut.sweep_done) begin
+        $fwrite(log_file, "P S %0d\n", cycle);
+      end
+      if (u_dut.post_rd_valid && u_dut.post_rd_ready) begin
+        $fwrite(log_file, "P G %0d\n", cycle);
+      end
+      if (u_dut.post_ret_valid) begin
+        $fwrite(log_file, "P H %0d\n", cycle);
+      end
+      if (u_dut.post_wr_valid && u_dut.post_wr_ready) begin
+        $fwrite(log_file, "P V %0d\n", cycle);
+      end
+      if (u_dut.u_msgmem.post_write) begin
+        $fwrite(log_file, "P Y %0d\n", cycle);
+      end
+      if (u_dut.osd_done) begin
+        $fwrite(log_file, "P E %0d\n", cycle);
       end
     end
   end

@@ -16,6 +16,12 @@ counts as the budget, every restart must be followed by an iteration of the
 new run that begins by D - TAIL - I (the right side is constant here, so
 that iteration always starts), and the last write must land within P of
 D - TAIL as for any other iteration.
+
+Post-processing is decided at the same kind of edge, now + L_osd = D - TAIL
+(section 6.7), in windows whose OSD runs correct and fail. It must be
+refused one cycle before the edge and run at it, end with its last best-bit
+write and the window's done by D - TAIL, and give the model's OSD result and
+readout.
 """
 
 from dataclasses import replace
@@ -25,7 +31,11 @@ import pytest
 import test_engine as te
 import vsim
 from tolmodel import decoder
+from tolmodel import image
+from tolmodel import osd
+
 OFFSETS = (-2, -1, 0, 1, 2, 37)
+OSD_OFFSETS = (-1, 0, 1)
 
 CASES = {
     "cap": te.Case("budget_restart_cap", sigma=0.42, cap=3, restarts=1, windows=1, seed=31),
@@ -81,14 +91,25 @@ def design_budget(iterations, restarts):
     return allowed
 
 
-def run_with_deadlines(case, deadlines):
-    """Decode window 0 of the case once per deadline; returns the log lines."""
+def run_with_deadlines(case, deadlines, post=False):
+    """Decode window 0 of the case once per deadline; returns the log lines.
+    With post set, CFG_ALGO.OSD is set and the column table is loaded."""
+    table, window, log, _ = run_window(case, deadlines, post)
+    return table, window, log
+
+
+def run_window(case, deadlines, post=False):
+    """run_with_deadlines, also returning the readout requests of each run."""
     table = te.table_of(case)
     window = te.window_set(case, table)[0]
     windows = [window] * len(deadlines)
     program, reads, readback = te.program_of(replace(case, windows=len(deadlines)), table,
                                              windows)
     lines = program.splitlines()
+    if post:
+        at = lines.index("A 1")
+        lines[at:at] = [f"T {image.TAB_COL} {index} 1 {word:016x} ff"
+                        for index, word in enumerate(image.column_words(table))]
     starts = [i for i, line in enumerate(lines) if line.startswith("S ")]
     assert len(starts) == len(deadlines)
     for i, deadline in zip(starts, deadlines):
@@ -100,15 +121,16 @@ def run_with_deadlines(case, deadlines):
     log_path = te.OUT / f"{name}.log"
     program_path.write_text("\n".join(lines) + "\n")
     watchdog = 20_000 + 20_000 * len(deadlines)
-    code, output = vsim.run(te.binary(case.ptype), [f"program={program_path}",
-                                                    f"log={log_path}",
-                                                    f"max_cycles={watchdog}"], timeout=1800)
+    options = [f"program={program_path}", f"log={log_path}", f"max_cycles={watchdog}"]
+    if post:
+        options.append("osd=1")
+    code, output = vsim.run(te.binary(case.ptype), options, timeout=1800)
     (te.OUT / f"{name}.out").write_text(output)
     assert code == 0, f"tb_engine failed ({code}):\n{output[-3000:]}"
     assert "%Error" not in output and "Assertion failed" not in output, output[-3000:]
     log = [line.split() for line in log_path.read_text().splitlines()]
     assert log and log[-1][0] == "END", "log not closed"
-    return table, window, log
+    return table, window, log, reads
 
 
 @pytest.mark.parametrize("name", list(CASES))
@@ -166,4 +188,109 @@ def test_restart_at_budget_edge(name):
                           f"{writes[-1] - limit - write} cycles after limit + P")
         print(f"{where}: deadline {deadline} iterations {iterations} restarts {restarts} "
               f"limited {limited} done {finish - start}")
+    assert not errors, "\n".join(errors)
+
+
+# =============================================================================
+# Post-processing at the edge of the budget
+# =============================================================================
+# One run corrects with a best-bit write, and one reads a full cluster of
+# OSD_VARS variables and finds it inconsistent, the longest engine run found.
+OSD_CASES = {
+    "corrected": te.Case("budget_osd_corrected", sigma=0.20, cap=1, windows=1, seed=8),
+    "inconsistent": te.Case("budget_osd_inconsistent", sigma=0.28, cap=2, windows=1, seed=3),
+}
+
+
+def osd_flags(log):
+    """The O line of every window, as (satisfied, corrected, failed, reason)."""
+    return [tuple(int(v) for v in line[1:]) for line in log if line[0] == "O"]
+
+
+def expected_osd(case, table, window, fits):
+    """The model's window with its post-processing, or with OSD refused."""
+    prior, det = window
+    length = te.length_of(case)
+    graph = decoder.WindowGraph(decoder.engine_table_from_compiled(table), length)
+    config = decoder.DecodeConfig(sum_product=case.sum_product, flooding=case.flooding,
+                                  alpha=case.alpha, beta=case.beta, cap=case.cap,
+                                  restarts=case.restarts, osc=case.osc, osd=True)
+    result = decoder.decode(graph, prior, det, config)
+    commit = length if length < case.w else case.w // 2
+    osd.post_process(graph, result, det, commit, osd.columns_of_h(table.h), fits=fits)
+    return result
+
+
+@pytest.mark.parametrize("name", list(OSD_CASES))
+def test_osd_at_budget_edge(name):
+    # Every run starts with a window at a far deadline, so that P is measured
+    # and the edge windows run the same iterations as the second window here.
+    case = OSD_CASES[name]
+    table, window, log = run_with_deadlines(case, [te.FAR, te.FAR], post=True)
+    _, (record, events) = timelines(log)
+    start, iteration = record[0], record[7]
+    decisions = [cycle for kind, cycle in events if kind == "O"]
+    assert decisions, "the far-deadline run did not post-process"
+    write = write_phase(events)
+    assert write > 0, "no write phase measured"
+    length = decoder.osd_length(iteration, write)
+    edge = decisions[0] - start + length + te.TAIL_COST
+
+    deadlines = [edge + offset for offset in OSD_OFFSETS]
+    table, window, log, reads = run_window(case, [te.FAR] + deadlines, post=True)
+    runs = timelines(log)[1:]
+    flags = osd_flags(log)[1:]
+    assert len(runs) == len(deadlines) == len(flags), "one record per window"
+    errors = []
+    for offset, deadline, (record, events), flag in zip(OSD_OFFSETS, deadlines, runs, flags):
+        start, finish, iterations, restarts, converged, limited = record[:6]
+        limit = start + deadline - te.TAIL_COST
+        where = f"{name} deadline edge{offset:+d}"
+        decided = [cycle for kind, cycle in events if kind == "O"]
+        writes = [cycle for kind, cycle in events if kind == "Y"]
+        handed = [cycle for kind, cycle in events if kind == "S"]
+        ended = [cycle for kind, cycle in events if kind == "E"]
+
+        # decided exactly at the edge, and over by the limit
+        if offset < 0 and (decided or not limited):
+            errors.append(f"{where}: OSD started at {decided}, limited {limited}")
+        if offset >= 0:
+            if len(decided) != 1:
+                errors.append(f"{where}: OSD started at {decided}")
+            elif decided[0] + length > limit:
+                errors.append(f"{where}: OSD started at {decided[0]}, "
+                              f"{decided[0] + length - limit} cycles past the fit test")
+            if writes and writes[-1] > limit:
+                errors.append(f"{where}: last best-bit write at {writes[-1]}, "
+                              f"{writes[-1] - limit} cycles after the limit")
+            if finish > limit:
+                errors.append(f"{where}: window done at {finish}, "
+                              f"{finish - limit} cycles after the limit")
+
+            # outside tol_osd the run takes at most I + P + S
+            if decided and handed and ended:
+                around = finish - decided[0] - (ended[0] - handed[0])
+                if around > iteration + write + decoder.OSD_SETTLE:
+                    errors.append(f"{where}: {around} cycles outside tol_osd, above "
+                                  f"I + P + S = {iteration + write + decoder.OSD_SETTLE}")
+                print(f"{where}: {around} cycles outside tol_osd, "
+                      f"{ended[0] - handed[0]} in it")
+
+        # same result and readout as the model
+        result = expected_osd(case, table, window, fits=offset >= 0)
+        want = tuple(int(v) for v in (result.osd.satisfied, result.osd.corrected,
+                                      result.osd.failed, result.osd.reason))
+        if flag != want:
+            errors.append(f"{where}: OSD flags {flag}, model {want}")
+        print(f"{where}: deadline {deadline} OSD flags {flag} limited {limited} "
+              f"decision {decided} last best-bit write {writes[-1] if writes else None} "
+              f"done {finish} limit {limit}")
+    done = [line for line in log if line[0] == "D"]
+    bits = [int(line[1], 16) for line in log if line[0] == "B"]
+    labels = [f"{name} far deadline"] + [f"{name} deadline edge{offset:+d}"
+                                         for offset in OSD_OFFSETS]
+    errors += te.compare_windows(
+        table, te.length_of(case), labels, reads, done, bits,
+        lambda index, _: expected_osd(case, table, window,
+                                      fits=index == 0 or OSD_OFFSETS[index - 1] >= 0))
     assert not errors, "\n".join(errors)
