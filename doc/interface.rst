@@ -696,9 +696,11 @@ that the run adds around the sweep and ``tol_osd``, and C_osd bounds
 ``tol_osd`` from the end of the sweep to its done, which follows its last
 best-bit write. Neither depends on the tables. No OSD run takes longer than
 L_osd from the decision to the done of the window, so its last best-bit
-write also lands within L_osd. ``tol_iterctl`` asserts both parts in
-simulation. When OSD is due but L_osd does not fit, the type is flagged
-budget-limited, OSD does not run and the BP decision is committed.
+write also lands within L_osd. ``tol_iterctl`` asserts in simulation that
+the sweep reaches ``tol_osd`` within I + P + S - 2 cycles of the decision
+and that the window is done within L_osd. When OSD is due but L_osd does
+not fit, the type is flagged budget-limited, OSD does not run and the BP
+decision is committed.
 
 The following table lists the parts of S, in cycles.
 
@@ -717,6 +719,11 @@ The following table lists the parts of S, in cycles.
      - 9
    * - done of ``tol_osd`` to the done of the window
      - 2
+
+With CFG_ITER.CAP = 0 the sweep begins 4 cycles after the decision, because
+its first slot is not yet staged. P then keeps its value before measurement
+(I + 44), because no iteration of that configuration writes, and it covers
+the 2 cycles.
 
 The steps are the following.
 

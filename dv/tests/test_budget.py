@@ -251,7 +251,7 @@ def test_osd_at_budget_edge(name):
         handed = [cycle for kind, cycle in events if kind == "S"]
         ended = [cycle for kind, cycle in events if kind == "E"]
 
-        # decided exactly at the edge, and over by the limit
+        # decided exactly at the edge, and done by the limit
         if offset < 0 and (decided or not limited):
             errors.append(f"{where}: OSD started at {decided}, limited {limited}")
         if offset >= 0:

@@ -300,7 +300,7 @@ def iteration_counts(outcome):
 
 SCHEDULES = {"layered": ALGO_OSD, "flooding": ALGO_OSD | te.ALGO_FLOODING}
 NOISY = dict(sigma=0.30, rounds=48)
-RESTARTS = dict(sigma=0.32, rounds=48, restarts=3, osc=3)
+RESTARTS = dict(sigma=0.31, rounds=48, restarts=3, osc=3)
 
 
 @functools.lru_cache(maxsize=None)

@@ -154,7 +154,8 @@ it and the make target that measured each.
 | Noise table read wait, beats at one per cycle, both types and one type only | 216 cycles (section 9.3) | 216 at most, items at most 2 cycles late | `test` (`test_noise_read`) |
 | Soak: 2,000 rounds at one round per 768 cycles, sigma 0.30, default table | no input overflow, every window within 4,608 cycles | 333 records, all equal to the model, no overflow, latency 1,237 to 3,781 cycles over 1,542,681 cycles (10,498 s of simulation) | `soak` |
 | Post-processing unit against the model and galois: consistent, inconsistent, rank-deficient, empty, limit, seed-count, weight-8 and random systems | every result equal, run within C_osd = 800 cycles | 16 of 16 cases equal, longest run 422 cycles from the sweep's end | `test` (`test_osd`) |
-| Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,706, iterations per type 20, 12, 5, 20, 23 and 23 | `test` (`test_top_osd::test_worst_case`) |
+| Post-processing decided at the budget edge (now + L_osd = D - TAIL, one cycle before and after), engine level, a corrected run and an inconsistent run of 64 variables | refused before the edge, run at it, last best-bit write and window done by D - TAIL, every result equal to the model | 2 of 2 pass. At the edge the inconsistent run took 535 cycles from the decision to the done of the window, I + P + S + 333, and ended 467 cycles before the limit | `test` (`test_budget::test_osd_at_budget_edge`) |
+| Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,726, iterations per type 19, 12, 5, 19, 22 and 23 | `test` (`test_top_osd::test_worst_case`) |
 | Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 14 of 14 pass, and the 2 cases of `test_top_osd_edges` (runs of two iterations, column words read back) pass | `test` (`test_top_osd`) |
 | Window starts behind load beats that meet on one bank: a weight-8 column block beside the default code in both schedules and with backpressure, one check per group, the largest code with 18 checks of a beat on one bank, OSD set with rounds back to back | every record equal, latency within 4,608 cycles at the default configuration | 5 of 5 pass | `test` (`test_top_loads`) |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
@@ -293,8 +294,8 @@ CI runs both and reports them.
 | Port-to-port paths through two units | The models of this run list the combinational port-to-port paths of every unit below `tol_msgmem` and `tol_bp_engine` (summary of `make synth`). In `tol_graph` only `i_tab`, `i_col_rd_en` and `i_rst_n` reach `o_tab_ready`, so the former path from `i_backlog` through `tol_iterctl` and `tol_graph` to the engine's `o_tab_ready` is gone at that unit. `tol_iterctl` still passes `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` to its iteration grant outputs, and `tol_graph` passes `i_iter_go`, `i_iter_cancel` and `i_slot_ready` to `o_iter_begin`, both inside the engine. The list of paths through two units of `tol_msgmem`, `tol_bp_engine` and `tol_top` was not taken, because their models were not written. |
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
 | Loads and slots in one cycle | `tol_msgmem` holds slots back while any load beat taken at its load port has not been written to its bank, so the first slots of a window wait for the last priors (`test_msgmem::test_msgmem[loads_then_slots]`). A slot taken in the very cycle a load beat is taken would still go ahead of that beat. `tol_window` starts the engines only after its last load beat, so this does not occur in the design, and the assertion `a_slot_after_loads` of `tol_msgmem` checks it in every simulation. |
-| Post-processing budget | With OSD set, every iteration and restart keeps L_osd (about 990 cycles at the default table) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 20, 12, 5, 20, 23 and 23 iterations per type, and the largest latency was 3,706 cycles. |
-| Post-processing length | The sweep's start and the sequencer's idle margin take about 14 cycles beyond I + P, so a `tol_osd` run that used the whole of C_osd would overrun L_osd. The longest unit-test run took 422 cycles of the 800 (`test_osd::test_full_size_cost`), and `a_osd_length` in `tol_iterctl` asserts the bound in every test. |
+| Post-processing budget | With OSD set, every iteration and restart keeps L_osd (1,002 cycles at the default table, I 144, P 44, S 14 and C_osd 800) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 19, 12, 5, 19, 22 and 23 iterations per type, and the largest latency was 3,726 cycles. |
+| Post-processing length | L_osd keeps S = 14 cycles (`OSD_SETTLE`) for the sweep's start, the sequencer's idle margin and the hand-overs, as measured on `tb_engine` in both schedules, and `tol_iterctl` asserts the sweep's part (`a_sweep_length`) and the whole (`a_osd_length`) in every test. From its steps, `tol_osd` takes at most 5 OSD_VARS + OSD_CHECKS + 46 = 494 cycles after the sweep (section 6.7 of `doc/interface.rst`), so C_osd = 800 is not tight. The longest runs seen took 422 cycles (`test_osd`, with the posterior port of the unit testbench) and 333 (`test_budget::test_osd_at_budget_edge`). With CFG_ITER.CAP = 0 the sweep begins 4 cycles after the decision instead of 2, because its first slot is not yet staged. Such a configuration never measures a write phase, so P keeps its default of I + 44 and covers the 2 cycles. |
 | Flush beside the end of an OSD run in `tb_osd` | A flush in the very cycle that `tol_osd` raises its done is reported by the unit testbench as a done outside a run, because the task that ends the run and the monitor act on the same clock edge. This is a testbench race, found by a probe that is not in the suite. The top-level flush tests do not place a flush on that cycle. |
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
 | Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array. These are sized by the package constants `OSD_VARS` and `OSD_CHECKS` rather than by parameters of `tol_osd`, so no reduced `tol_osd` can be built. Its three large units are to be laid out at half of their entries instead (section 9.1.2 of `doc/verification.rst`), and its own logic, `tol_osd_seeds` and `tol_osd_write` are not. The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which no planned layout contains. |
