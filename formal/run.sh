@@ -5,14 +5,17 @@
 # Usage: run.sh [OUTDIR]. Every task of every formal/<unit>/<unit>.sby must
 # end in PASS, except a task of known_failures.tsv, which must end in FAIL on
 # its listed assertion. Every fault of faults.tsv, applied to a copy of its
-# RTL file, must end in FAIL. A missing tool, an error, an unknown result or
-# a time-out fails the run. FORMAL_JOBS sets the parallel runs (default 2).
+# RTL file, must end in FAIL on the assertions its row of the fault table in
+# README.md accepts. A missing tool, an error, an unknown result or a
+# time-out fails the run. FORMAL_JOBS sets the parallel runs (default 2), and
+# FORMAL_UNITS limits the run to the proofs and faults of the listed units.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$(pwd)
 out=$(realpath -m "${1:-build/formal}")
 jobs=${FORMAL_JOBS:-2}
 limit=${FORMAL_TIMEOUT:-900}
+units=${FORMAL_UNITS:-}
 export TMPDIR=/tmp
 
 # -----------------------------------------------------------------------------
@@ -39,8 +42,11 @@ mkdir -p "$out/results"
 # -----------------------------------------------------------------------------
 # One task: result, proof kind and time
 # -----------------------------------------------------------------------------
-# Prints one line and writes it to results/. The third argument is the result
-# that counts as a success (PASS for a proof, FAIL for a fault).
+# Prints one line and writes it to results/. The fourth argument is the result
+# that counts as a success (PASS for a proof, FAIL for a fault). The sixth,
+# when given, lists the accepted assertions separated by commas, and every
+# assertion the run reports failed must then be one of them. An index written
+# [*] accepts every instance of a generate loop.
 run_task() {
   local unit_dir=$1 unit=$2 task=$3 want=$4 name=$5 expect=${6:-}
   local work="$out/run/$name"
@@ -67,16 +73,28 @@ run_task() {
     kind="bounded, depth ${depth:-20}"
   fi
 
-  local failed
+  local failed verdict=ok assertion generic
+  local -a names
   failed=$(sed -n 's/.*failed assertion \([^ ]*\).*/\1/p' "$out/run/$name.log" \
-    | head -n 1 | sed 's/^[^.]*\.//; s/\\//')
-  local verdict
-  if [ "$status" = "$want" ] && { [ -z "$expect" ] || [ "$failed" = "$expect" ]; }; then
-    verdict=ok
-  else
+    | sed 's/^[^.]*\.//; s/\\//' | sort -u | paste -sd, -)
+  if [ "$status" != "$want" ]; then
     verdict=BAD
   fi
+
+  # every reported assertion accepted
   if [ -n "$expect" ]; then
+    if [ -z "$failed" ]; then
+      verdict=BAD
+    fi
+    IFS=, read -r -a names <<< "$failed"
+    for assertion in "${names[@]}"; do
+      generic=$(sed 's/\[[0-9]*\]/[*]/g' <<< "$assertion")
+      if [[ ",$expect," != *",$assertion,"* && ",$expect," != *",$generic,"* ]]; then
+        verdict=BAD
+      fi
+    done
+  fi
+  if [ -n "$expect" ] && [[ "$name" != fault.* ]]; then
     failed="$failed (known failure)"
   fi
   printf '%-4s %-40s %-8s %-36s %4ss %s\n' "$verdict" "$name" "$status" \
@@ -96,6 +114,9 @@ list="$out/proofs.txt"
 for sby_file in formal/*/*.sby; do
   unit=$(basename "$sby_file" .sby)
   unit_dir="$root/$(dirname "$sby_file")"
+  if [ -n "$units" ] && [[ " $units " != *" $unit "* ]]; then
+    continue
+  fi
   for task in $(sed -n '/^\[tasks\]/,/^\[/{/^[a-z]/p}' "$sby_file" | awk '{print $1}'); do
     expect=$(awk -F'\t' -v t="$unit.$task" '$1 == t {print $2}' formal/known_failures.tsv)
     if [ -n "$expect" ]; then
@@ -117,6 +138,30 @@ while IFS=$'\t' read -r id unit task file old new; do
   if [ "$id" = "id" ] || [ -z "$id" ]; then
     continue
   fi
+  if [ -n "$units" ] && [[ " $units " != *" $unit "* ]]; then
+    continue
+  fi
+
+  # accepted assertions from the fault table
+  if ! expect=$(python3 - formal/README.md "$id" "$unit.$task" <<'PYEOF'
+import re
+import sys
+readme, fault, task = sys.argv[1:4]
+parts = re.split(r"^## [0-9]+ Deliberate faults$", open(readme).read(), flags=re.M)
+text = parts[-1].split("\n## ")[0] if len(parts) == 2 else ""
+rows = [[cell.strip() for cell in line.strip().strip("|").split("|")]
+        for line in text.splitlines() if line.startswith("|")]
+rows = [row for row in rows if row[0] == fault]
+names = re.findall(r"`([^`]+)`", rows[0][-1]) if len(rows) == 1 else []
+if len(rows) != 1 or rows[0][1] != task or not names:
+    sys.exit(1)
+print(",".join(names))
+PYEOF
+  ); then
+    printf '%-4s %-40s %-8s\n' BAD "fault.$id" "NOROW" | tee "$out/results/fault.$id"
+    continue
+  fi
+
   copy="$out/faults/$id"
   mkdir -p "$copy/formal"
   cp -r rtl "$copy/rtl"
@@ -136,7 +181,7 @@ PYEOF
     printf '%-4s %-40s %-8s\n' BAD "fault.$id" "NOLINE" | tee "$out/results/fault.$id"
     continue
   fi
-  echo "$copy/formal/$unit $unit $task FAIL fault.$id" >> "$list"
+  echo "$copy/formal/$unit $unit $task FAIL fault.$id $expect" >> "$list"
 done < formal/faults.tsv
 xargs -r -P "$jobs" -L 1 bash -c 'run_task "$@"' _ < "$list"
 

@@ -33,9 +33,13 @@ parameters of that testbench, and are checked by `make lint`.
 `formal/<unit>/<unit>.sby` and then every deliberate fault of
 `formal/faults.tsv`. It prints one line per task, with its result, the proof
 kind and the time, and exits non-zero when a proof does not end in PASS, a
-fault does not end in FAIL, a tool is missing or a task errs or times out
-(900 s per task, because the two bounded `tol_ingest` tasks took 223 s and
-more than 240 s on a machine loaded by the rest of CI). Two tasks run in parallel (`FORMAL_JOBS`), and one in CI on a machine of fewer than eight cores. A task listed
+fault does not end in FAIL on an assertion that its row of section 9
+accepts, a tool is missing or a task errs or times out (900 s per task,
+because the two bounded `tol_ingest` tasks took 223 s and more than 240 s on
+a machine loaded by the rest of CI). Two tasks run in parallel
+(`FORMAL_JOBS`), and one in CI on a machine of fewer than eight cores.
+`FORMAL_UNITS` (for example `FORMAL_UNITS="rr_arbiter msgmem_arb"`) limits a
+run to the proofs and faults of the units listed. A task listed
 in `formal/known_failures.tsv` with its assertion and reason is a proof that
 fails on a known design problem (section 8): it must end in FAIL on that
 assertion, and the run is bad when it passes or fails on another. A task named
@@ -411,10 +415,18 @@ using a passing proof of it.
 Each fault below is a deliberate test bug. `run.sh` applies it as a
 one-line change to a copy of the RTL in the build folder and runs one task,
 which must find a counterexample. The faults are never part of the RTL. The
-last column is the assertion that `make formal` reported. The wait-bound
-fault of `tol_msgmem_arb` is caught by a strengthening assertion of the
-same task before `a_slot_length`, because the first subset already leaves a
-loaded bank idle.
+last column gives the assertions accepted for the fault, and `run.sh` reads
+it. Every assertion that the counterexample fails must be one of them, so a
+fault caught by another assertion fails `make formal` until the table is
+corrected. An index written `[*]` accepts every instance of a generate loop,
+because each instance states the same property for another requester or
+bank and the counterexample decides which of them fails. The
+`arb_exactly_once` fault is accepted on two assertions, because a lane
+cleared by its neighbour's grant is never granted (`a_all`) while the
+neighbour stays to be granted again (`a_once`), and its counterexample fails
+both at the same step. The wait-bound fault of `tol_msgmem_arb` is caught by
+a strengthening assertion of the same task before `a_slot_length`, because
+the first subset already leaves a loaded bank idle.
 
 | Fault | Task | Change | Failed assertion |
 |---|---|---|---|
@@ -426,10 +438,10 @@ loaded bank idle.
 | rr_one_grant | rr_arbiter.one_grant_n4 | other requesters granted too | `a_one_grant` |
 | rr_grant_requested | rr_arbiter.grant_requested_n4 | request ignored in the pick | `a_grant_requested` |
 | rr_grant_index | rr_arbiter.grant_index_n4 | `o_grant_valid` tied high | `a_grant_index` |
-| rr_wait_bound | rr_arbiter.wait_bound_n4 | priority pointer never moves | `g_wait[2].a_wait_bound` |
+| rr_wait_bound | rr_arbiter.wait_bound_n4 | priority pointer never moves | `g_wait[*].a_wait_bound` |
 | arb_bank_exclusive | msgmem_arb.bank_exclusive_l4 | a lane requests every bank from its own upward | `a_bank_enable` |
-| arb_exactly_once | msgmem_arb.exactly_once_l4 | a grant clears the neighbouring lane | `a_once` |
-| arb_wait_bound | msgmem_arb.wait_bound_l4 | one bank served per subset | `g_bank_busy[2].a_bank_busy` (strengthening) |
+| arb_exactly_once | msgmem_arb.exactly_once_l4 | a grant clears the neighbouring lane | `a_once`, `a_all` |
+| arb_wait_bound | msgmem_arb.wait_bound_l4 | one bank served per subset | `g_bank_busy[*].a_bank_busy` (strengthening) |
 | arb_held | msgmem_arb.held_l4 | held operation overwritten while busy | `a_held` |
 | arb_log | msgmem_arb.log_l4 | every lane logged with the last subset | `g_log[0].a_log_subset` |
 | win_order | window.order | a window advances the base by its length in place of C | `a_first` |
@@ -440,10 +452,11 @@ loaded bank idle.
 | commit_order | commit.order | beat 0 carries the window length in place of C | `a_beat0` |
 | commit_record | commit.record | the last beat flag is set on the X logical frame beat | `a_last` |
 | iterctl_settle | iterctl.settle | the drain after a run waits for a restart | `a_settle` |
+| ingest_same_tag | ingest.rounds | rule 3 pairs a beat on the candidate's next tag even at d = 0 | `a_beat_slot` |
 | budget_nearest | budget.iter_fits | the later of D - TAIL and Q - TAIL is taken as the nearest limit | `a_iter_fits` |
 | budget_restart_run | budget.restart_fits | a restart's room leaves out the first iteration of the new run | `a_restart_fits` |
 | budget_osd_write | budget.osd_fits | L_osd leaves out the write phase | `a_osd_fits` |
-| iterctl_osd_wait | iterctl.settle | the post-processing decision waits for a restart | `a_settle` |
+| iterctl_osd_wait | iterctl.settle_osd | the post-processing decision waits for a restart | `a_settle` |
 | osd_rhs_xor | osd.solve_v4c6 | the right-hand side is not xored with the pivot row's | `a_flips_solve` |
 | osd_pivot_reuse | osd.solve_v4c6 | a pivot row stays a candidate for later columns | `a_flips_solve` |
 | osd_flip_rhs | osd.solve_v4c6 | every pivot column is flipped, whatever its right-hand side | `a_flips_solve` |
