@@ -595,8 +595,9 @@ runs alone, after the rate-limited run took back its liveness checks.
 
 ``make formal`` runs the SymbiYosys proofs of ``formal/`` at the small size
 (an 8-qubit code, W up to 3, two lanes) and one deliberate fault per
-property, which must be caught. ``formal/README.md`` gives every task with
-its result, kind, depth and time, the assumptions of every harness and the
+property, which must be caught by an assertion that the fault table of
+``formal/README.md`` accepts for it. That file gives every task with its
+result, kind, depth and time, the assumptions of every harness and the
 faults. Each property is also written as concurrent SVA at the end of its
 RTL module and runs in every testbench that contains the module.
 

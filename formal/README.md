@@ -363,6 +363,19 @@ with all 91 tasks as expected (60 proof and cover tasks and 31 faults) in
 22 min 24 s of wall time and 18 min 16 s of processor time, on a machine
 with a load average near 30.
 
+The first run with the assertion check of section 9 (`FORMAL_JOBS=2 make
+formal`, load average near 20) ended with 90 of 91 tasks as expected in
+41 minutes. Every proof passed, and the one bad task was `win_swap`, which
+failed on `a_no_start` where the table then named only `a_grant_idle`. Two
+further runs of every fault, each applied and run with `sby` as `run.sh`
+does, showed that `arb_log` fails on different instances of
+`g_log[*].a_log_subset` from run to run. The table now accepts both
+assertions of `win_swap` and every instance for `arb_log`, and
+`FORMAL_UNITS="rr_arbiter msgmem_arb window" make formal` then ended with
+all 36 of its tasks as expected. A run of `rr_arbiter` and `msgmem_arb` with
+the earlier table failed `rr_wait_bound`, `arb_exactly_once`,
+`arb_wait_bound` and `arb_log`, each on the assertions the table left out.
+
 ## 8 Known failures and gaps
 
 `tol_ingest` is checked against the guarantee of the first cut with bounded
@@ -420,13 +433,16 @@ it. Every assertion that the counterexample fails must be one of them, so a
 fault caught by another assertion fails `make formal` until the table is
 corrected. An index written `[*]` accepts every instance of a generate loop,
 because each instance states the same property for another requester or
-bank and the counterexample decides which of them fails. The
-`arb_exactly_once` fault is accepted on two assertions, because a lane
-cleared by its neighbour's grant is never granted (`a_all`) while the
-neighbour stays to be granted again (`a_once`), and its counterexample fails
-both at the same step. The wait-bound fault of `tol_msgmem_arb` is caught by
-a strengthening assertion of the same task before `a_slot_length`, because
-the first subset already leaves a loaded bank idle.
+bank and the counterexample decides which of them fails. Two faults are
+accepted on two assertions. A lane cleared by its neighbour's grant is never
+granted (`a_all`) while the neighbour stays to be granted again (`a_once`),
+and the counterexample of `arb_exactly_once` fails both at the same step. A
+grant raised while a window runs fails `a_grant_idle` in its own cycle and
+`a_no_start` in the next, and `abc pdr` has returned either counterexample
+in repeated runs of `win_swap` on the same files. The wait-bound fault of
+`tol_msgmem_arb` is caught by a strengthening assertion of the same task
+before `a_slot_length`, because the first subset already leaves a loaded
+bank idle.
 
 | Fault | Task | Change | Failed assertion |
 |---|---|---|---|
@@ -443,11 +459,11 @@ the first subset already leaves a loaded bank idle.
 | arb_exactly_once | msgmem_arb.exactly_once_l4 | a grant clears the neighbouring lane | `a_once`, `a_all` |
 | arb_wait_bound | msgmem_arb.wait_bound_l4 | one bank served per subset | `g_bank_busy[*].a_bank_busy` (strengthening) |
 | arb_held | msgmem_arb.held_l4 | held operation overwritten while busy | `a_held` |
-| arb_log | msgmem_arb.log_l4 | every lane logged with the last subset | `g_log[0].a_log_subset` |
+| arb_log | msgmem_arb.log_l4 | every lane logged with the last subset | `g_log[*].a_log_subset` |
 | win_order | window.order | a window advances the base by its length in place of C | `a_first` |
 | win_range | window.range | the final window commits one round fewer than it holds | `a_final` |
 | win_tag | window.tag | the header tag is read at the next window's first slot | `a_tag` |
-| win_swap | window.swap | the grant is raised while a window runs | `a_grant_idle` |
+| win_swap | window.swap | the grant is raised while a window runs | `a_grant_idle`, `a_no_start` |
 | csr_swap | csr.swap | a pending swap is checked without the grant | `a_done_granted` |
 | commit_order | commit.order | beat 0 carries the window length in place of C | `a_beat0` |
 | commit_record | commit.record | the last beat flag is set on the X logical frame beat | `a_last` |
