@@ -21,7 +21,7 @@ sys.path.insert(0, str(ROOT / "dv" / "tests"))
 import vsim  # noqa: E402
 from test_engine import (FAR, Case, binary, compare_windows, program_of,  # noqa: E402
                          records_of)
-from tolmodel import codes, compiler, decoder, floatmodel, image, osd  # noqa: E402
+from tolmodel import codes, compiler, decoder, floatmodel, osd  # noqa: E402
 
 # =============================================================================
 # Settings
@@ -76,12 +76,6 @@ def run_chunk(job):
                 windows=len(items), deadline=FAR)
     windows = [(item.prior.astype(np.int64), item.detectors.astype(bool)) for item in items]
     program, reads, _ = program_of(case, table, windows)
-
-    # column table, which only post-processing reads and program_of leaves out
-    columns = [f"T {image.TAB_COL} {index} 1 {word:016x} ff"
-               for index, word in enumerate(image.column_words(table))]
-    head, tail = program.split("A 1\n", 1)
-    program = head + "\n".join(columns) + "\nA 1\n" + tail
     program_path = OUT / f"{name}.prog"
     log_path = OUT / f"{name}.log"
     program_path.write_text(program)

@@ -5,7 +5,8 @@
 ``tolmodel.decoder``.
 
 The tables come from the table compiler and the image writer of the
-reference model and are written through the table bus. Window priors and
+reference model and are written through the table bus as a host writes
+them, the column table included, although it is read only with OSD set. Window priors and
 detectors are built from GKP samples of the stimulus noise model and the
 bit-exact LLR of ``tolmodel.fixed``. Each window is loaded, started, read
 out completely (every data and measurement decision of every round) and
@@ -46,6 +47,7 @@ ZERO_COST = 256
 FAR = 1 << 24
 
 TAB_ROW, TAB_CMAP, TAB_GROUP, TAB_LAYER = range(4)
+TAB_COL = image.TAB_COL
 
 # flush events of tb_engine
 ON_LOAD, ON_SLOT, ON_REPLAY, ON_CAND, ON_FIX, ON_RUN, ON_ITER = range(7)
@@ -56,6 +58,7 @@ STORED = {
     TAB_CMAP: sum(0x3F1F << (16 * e) for e in range(4)),
     TAB_GROUP: 0x73F,
     TAB_LAYER: sum(0x3F0F << (16 * e) for e in range(4)),
+    TAB_COL: (1 << 64) - 1,
 }
 
 
@@ -205,7 +208,8 @@ def program_of(case, table, windows):
              f"{case.alpha} {case.beta} {case.cap} {case.restarts} {case.osc} "
              f"{table.timing.cycles} {TAIL_COST} {STEP_COST} {ZERO_COST}"]
     sections = [(TAB_ROW, image.row_words(table)), (TAB_CMAP, image.cmap_words(table)),
-                (TAB_GROUP, image.group_words(table)), (TAB_LAYER, image.layer_words(table))]
+                (TAB_GROUP, image.group_words(table)), (TAB_LAYER, image.layer_words(table)),
+                (TAB_COL, image.column_words(table))]
     for select, words in sections:
         for index, data in enumerate(words):
             lines.append(f"T {select} {index} 1 {data & ((1 << 64) - 1):016x} ff")
