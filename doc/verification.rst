@@ -439,6 +439,30 @@ The following table gives the outcome of the rows.
      - M48 killed by ``test_csr_unit``. M49 survived and is proved equivalent
        by eqy.
 
+The rows whose lines moved in ``tol_iterctl`` were run again on the design
+as committed with ``run_mutants.py --rows M29,M30,M46,M47 --jobs 2``, and all
+four were killed, as the following table gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 64 24
+
+   * - Row
+     - Killed by
+     - Time
+   * - M29
+     - ``test_engine::test_engine[layered_ms_s15]``, iterations of window 2
+     - 47 s
+   * - M30
+     - ``test_engine::test_engine[restarts_osc]``, decisions of window 0
+     - 719 s
+   * - M46
+     - ``test_top_osd::test_schedules[layered]``, OSD fields of record 7
+     - 156 s
+   * - M47
+     - ``test_top_osd_edges::test_short_runs``, OSD fields of all 8 records
+     - 1,206 s
+
 The new rows were run with ``run_mutants.py --rows`` on the shared eight-core
 machine at a load of about 25 to 30, so their times are upper bounds. A
 ``tol_osd`` row took 39 to 101 s (460 s for the eight), the ``tol_csr`` rows

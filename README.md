@@ -187,8 +187,9 @@ coverage` in 5 s. `make mutants` was still running when
 these figures were written. The 16 rows added with post-processing were run
 one by one on the design before the load-order fix and the splits, and the
 rows whose lines moved in `tol_msgmem`, `tol_csr` and its split (M06, M08,
-M19, M20, M23, M48, M49) were run again on the design as committed, all
-killed or, for M49, proved equivalent. The latency figures of release 1.0 above come from earlier runs of
+M19, M20, M23, M48, M49) and in `tol_iterctl` (M29, M30, M46, M47) were
+run again on the design as committed, all killed or, for M49, proved
+equivalent. The latency figures of release 1.0 above come from earlier runs of
 the same tests, and every run checks every window against the same bound.
 `make quality` ran with OSD enabled in parts (`--search`, `--part rtl` in
 three ranges of sweep windows, `--part sweep`, `--part beside` and `--part
