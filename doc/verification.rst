@@ -1047,9 +1047,12 @@ The block is laid out unit by unit, because ``tol_top`` is far past the
 A unit under that count is laid out at the full size, and a larger one at a
 reduced size (section 9.1.2). At the size of the lint build (``N_MAX`` 8, ``M_MAX`` 8,
 ``W_MAX`` 3, ``G_MAX`` 4, ``K_MAX`` 4, ``NCP`` 1, ``MSG_WORDS`` 64) the flow
-synthesizes it to 320,977 cells, 59,728 of them flops, in 18 minutes and
-4.5 GB. Of the flops, 11,180 are in ``tol_window``, 9,345 in
-``tol_gkp_llr`` and 7,273 in the ``tol_cnp`` of each engine.
+synthesizes it to 748,192 cells and 16 RAM macros in ``make gate``, and
+99,917 of the cells are flops. The synthesis took 64 minutes of wall time, 23
+minutes of processor time and a peak of 11.0 GB on the shared machine.
+Counted by the names of their output nets, 16,599 of the flops are in the
+``tol_osd`` of each engine, 11,186 in ``tol_window``, 9,496 in
+``tol_gkp_llr`` and 7,178 in the ``tol_cnp`` of each engine.
 
 Two hooks of the flow feed the check. ``syn/pnr/arrays.tcl`` prints the shape
 of every elaborated array into the synthesis log, and ``syn/pnr/corners.tcl``
@@ -1319,10 +1322,11 @@ valid, response and last outputs, ``o_irq``) to be known in every cycle, and
 data and IDs to be known while their valid is asserted. No transfer may be
 offered in reset.
 
-The following table gives the result of ``make gate`` on the design after
-``o_axi_rresp`` was driven OKAY while RVALID is low. Before that change the
-run failed, because the response came from the unreset data of the table read
-FIFO in ``tol_csr_table``.
+The following table gives the result of ``make gate`` on the design as
+committed, post-processing included. An earlier run failed because
+``o_axi_rresp`` came from the unreset data of the table read FIFO in
+``tol_csr_table`` while RVALID was low, and the response is now driven OKAY
+then.
 
 .. list-table::
    :header-rows: 1
@@ -1331,9 +1335,10 @@ FIFO in ``tol_csr_table``.
    * - Figure
      - Result
    * - Netlist
-     - 325,977 cells, 14 ``fakeregfile_64x64`` macros
+     - 748,192 cells (99,917 flops), 8 ``fakeregfile_32x46`` and 8
+       ``fakeregfile_64x64`` macros
    * - Simulated cycles, compile and run time
-     - 330 cycles, 56 s and 99 s
+     - 330 cycles, 54 s and 92 s
    * - Comparison with the model
      - 81 register reads, 11 register writes, 9 table writes and 2 table
        reads, no mismatch
