@@ -1374,10 +1374,14 @@ are platform macros behind the RAM wrappers. They are timed with their
 Liberty views, which the platform gives at the typical corner only, so those
 views stand for both corners.
 
-``syn/synth.py OUTDIR UNIT...`` synthesizes only the units named again and
-takes the netlists, array shapes and timing models of the others from an
-earlier run in the same folder. The units named and every unit above them
-get new models, so ``tol_top`` is always timed again over the models.
+``syn/synth.py OUTDIR UNIT...`` synthesizes only the units named and the
+units directly above them again, and takes the netlists, array shapes and
+timing models of the others from an earlier run in the same folder. A
+parent is synthesized again because its netlist keeps the parameters of its
+black boxes, derived ones included, as they were elaborated at its own
+synthesis, so a unit whose local parameters moved to a submodule would no
+longer match it. The units named and every unit above them get new models,
+so ``tol_top`` is always timed again over the models.
 
 10.2 Repair step
 ----------------

@@ -4,9 +4,10 @@
 # =============================================================================
 """Synthesize every unit once, time it alone and over its units' models.
 
-Usage: synth.py OUTDIR [UNIT...]. With UNIT names only those units are
-synthesized again, and the netlists, array shapes and timing models of the
-others are taken from OUTDIR, except the models of the units above them.
+Usage: synth.py OUTDIR [UNIT...]. With UNIT names only those units and the
+units directly above them are synthesized again, and the netlists, array
+shapes and timing models of the others are taken from OUTDIR, except the
+models of the units above them.
 """
 
 import concurrent.futures
@@ -471,6 +472,13 @@ def main():
         sys.exit(f"synth: unknown unit {', '.join(unknown)}")
     selected = [name for name, record in variants.items()
                 if not chosen or name in chosen or record["module"] in chosen]
+    # A parent's netlist keeps the parameters of its black boxes, derived ones
+    # included, as they were when it was synthesized. The parents of the units
+    # named are synthesized again, so that a unit whose derived parameters
+    # changed still matches the instances in them.
+    named = {variants[name]["module"] for name in selected}
+    selected += [name for name, record in variants.items()
+                 if name not in selected and named & set(CHILDREN[record["module"]])]
     # largest units first, so the long runs overlap
     order = {module: index for index, (module, _) in enumerate(UNITS)}
     weight = {"tol_osd": 0, "tol_window": 0, "tol_msgmem_arb": 1, "tol_vnp": 2, "tol_gkp_llr": 3,

@@ -2,9 +2,9 @@
 # =============================================================================
 # synth.sh : ASAP7 synthesis, repair and timing of every unit
 # =============================================================================
-# Usage: synth.sh OUTDIR [UNIT...]. With UNIT names only those units are
-# synthesized again, and only they and the units above them get new timing
-# models. SYN_JOBS runs that many tool processes at once,
+# Usage: synth.sh OUTDIR [UNIT...]. With UNIT names only those units and the
+# units directly above them are synthesized again, and only they and the
+# units above them get new timing models. SYN_JOBS runs that many tool processes at once,
 # SYN_TIMEOUT bounds each step in seconds, SYN_RTL points at another copy of
 # rtl/, SYN_ABC picks the platform's abc script, SYN_FROM=repair or sta
 # starts from the netlists of an earlier run and SYN_UNTIL=synth stops after
