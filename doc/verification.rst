@@ -1040,7 +1040,10 @@ final report. ``syn/pnr/check.py`` then fails the run on any of the following:
 3. arrays shrunk to one row by the flow's memory mock,
 4. a clock period other than the one in the SDC,
 5. an unrouted signal net or a violation left by the detailed router,
-6. negative setup or hold slack at WC or BC.
+6. negative setup or hold slack at WC or BC,
+7. for a unit with blocks (section 9.1.3), a block whose instances were not
+   checked in synthesis, or whose abstract was not written from its final
+   layout.
 
 Every unit is laid out from the same settings. The core is sized for 40 %
 utilization with a placement density of 0.55, and the flow runs with three
@@ -1266,13 +1269,72 @@ at 68,631 cells and 144 macros. Below 1,361 samples per round the row array
 of the ring falls under 4,096 bits and leaves ``fakeregfile_32x46``, and
 ``NLANE`` 16 with ``N_MAX`` 304 and ``M_MAX`` 152 still gives 66,566 cells.
 Either unit could be laid out unit by unit only once its lanes or its ring
-are modules of their own. ``tol_cnp``'s own logic is meant to be laid out at
-the full size with its 32 rows as blocks from the abstract of the
-``tol_cnp_row`` layout (the flow's ``generate_abstract``). With the rows read
-as black boxes the flow's synthesis leaves 8,815 cells and 56
-``fakeregfile_32x46`` macros, but it writes the rows' parameters onto their
-instances, which the flow's timer refuses (``STA-0171``), so this layout has
-not run.
+are modules of their own.
+
+9.1.3 Blocks
+~~~~~~~~~~~~
+
+``tol_cnp``'s own logic is laid out at the full size with its 32 rows as
+blocks. The blocks of a unit are listed in ``TOL_BLOCKS_<unit>`` of
+``syn/pnr/config.mk``. Each block is the abstract of its own layout in the
+same build folder, a LEF and one Liberty model per corner, which ``make pnr``
+writes with the flow's ``generate_abstract`` after the block's layout
+passes. ``tol_cnp_row`` must therefore come before ``tol_cnp`` in
+``PNR_UNITS``, and a failed row layout fails ``tol_cnp``.
+
+Synthesis reads the rows as black boxes. The frontend writes every parameter
+of a row, derived ones included, onto each instance, and the flow's timer
+refuses parameters on an instance of a Liberty cell (``STA-0171``).
+``syn/pnr/blocks.tcl`` therefore elaborates one default instance of the
+block, requires every instance in the unit to carry exactly its parameters,
+and removes them. The rows that ``tol_cnp`` instantiates are thus the row
+that was laid out at its defaults. The Liberty models of the blocks are not
+given to synthesis, because Yosys checks instance parameters against a
+Liberty cell before that step. A trial with ``RES_EDGES`` 12 on ``tol_cnp``
+stopped in synthesis on the first row.
+
+A block is laid out with the platform's block power grid, which has its
+power pins on M5. The grid of the parent (``syn/pnr/pdn_blocks.tcl``) reaches
+the blocks from M6 and the RAM macros from M5 down to their pins on M4. The
+platform's own grid for a design with blocks connects every macro from M5 to
+M6, which leaves the RAM macros unconnected, and the default grid leaves the
+blocks unconnected (``PDN-0233``).
+
+The full layout of ``tol_cnp`` has not run. A trial took the abstract of a
+``tol_cnp_row`` floorplan (``ABSTRACT_SOURCE=2_floorplan``) and ran the flow
+of ``tol_cnp`` through synthesis and floorplan, which includes the first
+timing and the power grid. The following table gives its figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Trial
+   * - Cells after synthesis
+     - 8,815, with 56 ``fakeregfile_32x46`` and 32 ``tol_cnp_row`` blocks
+   * - Row block
+     - 100.572 um x 100.572 um
+   * - Die, utilization
+     - 913.6 um x 913.6 um, 40 %
+   * - Setup WNS at WC, first timing at floorplan
+     - -903.4 ps, -294.8 ps after the floorplan's gate sizing, 113
+       endpoints
+   * - Hold WNS, first timing at floorplan
+     - +25.9 ps
+   * - Macro placement
+     - 18.7 min on the loaded machine
+   * - Power grid
+     - complete, in a second run with the macro placement of the first
+
+The worst setup path runs from ``i_rst_n``, which drives 91 pins with no
+buffer tree before placement, through the gate that drives the write enables
+of the 56 result FIFO macros (``u_results``). The flow builds buffer trees
+only at placement, so this slack does not predict the layout. ``make
+synth``, whose repair step builds them, gives ``tol_cnp``'s own logic
++1,383.1 ps. The floorplan abstract has no pin shapes, because the row's
+pins are placed in its placement step, so the trial tried the block outline,
+its timing model and the power grid but not the pin access.
 
 9.2 Gate level
 --------------

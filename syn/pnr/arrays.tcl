@@ -5,7 +5,8 @@
 # Each array is printed as "tol_array PATH DEPTH WIDTH", so the check script
 # can confirm from the synthesis log that the top parameters took effect.
 # The design is saved and restored around memory_collect, so the netlist
-# is not changed.
+# is not changed by it. A unit with blocks then has them checked by
+# blocks.tcl.
 
 design -save tol_elaborated
 memory_collect
@@ -22,3 +23,8 @@ foreach path [split [string trim [tee -q -s result.string select -list t:\$mem_v
 }
 puts "tol_array_end"
 design -load tol_elaborated
+
+# Blocks of the unit
+if { [env_var_exists_and_non_empty TOL_BLOCKS] } {
+  source [file join [file dirname $::env(SYNTH_CANONICALIZE_TCL)] blocks.tcl]
+}

@@ -9,8 +9,9 @@ laid out (tol_top if left out). Fails on a missing report or section, an
 unparsed line in a strictly read report, mocked memories, top parameters
 of tol_top or of a reduced unit that did not reach the elaborated design, a
 macro type other than the unit's own, a clock other than the SDC's, an
-unrouted net, a router DRC violation, or negative setup or hold slack at
-any corner of the run.
+unrouted net, a router DRC violation, negative setup or hold slack at any
+corner of the run, or a block not read from the abstract of its final
+layout.
 """
 
 import math
@@ -186,6 +187,26 @@ def check_synthesis(check, logs, reports, design, params, max_bits, macro_types)
             if found != sorted(macro_types):
                 check.fail(f"macro types {found or 'none'} differ from the full size's "
                            f"{sorted(macro_types) or 'none'}")
+
+
+# =============================================================================
+# Blocks
+# =============================================================================
+
+def check_blocks(check, work, logs, blocks):
+    """Every block was read from the abstract of its final layout."""
+    text = read(check, logs / "1_1_yosys_canonicalize.log")
+    for block in blocks:
+        if text is not None:
+            match = re.search(rf"^tol_block {block} instances (\d+) parameters \d+$", text, re.M)
+            if not match:
+                check.fail(f"synthesis log has no block line for {block} (blocks.tcl not run)")
+            else:
+                check.figure(f"{block} instances", int(match.group(1)))
+        abstract = read(check, work.parent / block / "logs" / PLATFORM / block / VARIANT
+                        / "generate_abstract.log")
+        if abstract is not None and not re.search(r"^load_design 6_final\.odb ", abstract, re.M):
+            check.fail(f"the abstract of {block} is not from its final layout")
 
 
 # =============================================================================
@@ -375,6 +396,7 @@ def main():
     max_bits = int(values.get("SYNTH_MEMORY_MAX_BITS", "4096"))
 
     check_synthesis(check, logs, reports, design, params, max_bits, macro_types)
+    check_blocks(check, work, logs, values.get(f"TOL_BLOCKS_{design}", "").split())
     check_routing(check, logs, reports)
     check_corners(check, reports, corners, period)
     check_finish(check, reports)

@@ -87,19 +87,57 @@ export SYNTH_MOCK_LARGE_MEMORIES = $(TOL_MOCK_MEMORIES)
 # =============================================================================
 # Every platform RAM or register file cell named in rtl/ is a macro here.
 TOL_MACROS := $(sort $(shell grep -ohE '\b(fakeram7|fakeregfile)_[0-9]+x[0-9]+\b' $(TOL_ROOT)/rtl/*.sv))
+TOL_MACRO_LIBS = $(foreach macro,$(TOL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 
 export ADDITIONAL_LEFS  = $(foreach macro,$(TOL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS  = $(foreach macro,$(TOL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LIBS  = $(TOL_MACRO_LIBS)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+
+# =============================================================================
+# Blocks
+# =============================================================================
+# tol_cnp's own logic is laid out with its rows as blocks. A block is the
+# abstract of its own layout in the same build folder, written by the
+# flow's generate_abstract after that layout: a LEF and one Liberty model
+# per corner. Synthesis reads a block as a black box, and arrays.tcl then
+# requires every block instance to carry the parameters that the block was
+# laid out with and removes them, because the flow's timer refuses
+# parameters on an instance of a Liberty cell. The Liberty models are kept
+# out of ADDITIONAL_LIBS, because Yosys would check the parameters against
+# them before that step.
+TOL_BLOCKS_tol_cnp = tol_cnp_row
+
+export TOL_BLOCKS = $(TOL_BLOCKS_$(TOL_UNIT))
+TOL_BLOCK_RESULTS = $(abspath $(WORK_HOME)/../$(1)/results/$(PLATFORM)/$(1)/base)
+
+ifneq ($(TOL_BLOCKS),)
+  ifeq ($(WORK_HOME),)
+    $(error WORK_HOME must be set to lay out $(TOL_UNIT) with its blocks)
+  endif
+  export SYNTH_BLACKBOXES = $(TOL_BLOCKS)
+  export ADDITIONAL_LEFS += $(foreach block,$(TOL_BLOCKS),$(call TOL_BLOCK_RESULTS,$(block))/$(block).lef)
+endif
+
+# A block takes the platform's block grid, with its power pins on M5, so
+# that the parent's grid (pdn_blocks.tcl) can reach them from M6.
+TOL_BLOCK_UNITS = $(sort $(foreach name,$(filter TOL_BLOCKS_%,$(.VARIABLES)),$($(name))))
+
+ifneq ($(filter $(TOL_UNIT),$(TOL_BLOCK_UNITS)),)
+  export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+else ifneq ($(TOL_BLOCKS),)
+  export PDN_TCL = $(TOL_ROOT)/syn/pnr/pdn_blocks.tcl
+endif
 
 # =============================================================================
 # Corners
 # =============================================================================
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(TOL_MACRO_LIBS) \
+                      $(foreach block,$(TOL_BLOCKS),$(call TOL_BLOCK_RESULTS,$(block))/$(block)_WC.lib)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(TOL_MACRO_LIBS) \
+                      $(foreach block,$(TOL_BLOCKS),$(call TOL_BLOCK_RESULTS,$(block))/$(block)_BC.lib)
 
 # =============================================================================
 # Reports
