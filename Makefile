@@ -103,25 +103,42 @@ synth:
 # Layout and gate level: OpenROAD flow on ASAP7 unit by unit, outside CI
 # -----------------------------------------------------------------------------
 # Each unit of PNR_UNITS runs the flow in build/pnr/<unit> from
-# syn/pnr/config.mk. The check reads its reports whether or not the flow
-# finished, and either failure fails pnr. The flow is run with -j1 because
-# its synthesis rule has two targets, and under -j2 two syntheses of the
-# same design start at once.
+# syn/pnr/config.mk, one unit after another. The check reads its reports
+# whether or not the flow finished, writes them to build/pnr/<unit>/check.txt
+# and adds a line to build/pnr/results.txt, and either failure fails pnr
+# after the last unit. A unit that another one reads as a block (TOL_BLOCKS_
+# of the config) has its abstract written after its flow passes, and the old
+# abstract is removed first, so a failed block fails its parent too. The
+# flow is run with -j1 because its synthesis rule has two targets, and under
+# -j2 two syntheses of the same design start at once.
 PNR_UNITS    ?= tol_crc32 tol_iterctl tol_ingest tol_decimate tol_csr tol_cnp_row
 PNR_CONFIG   := syn/pnr/config.mk
 PNR_WORK     := $(abspath $(BUILD)/pnr)
 PNR_FLOW      = TMPDIR=/tmp $(MAKE) -j1 -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) WORK_HOME=$(PNR_WORK)/$(1) TOL_UNIT=$(1)
+PNR_RESULTS   = $(PNR_WORK)/$(1)/results/asap7/$(1)/base
+PNR_BLOCKS   := $(shell sed -n 's/^TOL_BLOCKS_[a-z0-9_]* *= *//p' $(PNR_CONFIG))
 GATE_NETLIST ?= $(PNR_WORK)/tol_top/results/asap7/tol_top/base/1_2_yosys.v
 
 pnr:
+	mkdir -p $(PNR_WORK)
+	: > $(PNR_WORK)/results.txt
 	status=0; \
 	for unit in $(PNR_UNITS); do \
 	  mkdir -p $(PNR_WORK)/$$unit; \
+	  rm -f $(call PNR_RESULTS,$$unit)/$$unit.lef $(call PNR_RESULTS,$$unit)/$${unit}_*.lib; \
 	  flow=0; $(call PNR_FLOW,$$unit) || flow=$$?; \
+	  case " $(PNR_BLOCKS) " in *" $$unit "*) \
+	    [ $$flow -ne 0 ] || $(call PNR_FLOW,$$unit) do-generate_abstract || flow=$$?;; \
+	  esac; \
+	  check=PASS; \
 	  $(PYTHON) syn/pnr/check.py $(PNR_WORK)/$$unit $(PNR_CONFIG) syn/tol_top.sdc $$unit \
-	    && [ $$flow -eq 0 ] || status=1; \
+	    > $(PNR_WORK)/$$unit/check.txt 2>&1 || check=FAIL; \
+	  cat $(PNR_WORK)/$$unit/check.txt; \
+	  echo "$$unit flow $$flow check $$check" >> $(PNR_WORK)/results.txt; \
+	  [ $$flow -eq 0 ] && [ $$check = PASS ] || status=1; \
 	done; \
+	cat $(PNR_WORK)/results.txt; \
 	exit $$status
 
 gate:

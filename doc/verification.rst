@@ -1049,6 +1049,12 @@ Every unit is laid out from the same settings. The core is sized for 40 %
 utilization with a placement density of 0.55, and the flow runs with three
 threads.
 
+The units of ``PNR_UNITS`` run one after another, never two at once. The
+check of each unit is written to ``build/pnr/<unit>/check.txt`` and gives
+one line of ``build/pnr/results.txt`` (unit, exit status of the flow, pass
+or fail), also when the flow or an earlier unit failed, and ``make pnr``
+fails after the last unit if any unit failed.
+
 The units of ``PNR_UNITS`` are the ones that pass, smallest first. The
 following table gives their figures from ``make pnr``, as printed by the check.
 The machine was shared with simulations and syntheses during the runs, so the
