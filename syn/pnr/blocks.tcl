@@ -31,7 +31,12 @@ foreach block $::env(TOL_BLOCKS) {
   puts $file "module tol_default_$block;\n  $block u_default ();\nendmodule"
   close $file
   design -push
-  read_slang --top tol_default_$block --blackboxed-module $block {*}$slang_args $wrapper
+  foreach lib [env_var_or_empty ADDITIONAL_LIBS] {
+    read_liberty -overwrite -setattr liberty_cell -lib $lib
+  }
+  set macros [lmap cell [get_liberty_cell_names] { list --blackboxed-module $cell }]
+  read_slang --top tol_default_$block --blackboxed-module $block {*}[concat {*}$macros] \
+    {*}$slang_args $wrapper
   set defaults [dict get [tol_block_params t:$block] {\u_default}]
   design -pop
 
