@@ -1265,17 +1265,45 @@ of the flow's synthesis step (``make pnr``, first step) at that set.
 ``tol_msgmem`` is laid out whole, with its arbiter, banks and crossbar muxes.
 ``W_MAX``, ``G_MAX`` and ``K_MAX`` keep their full values in every set.
 
-Three units have no reduced set. ``tol_gkp_llr`` has no lane parameter, and
-its eight lanes are built in its own generate loop rather than as a module,
-so its only parameter leaves 75,612 cells at ``SAMPLES_MAX`` 520, the smallest size that keeps its tables on
-``fakeregfile_128x64``. In ``tol_window`` the round tracking, the window queue
-and the ring's read-out muxes over its macro rows do not shrink with the
-lanes. ``NLANE`` 16 with ``N_MAX`` 920 and ``M_MAX`` 456 keeps both macro types
-at 68,631 cells and 144 macros. Below 1,361 samples per round the row array
-of the ring falls under 4,096 bits and leaves ``fakeregfile_32x46``, and
-``NLANE`` 16 with ``N_MAX`` 304 and ``M_MAX`` 152 still gives 66,566 cells.
-Either unit could be laid out unit by unit only once its lanes or its ring
-are modules of their own.
+``tol_gkp_llr`` and ``tol_window`` have no reduced set under the limit, and
+each needs a change of its RTL before it can be laid out unit by unit. The
+figures below come from the flow's synthesis step, some with the modules of
+the unit kept apart (``SYNTH_HIERARCHICAL=1``, which gives each module's own
+cells and slightly more cells in all than a flat synthesis).
+
+``tol_gkp_llr`` has no lane parameter, and its only parameter leaves 75,612
+cells at ``SAMPLES_MAX`` 520, the smallest size that keeps its tables on
+``fakeregfile_128x64``. With its modules kept apart at that size, its own
+logic is 63,393 cells beside 24 ``tol_lse`` of 828 to 961 cells and eight RAM
+wrappers of 273 cells, because the wrap, product and energy stages of the
+eight lanes are written inline in its ``g_lane`` loop. The LSEs as blocks
+would therefore still leave it past the limit. The body of ``g_lane``, with
+its three ``tol_lse``, has to become a lane module, with the lane's noise
+entry selected outside it so that the eight lanes are instances of one
+parameter set. A lane is then laid out once, and the own logic of
+``tol_gkp_llr`` (noise tables, item delay and host reads) over eight lane
+blocks.
+
+In ``tol_window`` the round tracking, the window queue and the ring's
+read-out muxes over its macro rows do not shrink with the lanes. ``NLANE``
+16 with ``N_MAX`` 920 and ``M_MAX`` 456 keeps both macro types at 68,631
+cells and 144 macros. Below 1,361 samples per round the row array of the
+ring falls under 4,096 bits and leaves ``fakeregfile_32x46``, and ``NLANE``
+16 with ``N_MAX`` 304 and ``M_MAX`` 152 still gives 66,566 cells. At the full
+size the own logic of ``tol_window``, with its round tracking, window queue
+and read-out units and with its two ``tol_window_ring`` as black boxes, is
+19,986 cells, and both ring instances carry the default parameters that a
+block requires (section 9.1.3). Each ring, however, is 65,985 cells at the
+full size with its modules kept apart: 36,002 of its own (write stage,
+sequencer and the three load stages across 64 lanes), 18,895 in its
+five-entry output FIFO and 11,088 in its RAM wrappers, on 96
+``fakeregfile_128x64`` and 5 ``fakeregfile_32x46``. With the FIFO as a block
+the rest is still 47,090 cells. ``tol_window_ring`` has to be split, with its
+load stages (RAM read, lane alignment, priors and detectors) and its output
+FIFO in a module of their own, so that the storage with its sequencer and
+the load path are laid out apart. These figures do not show how the 36,002
+cells divide between the two sides, so the split still has to be sized.
+``tol_window`` is then laid out over its two rings as blocks.
 
 9.1.3 Blocks
 ~~~~~~~~~~~~
