@@ -100,7 +100,7 @@ export MACRO_PLACE_HALO = 2 2
 # tol_cnp's own logic is laid out with its rows as blocks. A block is the
 # abstract of its own layout in the same build folder, written by the
 # flow's generate_abstract after that layout: a LEF and one Liberty model
-# per corner. Synthesis reads a block as a black box, and arrays.tcl then
+# per corner. Synthesis reads a block as a black box, and blocks.tcl then
 # requires every block instance to carry the parameters that the block was
 # laid out with and removes them, because the flow's timer refuses
 # parameters on an instance of a Liberty cell. The Liberty models are kept
