@@ -1549,3 +1549,17 @@ table:
    units below it,
 6. a missing model or model report of any unit, or a macro outside a RAM
    wrapper.
+
+10.5 Results
+------------
+
+The figures of every unit are given in the Synthesis section of the README,
+each with the commit of ``rtl/`` it was measured on. Every unit timed alone,
+and ``tol_cnp``, ``tol_msgmem_bank`` and ``tol_msgmem`` over the models of
+their units, have no negative slack. ``tol_msgmem`` over its units has
++406.9 ps of setup slack at SS and +23.9 ps of hold slack at FF on commit
+9b5d47a. ``tol_bp_engine`` and ``tol_top`` have not been timed over the
+models of their units, so the whole design has no full-size timing and
+``make synth`` fails. In the run on 9b5d47a both stopped before their repair
+on the check of black-box parameters, because that run kept their netlists
+from an earlier commit (section 10.1).

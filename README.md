@@ -210,68 +210,93 @@ OpenROAD before placement (port buffers, `repair_design -pre_placement`,
 FF for hold. The macros are timed with their typical-corner Liberty views at
 both corners. The following table gives each unit timed alone, after repair,
 with the figure before repair in brackets, and each unit with units below it
-timed again over their models.
+timed again over their models. The last column gives the commit of `rtl/`
+that the row was measured on.
 
-| Unit | Instances | Cells | Flops | Macros | Macro bits | Setup slack, slow | Hold slack, fast |
-|---|---|---|---|---|---|---|---|
-| `tol_cnp_row` | 64 | 28,423 | 5,194 | 0 | 0 | +1,115.8 ps (+1,169.4) | +36.7 ps (+26.9) |
-| `tol_cnp`, own logic | 2 | 19,156 | 2,810 | 56 | 82,432 | +1,383.1 ps (-499.3) | +29.2 ps (+26.9) |
-| `tol_cnp`, over its units | 2 | | | | | +1,010.3 ps | +29.2 ps |
-| `tol_vnp` | 2 | 137,524 | 17,807 | 41 | 167,936 | +318.4 ps (+8.2) | +25.5 ps (+19.4) |
-| `tol_msgmem_arb` | 2 | 127,097 | 7,242 | 0 | 0 | +103.6 ps (+193.6) | +40.6 ps (+26.9) |
-| `tol_msgmem_read_mux` | 128 | 2,045 | 9 | 0 | 0 | +1,496.9 ps (+1,542.9) | +40.6 ps (+26.9) |
-| `tol_msgmem_write_mux` | 128 | 5,934 | 44 | 0 | 0 | +1,592.9 ps (+1,608.7) | +40.6 ps (+26.9) |
-| `tol_msgmem_return_mux` | 128 | 6,900 | 34 | 0 | 0 | +1,463.1 ps (+1,522.2) | +40.6 ps (+26.9) |
-| `tol_msgmem_bank`, own logic | 2 | 69,349 | 6,400 | 256 | 2,097,152 | +1,490.4 ps (+1,421.6) | +25.2 ps (+7.3) |
-| `tol_msgmem_bank`, over its units | 2 | | | | | +1,409.0 ps | +25.2 ps |
-| `tol_msgmem`, own logic | 2 | 134,461 | 26,736 | 35 | 880,640 | +647.7 ps (+700.1) | +24.0 ps (+26.9) |
-| `tol_msgmem`, over its units | 2 | | | | | not run | not run |
-| `tol_graph` | 2 | 115,241 | 13,271 | 118 | 859,136 | +586.7 ps (-1,112.2) | +27.6 ps (+23.2) |
-| `tol_iterctl` | 2 | 8,221 | 1,084 | 0 | 0 | +395.5 ps (+455.5) | +36.7 ps (+26.9) |
-| `tol_decimate` | 2 | 13,810 | 497 | 0 | 0 | +607.0 ps (+716.8) | +36.7 ps (+26.9) |
-| `tol_osd` | 2 | 235,235 | 19,383 | 0 | 0 | +843.8 ps (+1,106.7) | +36.7 ps (+26.9) |
-| `tol_bp_engine`, own logic | 2 | 1,468 | 9 | 0 | 0 | +1,671.1 ps (+1,682.9) | +41.2 ps (+27.2) |
-| `tol_bp_engine`, over its units | 2 | | | | | not run | not run |
-| `tol_csr` | 1 | 18,591 | 1,966 | 0 | 0 | +702.9 ps (+734.7) | +40.6 ps (+26.9) |
-| `tol_ingest` | 1 | 13,996 | 2,191 | 8 | 11,776 | +907.2 ps (+989.4) | +11.4 ps (-2.3) |
-| `tol_gkp_llr` | 1 | 79,847 | 8,725 | 16 | 131,072 | +481.2 ps (+537.1) | +36.7 ps (+26.9) |
-| `tol_window` | 1 | 165,236 | 18,949 | 202 | 1,587,584 | +556.2 ps (+604.9) | +11.0 ps (+10.5) |
-| `tol_commit` | 1 | 58,082 | 7,248 | 36 | 294,912 | +709.4 ps (+773.9) | +28.9 ps (+18.9) |
-| `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608.3 ps (+1,601.1) | +69.4 ps (+52.1) |
-| `tol_top`, all units over unit models | 1 |  |  |  |  | not run | not run |
+| Unit | Instances | Cells | Flops | Macros | Macro bits | Setup slack, slow | Hold slack, fast | RTL |
+|---|---|---|---|---|---|---|---|---|
+| `tol_cnp_row` | 64 | 28,423 | 5,194 | 0 | 0 | +1,115.8 ps (+1,169.4) | +36.7 ps (+26.9) | 8d37c82 |
+| `tol_cnp`, own logic | 2 | 19,156 | 2,810 | 56 | 82,432 | +1,383.1 ps (-499.3) | +29.2 ps (+26.9) | 8d37c82 |
+| `tol_cnp`, over its units | 2 | | | | | +1,010.3 ps | +29.2 ps | 8d37c82 |
+| `tol_vnp` | 2 | 137,524 | 17,807 | 41 | 167,936 | +318.4 ps (+8.2) | +25.5 ps (+19.4) | 8d37c82 |
+| `tol_msgmem_arb` | 2 | 128,041 | 7,242 | 0 | 0 | +796.0 ps (+920.5) | +40.6 ps (+26.9) | 9b5d47a |
+| `tol_msgmem_read_mux` | 128 | 2,045 | 9 | 0 | 0 | +1,496.9 ps (+1,542.9) | +40.6 ps (+26.9) | 8d37c82 |
+| `tol_msgmem_write_mux` | 128 | 5,934 | 44 | 0 | 0 | +1,592.9 ps (+1,608.7) | +40.6 ps (+26.9) | 8d37c82 |
+| `tol_msgmem_return_mux` | 128 | 6,900 | 34 | 0 | 0 | +1,463.1 ps (+1,522.2) | +40.6 ps (+26.9) | 8d37c82 |
+| `tol_msgmem_bank`, own logic | 2 | 69,349 | 6,400 | 256 | 2,097,152 | +1,490.4 ps (+1,421.6) | +25.2 ps (+7.3) | 8d37c82 |
+| `tol_msgmem_bank`, over its units | 2 | | | | | +1,409.0 ps | +25.2 ps | 8d37c82 |
+| `tol_msgmem`, own logic | 2 | 134,730 | 26,739 | 35 | 880,640 | +550.7 ps (+589.5) | +23.9 ps (+26.9) | 9b5d47a |
+| `tol_msgmem`, over its units | 2 | | | | | +406.9 ps | +23.9 ps | 9b5d47a |
+| `tol_graph` | 2 | 115,241 | 13,271 | 118 | 859,136 | +586.7 ps (-1,112.2) | +27.6 ps (+23.2) | 8d37c82 |
+| `tol_iterctl` | 2 | 8,007 | 1,084 | 0 | 0 | +417.3 ps (+435.3) | +36.7 ps (+26.9) | 9b5d47a |
+| `tol_decimate` | 2 | 13,810 | 497 | 0 | 0 | +607.0 ps (+716.8) | +36.7 ps (+26.9) | 8d37c82 |
+| `tol_osd` | 2 | 235,235 | 19,383 | 0 | 0 | +843.8 ps (+1,106.7) | +36.7 ps (+26.9) | 8d37c82 |
+| `tol_bp_engine`, own logic | 2 | 1,468 | 9 | 0 | 0 | +1,671.1 ps (+1,682.9) | +41.2 ps (+27.2) | 8d37c82 |
+| `tol_bp_engine`, over its units | 2 | | | | | not run | not run | |
+| `tol_csr` | 1 | 18,426 | 1,966 | 0 | 0 | +660.0 ps (+739.0) | +40.6 ps (+26.9) | 9b5d47a |
+| `tol_ingest` | 1 | 13,996 | 2,191 | 8 | 11,776 | +907.2 ps (+989.4) | +11.4 ps (-2.3) | 8d37c82 |
+| `tol_gkp_llr` | 1 | 79,847 | 8,725 | 16 | 131,072 | +481.2 ps (+537.1) | +36.7 ps (+26.9) | 8d37c82 |
+| `tol_window` | 1 | 165,236 | 18,949 | 202 | 1,587,584 | +556.2 ps (+604.9) | +11.0 ps (+10.5) | 8d37c82 |
+| `tol_commit` | 1 | 58,082 | 7,248 | 36 | 294,912 | +709.4 ps (+773.9) | +28.9 ps (+18.9) | 8d37c82 |
+| `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608.3 ps (+1,601.1) | +69.4 ps (+52.1) | 8d37c82 |
+| `tol_top`, all units over unit models | 1 | | | | | not run | not run | |
 
-Every row comes from one run of `make synth` on commit 8d37c82 of `rtl/`,
+The rows on 8d37c82 come from the full run of `make synth` on that commit,
 the design with post-processing and with the register on the table port's
-ready. The `tol_graph` and `tol_msgmem` rows stand for both engines, whose
-copies (`TYPE` 0 and 1) gave the same figures. `tol_csr` and `tol_iterctl`
-have since been split into submodules (`tol_csr_regs`,
-`tol_iterctl_measure`), and their rows and the rows above them were not taken
-again on that split. Cells include the buffers of the repair step. The
-slowest steps were the synthesis of `tol_msgmem_arb` (38 minutes), that of
-`tol_osd` (16 minutes) and the timing model of `tol_msgmem_arb`
-(57 minutes), and no step took more than 3.5 GB.
+ready. The rows on 9b5d47a come from a run that synthesized only
+`tol_msgmem_arb`, `tol_msgmem`, `tol_csr` (with its new submodule
+`tol_csr_regs`) and `tol_iterctl` (with `tol_iterctl_measure`) again
+(`syn/synth.sh build/synth tol_msgmem_arb tol_msgmem tol_csr tol_iterctl`)
+and took the netlists and models of every other unit from the full run. The
+`tol_graph` and `tol_msgmem` rows stand for both engines, whose copies
+(`TYPE` 0 and 1) gave the same figures. Cells include the buffers of the
+repair step. In the full run the slowest steps were the synthesis of
+`tol_msgmem_arb` (38 minutes), that of `tol_osd` (16 minutes) and the timing
+model of `tol_msgmem_arb` (57 minutes), and no step took more than 3.5 GB.
+In the second run they were the timing model of `tol_msgmem_arb` (42
+minutes) and its synthesis (10 minutes), and no step took more than 1.8 GB.
 
 A unit with units below it is also timed over their timing models (the rows
 "over its units", section 10.3 of `doc/verification.rst`), so every path
 between two units is timed at the level of their common parent. `tol_top` over
 the models of all its units is the timing of the whole design at full size.
-The run was stopped at the end of the session while `tol_msgmem` was timed
-over the models of its units, after the model of `tol_msgmem_arb` had taken 57
-minutes, so `tol_msgmem`, `tol_bp_engine` and `tol_top` were not timed over
-the models of their units, and this run gives no full-size timing of the whole
-design (known issues). Every unit timed alone, and `tol_cnp` and
-`tol_msgmem_bank` over their units, have no negative slack.
+`tol_msgmem` over the models of `tol_msgmem_arb` and `tol_msgmem_bank` has
+its worst setup path from `i_slot_valid` through its own logic into the lane
+operands of `tol_msgmem_arb` (`op_lane`). `tol_bp_engine` and `tol_top` were
+not timed over the models of their units. In the second run both stopped
+before their repair, because their netlists from the full run still carried
+the derived parameters of the former `tol_csr` and `tol_iterctl`, whose local
+parameters have since moved into `tol_csr_regs` and `tol_iterctl_measure`,
+and the check of black-box parameters refused them (section 10.1 of
+`doc/verification.rst`). That is a fault of the per-unit mode of
+`syn/synth.py`, which kept the parents' netlists, and not of the design. The
+mode now synthesizes the parents of the units named again. This gives no
+full-size timing of the whole design yet (known issues). Every unit timed
+alone, and `tol_cnp`, `tol_msgmem_bank` and `tol_msgmem` over their units,
+have no negative slack.
 
 The models written list the combinational port-to-port paths of each unit.
-`tol_decimate`, `tol_osd`, `tol_cnp`, `tol_cnp_row` and the crossbar muxes
-have none. In `tol_graph`, `i_tab`, `i_col_rd_en` and `i_rst_n` reach
-`o_tab_ready`, and `i_iter_go`, `i_iter_cancel` and `i_slot_ready` reach
-`o_iter_begin`. `tol_iterctl` passes `i_backlog`, `i_cfg`, `i_deadline` and
-`i_queue_limit` to its grant outputs (`o_iter_go`, `o_iter_start`,
-`o_iter_abort`, `o_iter_cancel`). `o_tab_ready` of `tol_graph` no longer
-depends on the iteration grant, so the former path from `i_backlog` to the
-engine's `o_tab_ready` through `tol_iterctl` and `tol_graph` is gone at the
-unit, and the engine's own list was not taken.
+`tol_decimate`, `tol_osd`, `tol_cnp`, `tol_cnp_row`, `tol_msgmem_arb`,
+`tol_msgmem_bank` and the crossbar muxes have none. In `tol_graph`, `i_tab`,
+`i_col_rd_en` and `i_rst_n` reach `o_tab_ready`, and `i_iter_go`,
+`i_iter_cancel` and `i_slot_ready` reach `o_iter_begin`. `tol_iterctl`
+passes `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` to its grant
+outputs (`o_iter_go`, `o_iter_start`, `o_iter_abort`, `o_iter_cancel`). In
+`tol_msgmem` the slot, load, read-request and posterior valids reach its
+ready outputs (`o_ld_ready`, `o_rd_req_ready`, `o_post_rd_ready`,
+`o_post_wr_ready`) and its column map read (`o_cmap_rd_en`,
+`o_cmap_rd_word`), and the bases, variables and measurement flags of those
+requests reach the column map read too, all through its own logic. In
+`tol_vnp` `i_wr_info` and `i_wr_subset_last` reach `o_res_pop`. Of the units
+of `tol_top`, `tol_gkp_llr` passes `i_tab` and `i_tab_valid` to
+`o_clamp_inc` and `o_tab_ready`, `tol_window` passes `i_cfg`, `i_item`,
+`i_item_valid`, `i_record_done`, `i_run` and `i_swap_pending` to
+`o_drain_done`, `tol_commit` passes `i_tab` and `i_run` to its ready
+outputs, and `i_rst_n` reaches outputs of `tol_commit`, `tol_csr`,
+`tol_gkp_llr` and `tol_ingest`. No path of `tol_cnp`,
+`tol_msgmem_bank` or `tol_msgmem` passes two units or more. The lists of
+`tol_bp_engine` and `tol_top` were not taken, because their models were not
+written.
 
 The summary also gives the bits of every array beside the bits of its macros.
 One array uses less than half of its macro bits: the 64 banks of each
@@ -289,8 +314,8 @@ CI runs both and reports them.
 
 | Item | Reason |
 |---|---|
-| Full-size timing of `tol_top` | The run of `make synth` on commit 8d37c82 (Synthesis, above) synthesized, repaired and timed every unit alone with no negative slack, and timed `tol_cnp` and `tol_msgmem_bank` over their units' models. It was stopped at the end of the session while `tol_msgmem` was timed over its units' models, after the model of `tol_msgmem_arb` had taken 57 minutes, so `tol_msgmem`, `tol_bp_engine` and `tol_top` were not timed over their units' models, and the whole design has no full-size timing from this run. `make synth` counts that as a failure. The models are taken from ideal clocks with a 10 ps edge at every input, so they hold for a layout with a balanced clock tree only. |
-| Port-to-port paths through two units | The models of this run list the combinational port-to-port paths of every unit below `tol_msgmem` and `tol_bp_engine` (summary of `make synth`). In `tol_graph` only `i_tab`, `i_col_rd_en` and `i_rst_n` reach `o_tab_ready`, so the former path from `i_backlog` through `tol_iterctl` and `tol_graph` to the engine's `o_tab_ready` is gone at that unit. `tol_iterctl` still passes `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` to its iteration grant outputs, and `tol_graph` passes `i_iter_go`, `i_iter_cancel` and `i_slot_ready` to `o_iter_begin`, both inside the engine. The list of paths through two units of `tol_msgmem`, `tol_bp_engine` and `tol_top` was not taken, because their models were not written. |
+| Full-size timing of `tol_top` | The full run of `make synth` on commit 8d37c82 synthesized, repaired and timed every unit alone with no negative slack and timed `tol_cnp` and `tol_msgmem_bank` over their units' models, and a second run on commit 9b5d47a synthesized `tol_msgmem_arb`, `tol_msgmem`, `tol_csr` and `tol_iterctl` again and timed `tol_msgmem` over its units' models with no negative slack (Synthesis, above). In the second run `tol_bp_engine` and `tol_top` stopped before their repair, because the per-unit mode kept their netlists from the full run, which still carried the derived parameters of the former `tol_csr` and `tol_iterctl`. That was a fault of the script, which now synthesizes the parents of the units named again, and no timing failure. `tol_bp_engine` and `tol_top` have therefore not been timed over their units' models, and the whole design has no full-size timing. `make synth` counts that as a failure. The next per-unit run, of `tol_osd` after its change to parameters, synthesizes `tol_bp_engine` again as the parent of `tol_osd`, but it must also name `tol_top` (`syn/synth.sh build/synth tol_osd tol_top`), whose netlist is still the one of the full run. The models are taken from ideal clocks with a 10 ps edge at every input, so they hold for a layout with a balanced clock tree only. |
+| Port-to-port paths through two units | The models list the combinational port-to-port paths of every unit below `tol_bp_engine` and `tol_top` (Synthesis, above), and none of `tol_cnp`, `tol_msgmem_bank` and `tol_msgmem` passes two units. Inside the engine, `tol_iterctl` passes `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` to its iteration grant outputs, `tol_graph` passes `i_iter_go`, `i_iter_cancel` and `i_slot_ready` to `o_iter_begin`, and `tol_msgmem` passes its request valids to its ready outputs. The former path from `i_backlog` through `tol_iterctl` and `tol_graph` to the engine's `o_tab_ready` is gone at `tol_graph`. Whether any path passes two units of `tol_bp_engine` or `tol_top` is not known, because their models were not written. |
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
 | Loads and slots in one cycle | `tol_msgmem` holds slots back while any load beat taken at its load port has not been written to its bank, so the first slots of a window wait for the last priors (`test_msgmem::test_msgmem[loads_then_slots]`). A slot taken in the very cycle a load beat is taken would still go ahead of that beat. `tol_window` starts the engines only after its last load beat, so this does not occur in the design, and the assertion `a_slot_after_loads` of `tol_msgmem` checks it in every simulation. |
 | Post-processing budget | With OSD set, every iteration and restart keeps L_osd (about 990 cycles at the default table) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 20, 12, 5, 20, 23 and 23 iterations per type, and the largest latency was 3,706 cycles. |
