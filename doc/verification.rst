@@ -1074,11 +1074,20 @@ final report. ``syn/pnr/check.py`` then fails the run on any of the following:
 3. arrays shrunk to one row by the flow's memory mock,
 4. a clock period other than the one in the SDC,
 5. an unrouted signal net or a violation left by the detailed router,
-6. negative setup or hold slack at WC or BC.
+6. negative setup or hold slack at WC or BC,
+7. for a unit with blocks (section 9.1.3), a block whose instances were not
+   checked in synthesis, or whose abstract was not written from its final
+   layout.
 
 Every unit is laid out from the same settings. The core is sized for 40 %
 utilization with a placement density of 0.55, and the flow runs with three
 threads.
+
+The units of ``PNR_UNITS`` run one after another, never two at once. The
+check of each unit is written to ``build/pnr/<unit>/check.txt`` and gives
+one line of ``build/pnr/results.txt`` (unit, exit status of the flow, pass
+or fail), also when the flow or an earlier unit failed, and ``make pnr``
+fails after the last unit if any unit failed.
 
 The units of ``PNR_UNITS`` are the ones that pass, smallest first. The
 following table gives their figures from ``make pnr``, as printed by the check.
@@ -1280,23 +1289,110 @@ of the flow's synthesis step (``make pnr``, first step) at that set.
 ``tol_msgmem`` is laid out whole, with its arbiter, banks and crossbar muxes.
 ``W_MAX``, ``G_MAX`` and ``K_MAX`` keep their full values in every set.
 
-Three units have no reduced set. ``tol_gkp_llr`` has no lane parameter, and
-its eight lanes are built in its own generate loop rather than as a module,
-so its only parameter leaves 75,612 cells at ``SAMPLES_MAX`` 520, the smallest size that keeps its tables on
-``fakeregfile_128x64``. In ``tol_window`` the round tracking, the window queue
-and the ring's read-out muxes over its macro rows do not shrink with the
-lanes. ``NLANE`` 16 with ``N_MAX`` 920 and ``M_MAX`` 456 keeps both macro types
-at 68,631 cells and 144 macros. Below 1,361 samples per round the row array
-of the ring falls under 4,096 bits and leaves ``fakeregfile_32x46``, and
-``NLANE`` 16 with ``N_MAX`` 304 and ``M_MAX`` 152 still gives 66,566 cells.
-Either unit could be laid out unit by unit only once its lanes or its ring
-are modules of their own. ``tol_cnp``'s own logic is meant to be laid out at
-the full size with its 32 rows as blocks from the abstract of the
-``tol_cnp_row`` layout (the flow's ``generate_abstract``). With the rows read
-as black boxes the flow's synthesis leaves 8,815 cells and 56
-``fakeregfile_32x46`` macros, but it writes the rows' parameters onto their
-instances, which the flow's timer refuses (``STA-0171``), so this layout has
-not run.
+``tol_gkp_llr`` and ``tol_window`` have no reduced set under the limit, and
+each needs a change of its RTL before it can be laid out unit by unit. The
+figures below come from the flow's synthesis step, some with the modules of
+the unit kept apart (``SYNTH_HIERARCHICAL=1``, which gives each module's own
+cells and slightly more cells in all than a flat synthesis).
+
+``tol_gkp_llr`` has no lane parameter, and its only parameter leaves 75,612
+cells at ``SAMPLES_MAX`` 520, the smallest size that keeps its tables on
+``fakeregfile_128x64``. With its modules kept apart at that size, its own
+logic is 63,393 cells beside 24 ``tol_lse`` of 828 to 961 cells and eight RAM
+wrappers of 273 cells, because the wrap, product and energy stages of the
+eight lanes are written inline in its ``g_lane`` loop. The LSEs as blocks
+would therefore still leave it past the limit. The body of ``g_lane``, with
+its three ``tol_lse``, has to become a lane module, with the lane's noise
+entry selected outside it so that the eight lanes are instances of one
+parameter set. A lane is then laid out once, and the own logic of
+``tol_gkp_llr`` (noise tables, item delay and host reads) over eight lane
+blocks.
+
+In ``tol_window`` the round tracking, the window queue and the ring's
+read-out muxes over its macro rows do not shrink with the lanes. ``NLANE``
+16 with ``N_MAX`` 920 and ``M_MAX`` 456 keeps both macro types at 68,631
+cells and 144 macros. Below 1,361 samples per round the row array of the
+ring falls under 4,096 bits and leaves ``fakeregfile_32x46``, and ``NLANE``
+16 with ``N_MAX`` 304 and ``M_MAX`` 152 still gives 66,566 cells. At the full
+size the own logic of ``tol_window``, with its round tracking, window queue
+and read-out units and with its two ``tol_window_ring`` as black boxes, is
+19,986 cells, and both ring instances carry the default parameters that a
+block requires (section 9.1.3). Each ring, however, is 65,985 cells at the
+full size with its modules kept apart: 36,002 of its own (write stage,
+sequencer and the three load stages across 64 lanes), 18,895 in its
+five-entry output FIFO and 11,088 in its RAM wrappers, on 96
+``fakeregfile_128x64`` and 5 ``fakeregfile_32x46``. With the FIFO as a block
+the rest is still 47,090 cells. ``tol_window_ring`` has to be split, with its
+load stages (RAM read, lane alignment, priors and detectors) and its output
+FIFO in a module of their own, so that the storage with its sequencer and
+the load path are laid out apart. These figures do not show how the 36,002
+cells divide between the two sides, so the split still has to be sized.
+``tol_window`` is then laid out over its two rings as blocks.
+
+9.1.3 Blocks
+~~~~~~~~~~~~
+
+``tol_cnp``'s own logic is laid out at the full size with its 32 rows as
+blocks. The blocks of a unit are listed in ``TOL_BLOCKS_<unit>`` of
+``syn/pnr/config.mk``. Each block is the abstract of its own layout in the
+same build folder, a LEF and one Liberty model per corner, which ``make pnr``
+writes with the flow's ``generate_abstract`` after the block's layout
+passes. ``tol_cnp_row`` must therefore come before ``tol_cnp`` in
+``PNR_UNITS``, and a failed row layout fails ``tol_cnp``.
+
+Synthesis reads the rows as black boxes. The frontend writes every parameter
+of a row, derived ones included, onto each instance, and the flow's timer
+refuses parameters on an instance of a Liberty cell (``STA-0171``).
+``syn/pnr/blocks.tcl`` therefore elaborates one default instance of the
+block, requires every instance in the unit to carry exactly its parameters,
+and removes them. The rows that ``tol_cnp`` instantiates are thus the row
+that was laid out at its defaults. The Liberty models of the blocks are not
+given to synthesis, because Yosys checks instance parameters against a
+Liberty cell before that step. A trial with ``RES_EDGES`` 12 on ``tol_cnp``
+stopped in synthesis on the first row.
+
+A block is laid out with the platform's block power grid, which has its
+power pins on M5. The grid of the parent (``syn/pnr/pdn_blocks.tcl``) reaches
+the blocks from M6 and the RAM macros from M5 down to their pins on M4. The
+platform's own grid for a design with blocks connects every macro from M5 to
+M6, which leaves the RAM macros unconnected, and the default grid leaves the
+blocks unconnected (``PDN-0233``).
+
+The full layout of ``tol_cnp`` has not run. A trial took the abstract of a
+``tol_cnp_row`` floorplan (``ABSTRACT_SOURCE=2_floorplan``) and ran the flow
+of ``tol_cnp`` through synthesis and floorplan, which includes the first
+timing and the power grid. The following table gives its figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Trial
+   * - Cells after synthesis
+     - 8,815, with 56 ``fakeregfile_32x46`` and 32 ``tol_cnp_row`` blocks
+   * - Row block
+     - 100.572 um x 100.572 um
+   * - Die, utilization
+     - 913.6 um x 913.6 um, 40 %
+   * - Setup WNS at WC, first timing at floorplan
+     - -903.4 ps, -294.8 ps after the floorplan's gate sizing, 113
+       endpoints
+   * - Hold WNS, first timing at floorplan
+     - +25.9 ps
+   * - Macro placement
+     - 18.7 min on the loaded machine
+   * - Power grid
+     - complete, in a second run with the macro placement of the first
+
+The worst setup path runs from ``i_rst_n``, which drives 91 pins with no
+buffer tree before placement, through the gate that drives the write enables
+of the 56 result FIFO macros (``u_results``). The flow builds buffer trees
+only at placement, so this slack does not predict the layout. ``make
+synth``, whose repair step builds them, gives ``tol_cnp``'s own logic
++1,383.1 ps. The floorplan abstract has no pin shapes, because the row's
+pins are placed in its placement step, so the trial tried the block outline,
+its timing model and the power grid but not the pin access.
 
 9.2 Gate level
 --------------
@@ -1400,10 +1496,14 @@ are platform macros behind the RAM wrappers. They are timed with their
 Liberty views, which the platform gives at the typical corner only, so those
 views stand for both corners.
 
-``syn/synth.py OUTDIR UNIT...`` synthesizes only the units named again and
-takes the netlists, array shapes and timing models of the others from an
-earlier run in the same folder. The units named and every unit above them
-get new models, so ``tol_top`` is always timed again over the models.
+``syn/synth.py OUTDIR UNIT...`` synthesizes only the units named and the
+units directly above them again, and takes the netlists, array shapes and
+timing models of the others from an earlier run in the same folder. A
+parent is synthesized again because its netlist keeps the parameters of its
+black boxes, derived ones included, as they were elaborated at its own
+synthesis, so a unit whose local parameters moved to a submodule would no
+longer match it. The units named and every unit above them get new models,
+so ``tol_top`` is always timed again over the models.
 
 10.2 Repair step
 ----------------
@@ -1475,3 +1575,17 @@ table:
    units below it,
 6. a missing model or model report of any unit, or a macro outside a RAM
    wrapper.
+
+10.5 Results
+------------
+
+The figures of every unit are given in the Synthesis section of the README,
+each with the commit of ``rtl/`` it was measured on. Every unit timed alone,
+and ``tol_cnp``, ``tol_msgmem_bank`` and ``tol_msgmem`` over the models of
+their units, have no negative slack. ``tol_msgmem`` over its units has
++406.9 ps of setup slack at SS and +23.9 ps of hold slack at FF on commit
+9b5d47a. ``tol_bp_engine`` and ``tol_top`` have not been timed over the
+models of their units, so the whole design has no full-size timing and
+``make synth`` fails. In the run on 9b5d47a both stopped before their repair
+on the check of black-box parameters, because that run kept their netlists
+from an earlier commit (section 10.1).
