@@ -268,8 +268,8 @@ and the cover tasks show what that depth reaches.
 | cover | `tol_commit` | small | the first record ends (step 14) and the second ends (28) | | cover, depth 30 | PASS |
 | swap | `tol_csr` | small | the active copy and the configuration change only with `o_swap_done`, which comes only while the grant is held | `a_swap_point` | unbounded | PASS |
 | cover | `tol_csr` | small | an accepted swap flips the active copy | | cover, depth 20 | PASS |
-| settle | `tol_iterctl` | NCP 2 | with the engine quiet, an iteration begins or done comes within 24 cycles | `a_settle`, `a_iter_fits` | bounded, depth 40 | PASS |
-| settle_osd | `tol_iterctl` | NCP 2, OSD set | as settle, with post-processing | `a_settle`, `a_iter_fits`, `a_osd_length` | bounded, depth 40 | PASS |
+| settle | `tol_iterctl` | NCP 2 | with the engine quiet, an iteration begins or done comes within 24 cycles | `a_settle` | bounded, depth 40 | PASS |
+| settle_osd | `tol_iterctl` | NCP 2, OSD set | as settle, with post-processing | `a_settle` | bounded, depth 40 | PASS |
 | cover | `tol_iterctl` | NCP 2 | a window budget-limited with OSD set (step 10) and a window that ran post-processing (step 16) | | cover, depth 40 | PASS |
 | valid | `tol_iterctl_budget` | design widths | `o_valid` exactly after five cycles of steady inputs, with the sampled inputs equal to the current ones | | unbounded, k-induction depth 6 | PASS |
 | iter_flag | `tol_iterctl_budget` | design widths | `o_iter_ok` equals now + I <= limit | `a_iter_flag` | unbounded, k-induction depth 6 | PASS |
