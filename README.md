@@ -229,52 +229,53 @@ that the row was measured on.
 | `tol_msgmem`, own logic | 2 | 134,730 | 26,739 | 35 | 880,640 | +550.7 ps (+589.5) | +23.9 ps (+26.9) | 9b5d47a |
 | `tol_msgmem`, over its units | 2 | | | | | +406.9 ps | +23.9 ps | 9b5d47a |
 | `tol_graph` | 2 | 115,241 | 13,271 | 118 | 859,136 | +586.7 ps (-1,112.2) | +27.6 ps (+23.2) | 8d37c82 |
-| `tol_iterctl` | 2 | 8,007 | 1,084 | 0 | 0 | +417.3 ps (+435.3) | +36.7 ps (+26.9) | 9b5d47a |
+| `tol_iterctl` | 2 | 8,024 | 1,084 | 0 | 0 | +380.1 ps (+414.8) | +36.7 ps (+26.9) | 423d119 |
 | `tol_decimate` | 2 | 13,810 | 497 | 0 | 0 | +607.0 ps (+716.8) | +36.7 ps (+26.9) | 8d37c82 |
-| `tol_osd` | 2 | 235,235 | 19,383 | 0 | 0 | +843.8 ps (+1,106.7) | +36.7 ps (+26.9) | 8d37c82 |
-| `tol_bp_engine`, own logic | 2 | 1,468 | 9 | 0 | 0 | +1,671.1 ps (+1,682.9) | +41.2 ps (+27.2) | 8d37c82 |
-| `tol_bp_engine`, over its units | 2 | | | | | not run | not run | |
+| `tol_osd` | 2 | 235,235 | 19,383 | 0 | 0 | +843.8 ps (+1,106.7) | +36.7 ps (+26.9) | 423d119 |
+| `tol_bp_engine`, own logic | 2 | 1,468 | 9 | 0 | 0 | +1,671.1 ps (+1,682.9) | +41.2 ps (+27.2) | 423d119 |
+| `tol_bp_engine`, over its units | 2 | | | | | +349.3 ps | +41.2 ps | 423d119 |
 | `tol_csr` | 1 | 18,426 | 1,966 | 0 | 0 | +660.0 ps (+739.0) | +40.6 ps (+26.9) | 9b5d47a |
 | `tol_ingest` | 1 | 13,996 | 2,191 | 8 | 11,776 | +907.2 ps (+989.4) | +11.4 ps (-2.3) | 8d37c82 |
 | `tol_gkp_llr` | 1 | 79,847 | 8,725 | 16 | 131,072 | +481.2 ps (+537.1) | +36.7 ps (+26.9) | 8d37c82 |
 | `tol_window` | 1 | 165,236 | 18,949 | 202 | 1,587,584 | +556.2 ps (+604.9) | +11.0 ps (+10.5) | 8d37c82 |
 | `tol_commit` | 1 | 58,082 | 7,248 | 36 | 294,912 | +709.4 ps (+773.9) | +28.9 ps (+18.9) | 8d37c82 |
-| `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608.3 ps (+1,601.1) | +69.4 ps (+52.1) | 8d37c82 |
-| `tol_top`, all units over unit models | 1 | | | | | not run | not run | |
+| `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608.3 ps (+1,601.1) | +69.4 ps (+52.1) | 423d119 |
+| `tol_top`, all units over unit models | 1 | 5,785,244 | 573,147 | 1,274 | 10,199,936 | +344.4 ps | +67.0 ps | 423d119 |
 
 The rows on 8d37c82 come from the full run of `make synth` on that commit,
 the design with post-processing and with the register on the table port's
-ready. The rows on 9b5d47a come from a run that synthesized only
-`tol_msgmem_arb`, `tol_msgmem`, `tol_csr` (with its new submodule
-`tol_csr_regs`) and `tol_iterctl` (with `tol_iterctl_measure`) again
-(`syn/synth.sh build/synth tol_msgmem_arb tol_msgmem tol_csr tol_iterctl`)
-and took the netlists and models of every other unit from the full run. The
-`tol_graph` and `tol_msgmem` rows stand for both engines, whose copies
-(`TYPE` 0 and 1) gave the same figures. Cells include the buffers of the
-repair step. In the full run the slowest steps were the synthesis of
-`tol_msgmem_arb` (38 minutes), that of `tol_osd` (16 minutes) and the timing
-model of `tol_msgmem_arb` (57 minutes), and no step took more than 3.5 GB.
-In the second run they were the timing model of `tol_msgmem_arb` (42
-minutes) and its synthesis (10 minutes), and no step took more than 1.8 GB.
+ready. The units of those rows have the same RTL in every later commit. The
+rows on 9b5d47a come from a run that synthesized `tol_msgmem_arb`,
+`tol_msgmem`, `tol_csr` (with its submodule `tol_csr_regs`) and
+`tol_iterctl` (with `tol_iterctl_measure`) again and took the netlists and
+models of every other unit from the full run. The rows on 423d119 come from
+a third run that synthesized `tol_osd` (sizes as parameters), `tol_iterctl`
+(the settle S in L_osd), both `tol_bp_engine` copies and `tol_top` again
+(`syn/synth.sh build/synth tol_osd tol_iterctl tol_bp_engine tol_top`) and
+modelled them and the units above them. `rtl/` of 423d119 is that of the
+design as committed. The `tol_graph`, `tol_msgmem` and `tol_bp_engine` rows
+stand for both engines, whose copies (`TYPE` 0 and 1) gave the same figures.
+Cells include the buffers of the repair step. In the full run the slowest
+steps were the synthesis of `tol_msgmem_arb` (38 minutes), that of `tol_osd`
+(16 minutes) and the timing model of `tol_msgmem_arb` (57 minutes), and no
+step took more than 3.5 GB. In the second run they were the timing model of
+`tol_msgmem_arb` (42 minutes) and its synthesis (10 minutes), and in the
+third the synthesis of `tol_osd` (5 minutes), with no step above 3.5 GB.
 
 A unit with units below it is also timed over their timing models (the rows
 "over its units", section 10.3 of `doc/verification.rst`), so every path
-between two units is timed at the level of their common parent. `tol_top` over
-the models of all its units is the timing of the whole design at full size.
-`tol_msgmem` over the models of `tol_msgmem_arb` and `tol_msgmem_bank` has
-its worst setup path from `i_slot_valid` through its own logic into the lane
-operands of `tol_msgmem_arb` (`op_lane`). `tol_bp_engine` and `tol_top` were
-not timed over the models of their units. In the second run both stopped
-before their repair, because their netlists from the full run still carried
-the derived parameters of the former `tol_csr` and `tol_iterctl`, whose local
-parameters have since moved into `tol_csr_regs` and `tol_iterctl_measure`,
-and the check of black-box parameters refused them (section 10.1 of
-`doc/verification.rst`). That is a fault of the per-unit mode of
-`syn/synth.py`, which kept the parents' netlists, and not of the design. The
-mode now synthesizes the parents of the units named again. This gives no
-full-size timing of the whole design yet (known issues). Every unit timed
-alone, and `tol_cnp`, `tol_msgmem_bank` and `tol_msgmem` over their units,
-have no negative slack.
+between two units is timed at the level of their common parent. `tol_top`
+over the models of all its units is the timing of the whole design at full
+size: 5,785,244 cells with 573,147 flops and 1,274 macros, +344.4 ps of
+setup slack at SS and +67.0 ps of hold slack at FF. Its worst setup path
+between units runs from the backlog register of `tol_window` into both
+engines (`backlog[3]`), and its worst hold path from the cycle counter of
+`tol_top` into `tol_ingest`. In each engine the worst path between units is
+`i_backlog` through `tol_iterctl` into `tol_graph` (+349.3 ps), and in
+`tol_msgmem` the path from `i_slot_valid` through its own logic into the
+lane operands of `tol_msgmem_arb` (`op_lane`, +406.9 ps). Over the models
+45 endpoints of `tol_top` and 1 of each engine are unconstrained. Every
+unit timed alone and every unit over its units has no negative slack.
 
 The models written list the combinational port-to-port paths of each unit.
 `tol_decimate`, `tol_osd`, `tol_cnp`, `tol_cnp_row`, `tol_msgmem_arb`,
@@ -294,10 +295,13 @@ of `tol_top`, `tol_gkp_llr` passes `i_tab` and `i_tab_valid` to
 `i_item_valid`, `i_record_done`, `i_run` and `i_swap_pending` to
 `o_drain_done`, `tol_commit` passes `i_tab` and `i_run` to its ready
 outputs, and `i_rst_n` reaches outputs of `tol_commit`, `tol_csr`,
-`tol_gkp_llr` and `tol_ingest`. No path of `tol_cnp`,
-`tol_msgmem_bank` or `tol_msgmem` passes two units or more. The lists of
-`tol_bp_engine` and `tol_top` were not taken, because their models were not
-written.
+`tol_gkp_llr` and `tol_ingest`. Through one unit
+each, `i_tab` and `i_rst_n` reach `o_tab_ready` of each engine through
+`tol_graph` and `i_rd_valid` reaches `o_ld_ready` through `tol_msgmem`, and
+in `tol_top` `i_rst_n` reaches the ready and valid outputs of the register
+and table ports and `o_irq` through `tol_csr`, `o_m_tvalid` through
+`tol_commit` and `o_s_tready` through `tol_ingest`. No combinational path
+from an input to an output passes two units or more at any level.
 
 The summary also gives the bits of every array beside the bits of its macros.
 One array uses less than half of its macro bits: the 64 banks of each
@@ -315,8 +319,6 @@ CI runs both and reports them.
 
 | Item | Reason |
 |---|---|
-| Full-size timing of `tol_top` | The full run of `make synth` on commit 8d37c82 synthesized, repaired and timed every unit alone with no negative slack and timed `tol_cnp` and `tol_msgmem_bank` over their units' models, and a second run on commit 9b5d47a synthesized `tol_msgmem_arb`, `tol_msgmem`, `tol_csr` and `tol_iterctl` again and timed `tol_msgmem` over its units' models with no negative slack (Synthesis, above). In the second run `tol_bp_engine` and `tol_top` stopped before their repair, because the per-unit mode kept their netlists from the full run, which still carried the derived parameters of the former `tol_csr` and `tol_iterctl`. That was a fault of the script, which now synthesizes the parents of the units named again, and no timing failure. `tol_bp_engine` and `tol_top` have therefore not been timed over their units' models, and the whole design has no full-size timing. `make synth` counts that as a failure. The next per-unit run, of `tol_osd` after its change to parameters, synthesizes `tol_bp_engine` again as the parent of `tol_osd`, but it must also name `tol_top` (`syn/synth.sh build/synth tol_osd tol_top`), whose netlist is still the one of the full run. The models are taken from ideal clocks with a 10 ps edge at every input, so they hold for a layout with a balanced clock tree only. |
-| Port-to-port paths through two units | The models list the combinational port-to-port paths of every unit below `tol_bp_engine` and `tol_top` (Synthesis, above), and none of `tol_cnp`, `tol_msgmem_bank` and `tol_msgmem` passes two units. Inside the engine, `tol_iterctl` passes `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` to its iteration grant outputs, `tol_graph` passes `i_iter_go`, `i_iter_cancel` and `i_slot_ready` to `o_iter_begin`, and `tol_msgmem` passes its request valids to its ready outputs. The former path from `i_backlog` through `tol_iterctl` and `tol_graph` to the engine's `o_tab_ready` is gone at `tol_graph`. Whether any path passes two units of `tol_bp_engine` or `tol_top` is not known, because their models were not written. |
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
 | Loads and slots in one cycle | `tol_msgmem` holds slots back while any load beat taken at its load port has not been written to its bank, so the first slots of a window wait for the last priors (`test_msgmem::test_msgmem[loads_then_slots]`). A slot taken in the very cycle a load beat is taken would still go ahead of that beat. `tol_window` starts the engines only after its last load beat, so this does not occur in the design, and the assertion `a_slot_after_loads` of `tol_msgmem` checks it in every simulation. |
 | Post-processing budget | With OSD set, every iteration and restart keeps L_osd (1,002 cycles at the default table, I 144, P 44, S 14 and C_osd 800) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 19, 12, 5, 19, 22 and 23 iterations per type, and the largest latency was 3,726 cycles. |
@@ -325,7 +327,7 @@ CI runs both and reports them.
 | Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array (`make synth`, taken before the list sizes became parameters). The lists and the array are sized by the parameters `VARS` and `CHECKS` of `tol_osd`, which default to `OSD_VARS` and `OSD_CHECKS`. The layout set builds the whole unit, with its own logic, `tol_osd_seeds` and `tol_osd_write`, at 16 variables and 16 checks, where the flow's synthesis step gives 34,715 cells (section 9.1.2 of `doc/verification.rst`). No layout of it has run. The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which that layout contains. |
 | Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
 | Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair (Synthesis, above). Not yet done: the timing of the engines and of `tol_top` over the unit models with `tol_osd` in them (`make synth` was stopped before it), and any layout of `tol_osd`. Release 1.0 is not met either, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
-| Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. |
+| Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. The unit models are taken with a 10 ps edge at every input, so the timing of `tol_top` over them (+344.4 ps at SS, +67.0 ps at FF) holds for a layout with a balanced clock tree only. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules, and `tol_cnp_row` with the platform's default power grid, which it no longer takes now that it is a block. No layout was run on the current design, because the full-size synthesis held the machine. The reduced units (`tol_osd`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_commit`) have reduced sets checked by the flow's synthesis step only. `tol_cnp`'s own logic passed synthesis and floorplan (first timing and power grid) over the abstract of a `tol_cnp_row` floorplan, and its layout waits on a `tol_cnp_row` layout. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells and cannot be laid out unit by unit as written. `tol_gkp_llr`'s own logic is 63,393 cells with its 24 `tol_lse` apart, because its eight lanes are inline in its `g_lane` loop, which has to become a lane module. `tol_window`'s own logic is 19,986 cells over its two rings as blocks, but each `tol_window_ring` is 65,985 cells and has to be split, with its load stages and output FIFO in a module of their own. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
