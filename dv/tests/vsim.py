@@ -44,11 +44,16 @@ PREFIX = os.environ.get("TOL_BUILD_PREFIX", "")
 # joined files change with the job count and with any change to the design,
 # so ccache could reuse none of them, and the largest one held up the whole
 # build.
+# The Verilator runtime is compiled at -O3 instead of -Os (OPT_GLOBAL). Every
+# assertion calls VerilatedContext::assertCtlGet out of line on each
+# evaluation, and at -Os its mask loop is not unrolled, which took a quarter
+# of a tb_top run. The runtime files are the same in every build, so ccache
+# compiles them once.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall",
     "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
     "-O2", "--threads", "1", "--output-groups", "0", "--output-split-cfuncs", "1000",
-    "-MAKEFLAGS", "OPT_FAST=-O1",
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O3",
 ]
 
 # Options that change how a build runs, not what it builds
@@ -69,8 +74,9 @@ COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
 
-# A coverage build simulates about four times slower, so its wall-clock limits
-# are stretched by that much.
+# Coverage runs get four times the wall-clock limit of a plain run. A tb_top
+# coverage run measured only about 1.15 times as slow as a plain one, and the
+# rest of the margin is for a loaded machine.
 COVERAGE_SLOWDOWN = 4
 
 # Compiler cache, shared by every build of this build folder
