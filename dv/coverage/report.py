@@ -318,8 +318,12 @@ def code_figures(points, rows, errors):
             returned = kind in ARM_KINDS and return_arm(sources[name], entry["lines"])
             figure["missed"].append((line, kind + " (return arm)" if returned else kind))
             figure["return_arms"] += int(returned)
-    # Verilator puts no points in package functions, so only modules count here
+    # Verilator puts no points in package functions, so only modules count here.
+    # The macro models carry no counters in a coverage build (vsim.COVER_OFF).
+    models = {Path(path).name for path in vsim.filelist("tol_macros")}
     for path in map(Path, vsim.filelist("tol_top")):
+        if path.name in models:
+            continue
         text = path.read_text()
         code = re.search(r"\b(always_ff|always_comb|always|function)\b", text)
         if code and re.search(r"^\s*module\b", text, re.M) and path.name not in files:

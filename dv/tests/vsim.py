@@ -69,10 +69,12 @@ SIM_LISTS = ["tol_macros"]
 # (default 1, 0 for no limit) run at once from one build folder.
 HEAVY_TOPS = {"tb_top", "tb_engine"}
 
-# Coverage builds, TOL_COVERAGE=1 only
+# Coverage builds, TOL_COVERAGE=1 only. The report covers rtl/ alone, so the
+# testbenches and the macro models get no line counters (COVER_OFF).
 COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
+COVER_OFF = ROOT / "dv" / "coverage" / "tb_off.vlt"
 
 # Coverage runs get four times the wall-clock limit of a plain run. A tb_top
 # coverage run measured only about 1.15 times as slow as a plain one, and the
@@ -308,7 +310,7 @@ def build(top, sources, build_name, params=None, defines=None, extra=None):
     sources = [str(s) for s in sources]
     sources += [s for s in sim_sources() if s not in sources]
     if COVERAGE:
-        sources.append(str(COVER_BIND))
+        sources = [str(COVER_OFF), *sources, str(COVER_BIND)]
     options = [*VERILATOR_FLAGS, "--top-module", top]
     if COVERAGE:
         options = [*COVERAGE_FLAGS, *options]

@@ -15,6 +15,13 @@ data of the previous run and writes `suite.json` with the pytest arguments and
 a digest of every file of `rtl/`. When the run ends it adds the exit status and
 the number of tests. Without the variable the builds and runs are unchanged.
 
+The configuration file `dv/coverage/tb_off.vlt` turns line coverage off in
+the testbenches of `dv/tb` and in the RAM macro models of `rtl/tol_macros.f`.
+The report never counted those files, because the testbenches lie outside
+`rtl/` and every line of a model is inside `` `ifndef SYNTHESIS``, so the
+figures are unchanged. The models are instantiated several hundred times in
+`tb_top`, and their counters cost about 5 % of a top-level run.
+
 Every testbench run must go through `vsim.run`, which also sets the
 Verilator seed and, with coverage, stretches the run's wall-clock limit four
 times, because a coverage build simulates about four times slower. The cycle
