@@ -29,12 +29,13 @@ KNOWN_ISSUES = {}
 
 # Files with the longest build and run first, so xdist starts them first. The
 # first two go to the two workers of a two-core machine, so the longest
-# simulations (test_top_modes) and the other heavy testbench (test_engine)
+# simulations (test_top_osd) and the other heavy testbench (test_engine)
 # lead.
-FIRST = ["test_top_modes.py", "test_engine.py", "test_top.py", "test_top_osd.py",
-         "test_top_osd_edges.py", "test_top_budget.py", "test_top_loads.py",
-         "test_top_collide.py", "test_top_resync.py", "test_cover_top.py",
-         "test_frontend_unit.py", "test_msgmem.py", "test_cnp.py", "test_csr_unit.py"]
+FIRST = ["test_top_osd.py", "test_engine.py", "test_top_collide.py", "test_top_modes.py",
+         "test_top.py", "test_top_budget.py", "test_top_osd_edges.py", "test_top_loads.py",
+         "test_cover_engine.py", "test_cover_top.py", "test_top_resync.py", "test_budget.py",
+         "test_cover_osd.py", "test_frontend_unit.py", "test_msgmem.py", "test_cnp.py",
+         "test_csr_unit.py"]
 
 
 def pytest_collection_modifyitems(config, items):

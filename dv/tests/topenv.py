@@ -762,6 +762,14 @@ class Plan:
     max_cycles: int = None
 
 
+def planned_cycles(plan):
+    """Cycles of a plan's script and beats, the order of a batch."""
+    if plan.max_cycles is not None:
+        return plan.max_cycles
+    last = max((beat.cycle for beat in plan.beats), default=0)
+    return max(plan.script.cycles, plan.script.go_at + last)
+
+
 def selected_plans(request, module, long_runs=True):
     """Return plan_<name>(**params) for every test of module this session runs.
 
@@ -792,7 +800,9 @@ class Batch:
         jobs = jobs or int(os.environ.get("TOL_SIM_JOBS", str(os.cpu_count() or 1)))
         self.pool = ThreadPoolExecutor(max_workers=max(1, jobs))
         self.futures = {}
-        for plan in plans:
+
+        # longest scripts first, so the file does not end on one long run
+        for plan in sorted(plans, key=planned_cycles, reverse=True):
             self.submit(plan)
 
     def submit(self, plan):
