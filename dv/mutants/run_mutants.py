@@ -98,6 +98,9 @@ def run(row):
     seconds = time.time() - started
     if "verilator build of" in result.stdout:
         return "no build", seconds
+    # a wall-clock time-out fails the test but is no kill
+    if "TimeoutExpired" in result.stdout:
+        return "timed out", seconds
     # only failed tests kill; an interrupted or empty pytest run does not
     if result.returncode == 1:
         return "killed", seconds
