@@ -44,11 +44,16 @@ PREFIX = os.environ.get("TOL_BUILD_PREFIX", "")
 # joined files change with the job count and with any change to the design,
 # so ccache could reuse none of them, and the largest one held up the whole
 # build.
+# The Verilator runtime is compiled at -O3 instead of -Os (OPT_GLOBAL). Every
+# assertion calls VerilatedContext::assertCtlGet out of line on each
+# evaluation, and at -Os its mask loop is not unrolled, which took a quarter
+# of a tb_top run. The runtime files are the same in every build, so ccache
+# compiles them once.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wall",
     "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
     "-O2", "--threads", "1", "--output-groups", "0", "--output-split-cfuncs", "1000",
-    "-MAKEFLAGS", "OPT_FAST=-O1",
+    "-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_GLOBAL=-O3",
 ]
 
 # Options that change how a build runs, not what it builds
@@ -64,16 +69,19 @@ SIM_LISTS = ["tol_macros"]
 # (default 1, 0 for no limit) run at once from one build folder.
 HEAVY_TOPS = {"tb_top", "tb_engine"}
 
-# Coverage builds, TOL_COVERAGE=1 only
+# Coverage builds, TOL_COVERAGE=1 only. The report covers rtl/ alone, so the
+# testbenches and the macro models get no line counters (COVER_OFF).
 COVERAGE = os.environ.get("TOL_COVERAGE", "") == "1"
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVER_BIND = ROOT / "dv" / "coverage" / "tol_cover.sv"
+COVER_OFF = ROOT / "dv" / "coverage" / "tb_off.vlt"
 
 # Left beside a plain build made during a coverage run
 PLAIN_MARK = "plain-build"
 
-# A coverage build simulates about four times slower, so its wall-clock limits
-# are stretched by that much.
+# Coverage runs get four times the wall-clock limit of a plain run. A tb_top
+# coverage run measured only about 1.15 times as slow as a plain one, and the
+# rest of the margin is for a loaded machine.
 COVERAGE_SLOWDOWN = 4
 
 # Compiler cache, shared by every build of this build folder
@@ -307,7 +315,7 @@ def build(top, sources, build_name, params=None, defines=None, extra=None, cover
     sources = [str(s) for s in sources]
     sources += [s for s in sim_sources() if s not in sources]
     if coverage:
-        sources.append(str(COVER_BIND))
+        sources = [str(COVER_OFF), *sources, str(COVER_BIND)]
     options = [*VERILATOR_FLAGS, "--top-module", top]
     if coverage:
         options = [*COVERAGE_FLAGS, *options]
