@@ -159,6 +159,20 @@ that runs them.
        schedules, with OSD set, with output backpressure and with rounds back
        to back, each record against the model
      - ``make test``
+   * - ``test_top_random``
+     - seeded random runs: a code (the default, ``bb72`` or the weight-8
+       pairs), W, C, schedule, check update, ALPHA, BETA, cap, restarts,
+       OSC, OSD, governor and costs, ingest and rate settings, noise level,
+       stream faults, round gaps and bursts, output backpressure, and host
+       events at random times (drain, flush, ENABLE clear, swap, refused
+       swap, register, counter and table reads, counter and interrupt
+       clears, CRC_CLEAR), every record and read against the model, the
+       record counts and stream counters read mid-run, the latency bound on
+       the windows of the bounded configuration with the output ready, the
+       final LATENCY_MAX, and GF(2) on every converged and OSD-corrected
+       window type. Three seeds in CI, ``TOL_RANDOM_SEEDS`` longer ones with
+       ``TOL_LONG=1``
+     - ``make test``
    * - ``test_top_budget``
      - a restart followed by a fall of the budget limit, from a closed round
        (BACKLOG) and from a newly queued window, with the fall placed before,

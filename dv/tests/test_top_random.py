@@ -1,0 +1,722 @@
+# =============================================================================
+# test_top_random.py : tol_top on random configurations, streams and events
+# =============================================================================
+"""Random top-level runs of tol_top against the block model.
+
+Each seed draws a code, a configuration, a stream and a list of host events
+at random times, and the run is compared with the model record by record,
+register read by register read. The model holds each window until the
+design's record of it offers its first beat, so a flush or a swap request
+falls on the same side of every window as in the design. Windows of the
+configuration that section 6.6 bounds are held to 4,608 cycles when the
+output is ready throughout, and every converged or OSD-corrected window
+type is checked over GF(2). CI runs the seeds of SEEDS, and TOL_LONG=1 adds
+TOL_RANDOM_SEEDS longer runs.
+"""
+
+import functools
+import os
+import random
+import sys
+import threading
+
+import pytest
+
+import test_top_osd as top_osd
+import topenv as te
+from topenv import BOUND, CTRL_DRAIN, CTRL_ENABLE, CTRL_FLUSH, CTRL_SWAP, START
+from tolmodel import bitexact as bx
+from tolmodel import compiler, image, stim
+
+LONG = os.environ.get("TOL_LONG") == "1"
+BUILD = "top_random"
+
+SEEDS = (4, 5, 7)
+LONG_FIRST = 1000
+LONG_SEEDS = int(os.environ.get("TOL_RANDOM_SEEDS", "48"))
+LONG_RANGE = range(LONG_FIRST, LONG_FIRST + LONG_SEEDS)
+
+ROUNDS = (8, 12)
+LONG_ROUNDS = (30, 60)
+
+# CI runs keep their stream within this many cycles, about 60 s of simulation
+CI_STREAM_CYCLES = 10000
+
+CODES = ("gross", "bb72", "paired")
+ALPHA_RESET = 12
+BUDGET_RESET = 144 | (160 << 16)
+ZERO_RESET = 256
+INGEST_RESET = 8 | (3 << 4) | (256 << 8)
+RATE_RESET = 384 | (8 << 16)
+
+COUNTER = {name: bx.REG_COUNTER0 + 4 * i for name, i in bx.FAULT.items()}
+STREAM_COUNTERS = ("CLIPPED", "LEAK", "MISSING", "LATE", "DUP_BEAT", "MALFORMED",
+                   "CORRUPT_TAG", "RESYNC", "FLUSHED")
+STREAM_BITS = sum(1 << bx.FAULT[name] for name in STREAM_COUNTERS)
+RECORD_COUNTS = {bx.REG_WINDOWS: lambda h: 1,
+                 COUNTER["UNCONVERGED"]: lambda h: h["unconv_x"] or h["unconv_z"],
+                 COUNTER["OSD_CORRECTED"]: lambda h: h["osd_corr_x"] or h["osd_corr_z"],
+                 COUNTER["OSD_FAILED"]: lambda h: h["osd_fail_x"] or h["osd_fail_z"]}
+STATIC_REGISTERS = (bx.REG_ID, bx.REG_VERSION, bx.REG_IRQ_ENABLE, bx.REG_CRC_EXPECT,
+                    bx.REG_CRC_VALUE, bx.REG_CODE_N, bx.REG_CODE_X, bx.REG_CODE_Z,
+                    bx.REG_CFG_WINDOW, bx.REG_CFG_ALGO, bx.REG_CFG_ITER,
+                    bx.REG_CFG_LATENCY, bx.REG_CFG_BUDGET, bx.REG_CFG_COST,
+                    bx.REG_CFG_INGEST, bx.REG_CFG_RATE)
+# Read mid-run as well. check_timed_reads compares the record counts, CTRL
+# and TABLES_VALID. ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and
+# the other STATUS and IRQ_STATUS bits follow window timing that the model
+# does not hold, so they are compared at the end only (IRQ_STATUS also
+# against o_irq in the cycle of every read).
+TIMED_REGISTERS = (bx.REG_CTRL, bx.REG_STATUS, bx.REG_IRQ_STATUS, bx.REG_WINDOWS,
+                   bx.REG_ROUNDS, bx.REG_LATENCY_MAX, bx.REG_ITER_LEN,
+                   COUNTER["UNCONVERGED"], COUNTER["OSD_CORRECTED"],
+                   COUNTER["OSD_FAILED"], COUNTER["OVERFLOW"], COUNTER["TABLE_WRITE"])
+FINAL_EXTRA = (COUNTER["OSD_CORRECTED"], COUNTER["OSD_FAILED"], bx.REG_IRQ_STATUS)
+
+# words per table at the full size, interface section 9.1
+TABLE_WORDS = {image.TAB_ROW: 2304, image.TAB_CMAP: 144, image.TAB_GROUP: 36,
+               image.TAB_LAYER: 108, image.TAB_MASK: 1152, image.TAB_NOISE: 432,
+               image.TAB_COL: 2304}
+
+# Cycles around a round's close in which no SWAP write may fall. A swap
+# requested between the close of a window's last round and the window's
+# start is given to that window or the next one, which the specification
+# leaves open.
+SWAP_AFTER_CLOSE = 64
+# Cycles around a record's first accepted beat in which no SWAP or FLUSH
+# write may fall, because the hand-over that the swap and the flush act on
+# is not seen at the ports. A flush one cycle before that beat is the open
+# case of the record's completion.
+HANDOVER_MARGIN = 48
+HANDOVER_MARGIN_BP = 96
+QUIET = 8
+
+EVENTS = {"read_static": 3, "read_timed": 3, "read_counter": 3, "clear_counter": 1,
+          "drain": 1.5, "flush": 0.7, "disable": 0.3, "swap": 1.0, "refused_swap": 0.3,
+          "table_read": 1.5, "crc": 0.7, "backpressure": 1.0, "irq_enable": 0.5}
+
+
+# =============================================================================
+# Draw
+# =============================================================================
+
+@functools.lru_cache(maxsize=None)
+def code_tables(name, w, c):
+    if name == "paired":
+        code = top_osd.paired_code()
+        return code, compiler.compile_pair(code, w=w, c=c)
+    return te.code_of(name), te.tables_of(name, w, c)
+
+
+def draw_config(rng, name, bounded, window=None):
+    """Staged registers of one decoding configuration.
+
+    A bounded draw keeps every condition of the latency bound of section
+    6.6 (default table, W 12, C 6, cap 24, reset governor and costs) and
+    varies only what the bound does not restrict.
+    """
+    if bounded:
+        w, c = 12, 6
+    elif window is not None:
+        w, c = window
+    else:
+        w = rng.randint(2, 12)
+        c = rng.randint(1, w - 1)
+    code, tables = code_tables(name, w, c)
+    cycles = max(table.timing.cycles for table in tables)
+
+    sum_product = rng.random() < 0.35
+    flooding = rng.random() < 0.4
+    osd = rng.random() < 0.4
+    alpha = ALPHA_RESET if sum_product else rng.randint(1, 16)
+    beta = 0 if rng.random() < 0.7 else rng.randint(1, 7)
+    algo = (int(sum_product) | (int(flooding) << 1) | (int(osd) << 2) | (alpha << 4)
+            | (beta << 12))
+    cap = 24 if bounded or rng.random() < 0.5 else rng.randint(1, 40)
+    restarts = 0 if rng.random() < 0.5 else rng.randint(1, 15)
+    osc = 0 if rng.random() < 0.5 else rng.randint(1, 6)
+    registers = [(bx.REG_CFG_ALGO, algo), (bx.REG_CFG_ITER, cap | (restarts << 8) | (osc << 16))]
+    latency, budget, cost = BOUND, BUDGET_RESET, cycles | (ZERO_RESET << 16)
+    if not bounded and rng.random() < 0.5:
+        latency = rng.randint(3200, BOUND)
+        budget = rng.randint(0, 300) | (rng.randint(100, 400) << 16)
+        cost = rng.randint(cycles, cycles + 120) | (rng.randint(128, 512) << 16)
+    registers += [(bx.REG_CFG_BUDGET, budget), (bx.REG_CFG_COST, cost),
+                  (bx.REG_CFG_LATENCY, latency)]
+    config = dict(w=w, c=c, cycles=cycles, cap=cap, restarts=restarts, osd=osd,
+                  flooding=flooding, sum_product=sum_product, alpha=alpha, beta=beta,
+                  latency=latency, registers=registers)
+    return code, tables, config
+
+
+def window_time(config):
+    """Longest decode of one window of a configuration, for the input rate."""
+    iteration = config["cycles"] * (1.2 if config["flooding"] else 1.0)
+    work = config["cap"] * iteration * (1 + config["restarts"]) + 800
+    if config["osd"]:
+        work += 1000
+    return min(config["latency"], work)
+
+
+def draw_ingest(rng):
+    if rng.random() < 0.5:
+        return INGEST_RESET, RATE_RESET
+    gap = rng.randint(1, 15)
+    confirm = rng.randint(0, min(15, gap + 1))
+    idle = rng.choice([0, 256, rng.randint(16, 2000)])
+    burst = rng.randint(max(gap, confirm, 1), 15)
+    interval = rng.choice([384, rng.randint(100, 768)])
+    return gap | (confirm << 4) | (idle << 8), interval | (burst << 16)
+
+
+def draw_faults(rng, rounds, count, gap):
+    """Stream faults away from the first two and the last round."""
+    names = ["missing", "repeated", "late", "out_of_order", "corrupt_tag", "tag_jump",
+             "tag_restart", "tag_rapid", "partial", "all_clipped", "dup_beat",
+             "malformed_type", "malformed_align", "malformed_range"]
+    faults, used = [], set()
+    for _ in range(count):
+        name = rng.choice(names)
+        r = rng.randint(2, rounds - 3)
+        if r in used or r + 1 in used or r - 1 in used:
+            continue
+        used.add(r)
+        # A jump within GAP inserts its erased rounds at once, so it is kept
+        # to five rounds, which the ring takes beside a full window.
+        jump = rng.choice([rng.randint(1, min(5, gap)), rng.randint(gap + 1, 40)])
+        faults.append(stim.Fault(name, r, beat=rng.randint(0, 20), count=rng.randint(1, 8),
+                                 bit=rng.randint(0, 15), lag=rng.randint(1, 3),
+                                 value={"tag_jump": jump, "malformed_type": rng.choice([2, 3])
+                                        }.get(name, 0)))
+    return tuple(faults)
+
+
+def retime(beats, rng, period, long_runs):
+    """Beats with the gaps between rounds redrawn, in send order.
+
+    Gaps of more than 24 cycles separate rounds and are redrawn around
+    ``period`` (the stimulus is drawn at te.PERIOD), with bursts of up to
+    three rounds back to back whose time is added to the next ordinary gap,
+    and some long pauses. Shorter gaps are kept, so the faults that reorder
+    or repeat rounds keep their order.
+    """
+    stretch = period - te.PERIOD
+    burst_prob = rng.choice([0.0, 0.1, 0.25])
+    pause_prob, pause = (0.05, 9000) if long_runs else (0.03, 4000)
+    out, owed, run, last_old, last_new = [], 0, 0, None, None
+    for beat in beats:
+        if last_old is None:
+            cycle = beat.cycle
+        else:
+            gap = beat.cycle - last_old
+            if gap > 24:
+                if run < 3 and rng.random() < burst_prob:
+                    new_gap = rng.randint(1, 30)
+                    owed += gap - new_gap
+                    run += 1
+                elif rng.random() < pause_prob:
+                    new_gap = gap + owed + rng.randint(2000, pause)
+                    owed, run = 0, 0
+                else:
+                    new_gap = max(25, int((gap + stretch) * rng.uniform(0.85, 1.3))) + owed
+                    owed, run = 0, 0
+                gap = new_gap
+            cycle = last_new + gap
+        out.append(stim.Beat(cycle, beat.tdata, beat.tuser, beat.tlast))
+        last_old, last_new = beat.cycle, cycle
+    return out
+
+
+def image_for(name, code, tables, config, sigma, ingest, crc_error=False):
+    extra = list(config["registers"]) + [(bx.REG_CFG_INGEST, ingest[0]),
+                                         (bx.REG_CFG_RATE, ingest[1])]
+    img = te.image_of(code, tables, config["w"], config["c"], sigma, extra)
+    if crc_error:
+        img.registers = [(a, v ^ 1 if a == bx.REG_CRC_EXPECT else v) for a, v in img.registers]
+    return img
+
+
+class Timeline:
+    """Beat cycles of the stimulus, for placing host events."""
+
+    def __init__(self, beats):
+        self.cycles = sorted(b.cycle for b in beats)
+        self.closes = [a for a, b in zip(self.cycles, self.cycles[1:]) if b - a > 24]
+        self.closes.append(self.cycles[-1])
+
+    def quiet_after(self, cycle, rng):
+        """A cycle at or after cycle at least 32 cycles from any beat."""
+        for close in self.closes:
+            following = [c for c in self.cycles if c > close][:1]
+            start = max(cycle, close + 32)
+            end = following[0] - 48 if following else start + 400
+            if end > start:
+                return rng.randint(start, min(end, start + 300))
+        return max(cycle, self.cycles[-1] + 64)
+
+    def swap_after(self, cycle, rng):
+        """A cycle at or after cycle well clear of every round close."""
+        for close in self.closes:
+            if close + 100 >= cycle:
+                return close + rng.randint(100, 300)
+        return max(cycle, self.cycles[-1] + 100)
+
+
+@functools.lru_cache(maxsize=None)
+def draw(seed, long_runs=False):
+    """Configuration, stimulus and host script of one seed."""
+    rng = random.Random(seed)
+    name = rng.choice(CODES)
+    bounded = name == "gross" and rng.random() < 0.5
+    code, tables, config = draw_config(rng, name, bounded)
+    sigma = round(rng.uniform(0.22, 0.36), 3)
+    ingest = draw_ingest(rng)
+    gap = ingest[0] & 0xF
+    idle = (ingest[0] >> 8) & 0xFFFF
+    bp = 0 if rng.random() < 0.5 else rng.randint(5, 60)
+    bp_changes = bp > 0 or rng.random() < 0.3
+
+    # swapped configurations keep the code and the noise table, so only the
+    # window that first uses them depends on the swap point
+    swaps = []
+    for _ in range(4 if long_runs else 1):
+        same_window = (config["w"], config["c"]) if bounded and rng.random() < 0.7 else None
+        swaps.append(draw_config(rng, name, bounded and same_window is not None,
+                                 same_window)[2])
+    slowest = max(window_time(cfg) / cfg["c"] for cfg in [config] + swaps)
+    period = max(te.PERIOD, int(slowest))
+
+    rounds = rng.randint(*(LONG_ROUNDS if long_runs else ROUNDS))
+    if not long_runs:
+        rounds = max(config["w"] + 2, 6, min(rounds, CI_STREAM_CYCLES // period))
+    faults = draw_faults(rng, rounds, rng.randint(0, 6 if long_runs else 3), gap)
+    tag_start = rng.choice([rng.randint(1000, 30000), rng.randint(65500, 65535)])
+    if any(f.name == "tag_restart" for f in faults):
+        tag_start = rng.randint(1000, 30000)
+    flags = rng.random() < 0.2
+    source = stim.generate(code, rounds, rng.getrandbits(32), sigma_x=sigma, sigma_z=sigma,
+                           faults=faults, round_period=te.PERIOD, start_cycle=START,
+                           gap_prob=rng.choice([0.0, 0.0, 0.02]), tag_start=tag_start,
+                           clip_rate=0.002 if flags else 0.0,
+                           leak_rate=0.002 if flags else 0.0)
+    beats = retime(source.beats, rng, period, long_runs)
+    timeline = Timeline(beats)
+
+    img = image_for(name, code, tables, config, sigma, ingest)
+    script = te.Script().start(img)
+    irq_enable = rng.getrandbits(20)
+    script.reg(bx.REG_IRQ_ENABLE, irq_enable)
+
+    # events at increasing times over the stream
+    end = beats[-1].cycle
+    count = rng.randint(*(20, 40) if long_runs else (6, 10))
+    times = sorted(rng.randint(200, end) for _ in range(count))
+    kinds = rng.choices(list(EVENTS), weights=list(EVENTS.values()), k=count)
+
+    # every run has a swap and a drain
+    for kind, index in zip(("swap", "drain"), rng.sample(range(count), 2)):
+        if kind not in kinds:
+            kinds[index] = kind
+    done, swaps_left, staged = [], list(swaps), 0
+    for at, kind in zip(times, kinds):
+        # events that a swap's table writes pushed back are spread again
+        now = script.cycles - script.go_at
+        if at < now + 40:
+            at = now + rng.randint(40, 1500)
+        if kind in ("swap", "refused_swap"):
+            if not swaps_left:
+                continue
+            cfg = swaps_left.pop(0)
+            _, new_tables = code_tables(name, cfg["w"], cfg["c"])
+            other = image_for(name, code, new_tables, cfg, sigma, ingest,
+                              crc_error=kind == "refused_swap")
+            script.until(at)
+            script.stage(other)
+            staged += 1
+            request = timeline.swap_after(int((script.cycles - script.go_at) * 1.3) + 300, rng)
+            script.until(request).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+            script.poll(bx.REG_CTRL, CTRL_SWAP, 0).peek(bx.REG_STATUS)
+            done.append((request, kind, cfg))
+        elif kind == "read_static":
+            script.until(at).read(rng.choice(STATIC_REGISTERS))
+            done.append((at, kind, None))
+        elif kind == "read_timed":
+            script.until(at).peek(rng.choice(TIMED_REGISTERS))
+            done.append((at, kind, None))
+        elif kind == "read_counter":
+            at = timeline.quiet_after(at, rng)
+            script.until(at).peek(COUNTER[rng.choice(STREAM_COUNTERS)])
+            done.append((at, kind, None))
+        elif kind == "clear_counter":
+            at = timeline.quiet_after(at, rng)
+            target = rng.choice(STREAM_COUNTERS)
+            script.until(at).reg(COUNTER[target], rng.getrandbits(32))
+            script.reg(bx.REG_IRQ_STATUS, STREAM_BITS & rng.getrandbits(20))
+            script.peek(COUNTER[target]).peek(bx.REG_IRQ_STATUS)
+            done.append((at, kind, target))
+        # DRAIN and FLUSH never share a write, whose interrupt outcome is open
+        elif kind == "drain":
+            script.until(at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+            script.peek(bx.REG_CTRL)
+            done.append((at, kind, None))
+        elif kind in ("flush", "disable"):
+            hold = rng.randint(20, 3000)
+            script.until(at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH if kind == "flush" else 0)
+            script.peek(bx.REG_STATUS)
+            script.until(at + hold).reg(bx.REG_CTRL, CTRL_ENABLE)
+            done.append((at, kind, hold))
+        elif kind == "table_read":
+            select = rng.choice(list(TABLE_WORDS) + [7])
+            words = TABLE_WORDS.get(select, 16)
+            word = rng.randrange(words + 8) if rng.random() < 0.1 else rng.randrange(words)
+            address = image.table_address(rng.randint(0, 1), select, min(word, 4095),
+                                          copy=rng.randint(0, 1))
+            script.until(at).table_read(address)
+            done.append((at, kind, address))
+        elif kind == "crc":
+            script.until(at).read(bx.REG_CRC_VALUE)
+            script.reg(bx.REG_CTRL, CTRL_ENABLE | te.CTRL_CRC_CLEAR)
+            script.read(bx.REG_CRC_VALUE)
+            done.append((at, kind, None))
+        elif kind == "backpressure" and bp_changes:
+            percent = rng.choice([0, rng.randint(5, 70)])
+            script.until(at).backpressure(percent)
+            done.append((at, kind, percent))
+        elif kind == "irq_enable":
+            irq_enable = rng.getrandbits(20)
+            script.until(at).reg(bx.REG_IRQ_ENABLE, irq_enable)
+            script.peek(bx.REG_IRQ_STATUS)
+            done.append((at, kind, irq_enable))
+
+    script.finish()
+    for addr in FINAL_EXTRA:
+        script.read(addr)
+    max_cycles = (max(script.cycles, script.go_at + end) + (3 + 2 * staged) * BOUND + 20000)
+    summary = dict(code=name, bounded=bounded, sigma=sigma, rounds=rounds, period=period,
+                   bp=bp, bp_changes=bp_changes, ingest=ingest, idle=idle,
+                   faults=[(f.name, f.round) for f in faults], tag_start=tag_start,
+                   config={k: v for k, v in config.items() if k != "registers"},
+                   swaps=[{k: v for k, v in cfg.items() if k != "registers"} for cfg in swaps],
+                   events=[(at, kind) for at, kind, _ in done])
+    return te.Plan(f"random_{seed}", script, beats, bp=bp, seed=seed, max_cycles=max_cycles,
+                   extra=dict(summary=summary, code=code, idle=idle))
+
+
+# =============================================================================
+# Replay
+# =============================================================================
+
+def observed_replay(log, span, timed=False, passes=6, **hooks):
+    """Replay on the model that holds each window until the design's record.
+
+    Budget-limited windows take their iteration and restart counts from the
+    design (topenv.design_budget) and their OSD starts (topenv.osd_starts),
+    repeated until both settle.
+    """
+    records = te.records_in(log, span)
+    starts = {te.header(r.beats)["tag"]: r.first for r in records}
+    dut = [r for r in records if r.complete]
+    wanted_last, fits = {}, {}
+    model = None
+    for _ in range(passes):
+        budget = {key: tuple(None if value is None else te.design_budget(*value)
+                             for value in pair)
+                  for key, pair in wanted_last.items()}
+        model = top_osd.ObservedModel(starts, budget=budget or None, osd_fits=fits or None,
+                                      **hooks)
+        model.run(te.transactions(log, span))
+        end = span[1] if span[1] is not None else log.done["cycle"]
+        model.finish(max(model.now, end - 1))
+        wanted, limited = {}, {}
+        for record, view in te.pair_windows(dut, model.windows):
+            h = te.header(record.beats)
+            if h["budget_x"] or h["budget_z"]:
+                wanted[(view.stream, view.number)] = (
+                    (h["iter_x"], h["restart_x"]) if h["budget_x"] else None,
+                    (h["iter_z"], h["restart_z"]) if h["budget_z"] else None)
+                limited[(view.stream, view.number)] = te.osd_starts(h)
+        if wanted == wanted_last and limited == fits:
+            break
+        wanted_last, fits = wanted, limited
+    return model, wanted_last
+
+
+# =============================================================================
+# Checks
+# =============================================================================
+
+def ctrl_writes(log):
+    return [(w[0], w[2]) for w in log.reg_writes
+            if w[1] == bx.REG_CTRL and w[3] & 1 and w[4] == te.OKAY]
+
+
+def check_collisions(outcome, plan):
+    """Fail a draw whose SWAP or FLUSH write fell where the outcome is open."""
+    log = outcome.log
+    if not outcome.models:
+        return
+    model = outcome.models[0]
+    closes = [r.closed_at for s in model.all_streams for r in s.rounds
+              if getattr(r, "closed_at", None) is not None]
+    firsts = [r.first for r in te.records_in(log, (0, None))]
+    margin = HANDOVER_MARGIN_BP if plan.extra["summary"]["bp_changes"] else HANDOVER_MARGIN
+    for cycle, value in ctrl_writes(log):
+        if value & CTRL_SWAP:
+            near = [c for c in closes if -4 <= cycle - c <= SWAP_AFTER_CLOSE]
+            near += [f for f in firsts if -16 <= cycle - f <= margin]
+        elif value & CTRL_FLUSH or not value & CTRL_ENABLE:
+            near = [f for f in firsts if -8 <= f - cycle <= margin]
+        else:
+            continue
+        if near:
+            outcome.fail(f"{outcome.name}: the draw placed CTRL {value:02x} in cycle {cycle}, "
+                         f"beside a round close or a record start in cycle {near[0]}, where "
+                         f"the outcome is open (draw collision)")
+
+
+def bounded_config(cfg):
+    """True when section 6.6 bounds the latency of windows of cfg."""
+    return (cfg.n == 144 and cfg.m == (72, 72) and (cfg.w, cfg.c) == (12, 6)
+            and cfg.decode.cap == 24 and cfg.latency_bound == BOUND
+            and cfg.budget_step == 144 and cfg.budget_tail == 160
+            and cfg.cost_iter == 144 and cfg.cost_zero == ZERO_RESET)
+
+
+def check_bound(outcome, plan, code_name):
+    """Latency of every window that section 6.6 bounds; returns the count."""
+    if plan.extra["summary"]["bp_changes"] or code_name != "gross":
+        return 0
+    checked = 0
+    for record, view, start in te.deadline_starts(outcome):
+        if not bounded_config(getattr(view, "config", None) or outcome.models[0].config):
+            continue
+        latency = record.last - start
+        checked += 1
+        if latency > BOUND:
+            outcome.fail(f"{outcome.name}: window {view.number} of stream {view.stream} left "
+                         f"{latency} cycles after its deadline start {start}, bound {BOUND}")
+    return checked
+
+
+def quiet(log, cycle, idle):
+    """True when no beat, table beat or IDLE timeout falls shortly before cycle."""
+    before = [b[0] for b in log.beats if b[0] <= cycle]
+    if before and cycle - before[-1] <= QUIET:
+        return False
+    if before and idle and 0 <= cycle - (before[-1] + idle) <= QUIET:
+        return False
+    for burst in log.table_writes:
+        if any(0 <= cycle - c <= QUIET for c, _, _ in burst.beats):
+            return False
+    return True
+
+
+def check_timed_reads(outcome, plan):
+    """Reads not compared by topenv: record counts, stream counters, levels.
+
+    WINDOWS and the record counters follow the records at the ports and
+    may or may not include a record whose last beat was accepted in the
+    two cycles before the read. Stream counters are compared with the
+    model where no beat arrived shortly before the read.
+    """
+    log = outcome.log
+    if not outcome.models:
+        return 0
+    model = outcome.models[0]
+    modelled = {}
+    for cycle, addr, value, resp in model.reads:
+        modelled.setdefault((cycle, addr), value)
+    records = [r for r in te.records_in(log, (0, None)) if r.complete]
+    checked = 0
+    for cycle, addr, data, resp, tag in log.logged:
+        if tag != "Q":
+            continue
+        where = f"{outcome.name}: {te.register_name(addr)} read in cycle {cycle}"
+        if addr in RECORD_COUNTS:
+            count = RECORD_COUNTS[addr]
+            low = sum(1 for r in records if r.last <= cycle - 2 and count(te.header(r.beats)))
+            high = sum(1 for r in records if r.last <= cycle and count(te.header(r.beats)))
+            checked += 1
+            if not low <= data <= high:
+                outcome.fail(f"{where} gave {data}, the records at the ports give "
+                             f"{low}" + (f" to {high}" if high != low else ""))
+        elif addr in [COUNTER[n] for n in STREAM_COUNTERS] and quiet(log, cycle,
+                                                                      plan.extra["idle"]):
+            want = modelled.get((cycle, addr))
+            checked += 1
+            if want is None or want != data:
+                outcome.fail(f"{where} gave {data}, model {want}")
+        elif addr == bx.REG_CTRL:
+            want = modelled.get((cycle, addr))
+            checked += 1
+            if want is None or (want ^ data) & (CTRL_ENABLE | CTRL_FLUSH):
+                outcome.fail(f"{where} gave {data:02x}, model {want}")
+        elif addr == bx.REG_STATUS:
+            want = modelled.get((cycle, addr))
+            checked += 1
+            if want is None or (want ^ data) & 1:
+                outcome.fail(f"{where} gave {data:08x}, model TABLES_VALID of {want}")
+    return checked
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+class DrawnBatch(te.Batch):
+    """Batch that draws its seeds on a thread of its own.
+
+    A draw compiles the tables of up to five window shapes, which takes
+    seconds, so the seeds are drawn in test order beside the simulations
+    instead of all before the first one starts.
+    """
+
+    def __init__(self, binary, seeds, jobs):
+        super().__init__(binary, [], jobs)
+        self.lock = threading.Lock()
+        self.drawer = threading.Thread(target=self.draw_all, args=(seeds,), daemon=True)
+        self.drawer.start()
+
+    def draw_all(self, seeds):
+        for seed, long_runs in seeds:
+            self.submit(draw(seed, long_runs))
+
+    def submit(self, plan):
+        with self.lock:
+            return super().submit(plan)
+
+
+def selected_seeds(request):
+    """(seed, long) of every seeded test of this file that the session runs."""
+    seeds = []
+    for item in request.session.items:
+        if item.module is not sys.modules[__name__] or not hasattr(item, "callspec"):
+            continue
+        long_runs = "long" in item.originalname
+        if long_runs and not LONG:
+            continue
+        key = (item.callspec.params["seed"], long_runs)
+        if key not in seeds:
+            seeds.append(key)
+    return seeds
+
+
+@pytest.fixture(scope="module")
+def sims(request):
+    """Build tb_top once and start the simulations of the selected seeds."""
+    binary = te.build_top_shared(BUILD)
+    batch = DrawnBatch(binary, selected_seeds(request),
+                       jobs=int(os.environ.get("TOL_SIM_JOBS", "2")))
+    yield batch
+    batch.close()
+
+
+_OUTCOMES = {}
+
+
+def outcome_of(sims, plan):
+    """Outcome of one seed with every check but LATENCY_MAX, made once."""
+    if plan.name in _OUTCOMES:
+        return _OUTCOMES[plan.name]
+    summary = plan.extra["summary"]
+    te.note(f"{plan.name}: {summary}")
+    log, seconds, problems = sims.submit(plan).result()
+    outcome = te.evaluate(plan.name, log, replay=observed_replay)
+    outcome.sim_seconds = seconds
+    outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
+    check_collisions(outcome, plan)
+    bounded = check_bound(outcome, plan, summary["code"])
+    reads = check_timed_reads(outcome, plan)
+    code = plan.extra["code"]
+    converged = te.converged_windows_reproduce(outcome, code)
+    corrected = te.osd_windows_reproduce(outcome, code)
+    if not outcome.matched:
+        outcome.fail(f"{plan.name}: no record was compared")
+    if outcome.log.done and outcome.reads(COUNTER["OVERFLOW"]) \
+            and outcome.last_read(COUNTER["OVERFLOW"]):
+        outcome.fail(f"{plan.name}: OVERFLOW reads {outcome.last_read(COUNTER['OVERFLOW'])}, "
+                     f"the model assumes no ring overflow")
+    te.note(f"{outcome.summary()}; {bounded} windows held to the bound, {reads} timed reads "
+            f"checked, {converged} converged and {corrected} OSD-corrected window types "
+            f"checked over GF(2)")
+    te.save_summary(outcome, dict(draw=summary, bounded=bounded, timed_reads=reads,
+                                  converged=converged, corrected=corrected))
+    _OUTCOMES[plan.name] = outcome
+    return outcome
+
+
+def check_seed(sims, plan):
+    outcome = outcome_of(sims, plan)
+    assert not outcome.failures, outcome.report()
+
+
+def check_latency_register(sims, plan):
+    """LATENCY_MAX at the end within the range its windows allow."""
+    outcome = outcome_of(sims, plan)
+    low, high = te.latency_register_range(outcome)
+    assert low is not None and outcome.log.done, f"{plan.name}: no window to measure"
+    seen = outcome.last_read(bx.REG_LATENCY_MAX)
+    assert low <= seen <= high, (f"{plan.name}: LATENCY_MAX reads {seen}, the windows allow "
+                                 f"{low} to {high}")
+
+
+@pytest.mark.parametrize("seed", SEEDS)
+def test_random(sims, seed):
+    check_seed(sims, draw(seed))
+
+
+@pytest.mark.parametrize("seed", SEEDS)
+def test_random_latency_max(sims, seed):
+    check_latency_register(sims, draw(seed))
+
+
+@pytest.mark.skipif(not LONG, reason="random runs of longer streams, set TOL_LONG=1")
+@pytest.mark.parametrize("seed", LONG_RANGE)
+def test_random_long(sims, seed):
+    check_seed(sims, draw(seed, True))
+
+
+@pytest.mark.skipif(not LONG, reason="random runs of longer streams, set TOL_LONG=1")
+@pytest.mark.parametrize("seed", LONG_RANGE)
+def test_random_long_latency_max(sims, seed):
+    check_latency_register(sims, draw(seed, True))
+
+def test_checker_catches_each_fault():
+    """The checks of this file pass an ideal log and fail each planted fault."""
+    img = te.make_image("gross", 12, 6, 0.30)
+    source = te.stream("gross", 24, stim.SEEDS["nominal"], 0.30)
+    plan = te.Plan("random_checker", te.Script(),
+                   extra=dict(summary=dict(bp_changes=False, code="gross"), idle=256))
+
+    def outcome_of(change=None):
+        log = te.synthetic_log(img, source.beats)
+        last = max(r.last for r in te.records_in(log, (0, None)))
+        log.reg_reads.append((last + 2, bx.REG_WINDOWS, 0, te.OKAY))
+        log.logged.append((last + 2, bx.REG_WINDOWS, 4, te.OKAY, "Q"))
+        if change:
+            change(log)
+        outcome = te.evaluate("random_checker", log, replay=observed_replay)
+        outcome.failures = []
+        check_collisions(outcome, plan)
+        bounded = check_bound(outcome, plan, "gross")
+        reads = check_timed_reads(outcome, plan)
+        return outcome, bounded, reads
+
+    ideal, bounded, reads = outcome_of()
+    assert not ideal.failures, ideal.report()
+    assert bounded == 4 and reads == 1, (bounded, reads)
+
+    def windows_read(log):
+        cycle, addr, value, resp, tag = log.logged[-1]
+        log.logged[-1] = (cycle, addr, value - 1, resp, tag)
+
+    def late_record(log):
+        log.outputs = [(c + BOUND, d, last) for c, d, last in log.outputs]
+
+    def swap_at_close(log):
+        log.reg_writes.append((log.beats[-1][0] + 10, bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP,
+                               0xF, te.OKAY))
+
+    for change in (windows_read, late_record, swap_at_close):
+        outcome, _, _ = outcome_of(change)
+        assert outcome.failures, f"planted fault {change.__name__} was not caught"
