@@ -170,8 +170,10 @@ that runs them.
        record counts and stream counters read mid-run, the latency bound on
        the windows of the bounded configuration with the output ready, the
        final LATENCY_MAX, and GF(2) on every converged and OSD-corrected
-       window type. Three seeds in CI, ``TOL_RANDOM_SEEDS`` longer ones with
-       ``TOL_LONG=1``
+       window type. Four seeds in CI, and with ``TOL_LONG=1``
+       ``TOL_RANDOM_SEEDS`` longer ones (48 by default) and
+       ``TOL_RANDOM_BOUNDED_SEEDS`` longer ones of the bounded configuration
+       with the output ready (8 by default)
      - ``make test``
    * - ``test_top_budget``
      - a restart followed by a fall of the budget limit, from a closed round

@@ -11,7 +11,8 @@ falls on the same side of every window as in the design. Windows of the
 configuration that section 6.6 bounds are held to 4,608 cycles when the
 output is ready throughout, and every converged or OSD-corrected window
 type is checked over GF(2). CI runs the seeds of SEEDS, and TOL_LONG=1 adds
-TOL_RANDOM_SEEDS longer runs.
+TOL_RANDOM_SEEDS longer runs and TOL_RANDOM_BOUNDED_SEEDS longer runs of the
+bounded configuration with the output ready.
 """
 
 import functools
@@ -31,10 +32,13 @@ from tolmodel import compiler, image, stim
 LONG = os.environ.get("TOL_LONG") == "1"
 BUILD = "top_random"
 
-SEEDS = (4, 5, 7)
+SEEDS = (4, 5, 7, 31)
 LONG_FIRST = 1000
 LONG_SEEDS = int(os.environ.get("TOL_RANDOM_SEEDS", "48"))
 LONG_RANGE = range(LONG_FIRST, LONG_FIRST + LONG_SEEDS)
+BOUNDED_FIRST = 2000
+BOUNDED_RANGE = range(BOUNDED_FIRST,
+                      BOUNDED_FIRST + int(os.environ.get("TOL_RANDOM_BOUNDED_SEEDS", "8")))
 
 ROUNDS = (8, 12)
 LONG_ROUNDS = (30, 60)
@@ -83,10 +87,10 @@ TABLE_WORDS = {image.TAB_ROW: 2304, image.TAB_CMAP: 144, image.TAB_GROUP: 36,
 # start is given to that window or the next one, which the specification
 # leaves open.
 SWAP_AFTER_CLOSE = 64
-# Cycles around a record's first accepted beat in which no SWAP or FLUSH
-# write may fall, because the hand-over that the swap and the flush act on
-# is not seen at the ports. A flush one cycle before that beat is the open
-# case of the record's completion.
+# Cycles around a record's first accepted beat in which no SWAP write may
+# fall, and before it in which no FLUSH write may fall, because the
+# hand-over that both act on is not seen at the ports. A flush one cycle
+# before that beat is the open case of the record's completion.
 HANDOVER_MARGIN = 48
 HANDOVER_MARGIN_BP = 96
 QUIET = 8
@@ -263,11 +267,17 @@ class Timeline:
 
 
 @functools.lru_cache(maxsize=None)
-def draw(seed, long_runs=False):
-    """Configuration, stimulus and host script of one seed."""
+def draw(seed, long_runs=False, bounded_only=False):
+    """Configuration, stimulus and host script of one seed.
+
+    ``bounded_only`` takes the bounded configuration with the output ready,
+    after the same draws as any other seed.
+    """
     rng = random.Random(seed)
     name = rng.choice(CODES)
     bounded = name == "gross" and rng.random() < 0.5
+    if bounded_only:
+        name, bounded = "gross", True
     code, tables, config = draw_config(rng, name, bounded)
     sigma = round(rng.uniform(0.22, 0.36), 3)
     ingest = draw_ingest(rng)
@@ -275,12 +285,15 @@ def draw(seed, long_runs=False):
     idle = (ingest[0] >> 8) & 0xFFFF
     bp = 0 if rng.random() < 0.5 else rng.randint(5, 60)
     bp_changes = bp > 0 or rng.random() < 0.3
+    if bounded_only:
+        bp, bp_changes = 0, False
 
     # swapped configurations keep the code and the noise table, so only the
     # window that first uses them depends on the swap point
     swaps = []
     for _ in range(4 if long_runs else 1):
-        same_window = (config["w"], config["c"]) if bounded and rng.random() < 0.7 else None
+        same_window = ((config["w"], config["c"])
+                       if bounded and (rng.random() < 0.7 or bounded_only) else None)
         swaps.append(draw_config(rng, name, bounded and same_window is not None,
                                  same_window)[2])
     slowest = max(window_time(cfg) / cfg["c"] for cfg in [config] + swaps)
@@ -398,7 +411,8 @@ def draw(seed, long_runs=False):
                    config={k: v for k, v in config.items() if k != "registers"},
                    swaps=[{k: v for k, v in cfg.items() if k != "registers"} for cfg in swaps],
                    events=[(at, kind) for at, kind, _ in done])
-    return te.Plan(f"random_{seed}", script, beats, bp=bp, seed=seed, max_cycles=max_cycles,
+    plan_name = f"random_{seed}" + ("_bounded" if bounded_only else "")
+    return te.Plan(plan_name, script, beats, bp=bp, seed=seed, max_cycles=max_cycles,
                    extra=dict(summary=summary, code=code, idle=idle))
 
 
@@ -465,7 +479,7 @@ def check_collisions(outcome, plan):
             near = [c for c in closes if -4 <= cycle - c <= SWAP_AFTER_CLOSE]
             near += [f for f in firsts if -16 <= cycle - f <= margin]
         elif value & CTRL_FLUSH or not value & CTRL_ENABLE:
-            near = [f for f in firsts if -8 <= f - cycle <= margin]
+            near = [f for f in firsts if 0 <= f - cycle <= margin]
         else:
             continue
         if near:
@@ -578,8 +592,8 @@ class DrawnBatch(te.Batch):
         self.drawer.start()
 
     def draw_all(self, seeds):
-        for seed, long_runs in seeds:
-            self.submit(draw(seed, long_runs))
+        for seed, long_runs, bounded_only in seeds:
+            self.submit(draw(seed, long_runs, bounded_only))
 
     def submit(self, plan):
         with self.lock:
@@ -595,7 +609,7 @@ def selected_seeds(request):
         long_runs = "long" in item.originalname
         if long_runs and not LONG:
             continue
-        key = (item.callspec.params["seed"], long_runs)
+        key = (item.callspec.params["seed"], long_runs, "bounded" in item.originalname)
         if key not in seeds:
             seeds.append(key)
     return seeds
@@ -680,6 +694,19 @@ def test_random_long(sims, seed):
 @pytest.mark.parametrize("seed", LONG_RANGE)
 def test_random_long_latency_max(sims, seed):
     check_latency_register(sims, draw(seed, True))
+
+
+@pytest.mark.skipif(not LONG, reason="random runs of longer streams, set TOL_LONG=1")
+@pytest.mark.parametrize("seed", BOUNDED_RANGE)
+def test_random_long_bounded(sims, seed):
+    check_seed(sims, draw(seed, True, True))
+
+
+@pytest.mark.skipif(not LONG, reason="random runs of longer streams, set TOL_LONG=1")
+@pytest.mark.parametrize("seed", BOUNDED_RANGE)
+def test_random_long_bounded_latency_max(sims, seed):
+    check_latency_register(sims, draw(seed, True, True))
+
 
 def test_checker_catches_each_fault():
     """The checks of this file pass an ideal log and fail each planted fault."""
