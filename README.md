@@ -157,6 +157,7 @@ it and the make target that measured each.
 | Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,706, iterations per type 20, 12, 5, 20, 23 and 23 | `test` (`test_top_osd::test_worst_case`) |
 | Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 14 of 14 pass, and the 2 cases of `test_top_osd_edges` (runs of two iterations, column words read back) pass | `test` (`test_top_osd`) |
 | Window starts behind load beats that meet on one bank: a weight-8 column block beside the default code in both schedules and with backpressure, one check per group, the largest code with 18 checks of a beat on one bank, OSD set with rounds back to back | every record equal, latency within 4,608 cycles at the default configuration | 5 of 5 pass | `test` (`test_top_loads`) |
+| Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts, OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure and host events at random times (drain, flush, swap, refused swap, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | 31 seeds, 397 records equal, no record, read or counter mismatch. CI seeds 4, 5, 7 and 31 (10 records, 3 windows held to the bound, up to 3,701). With `TOL_LONG=1` seeds 1000 to 1018 (339 records) and 2000 to 2007 of the bounded configuration (48 records, all within the bound, up to 4,572). 123 converged and 57 OSD-corrected window types checked over GF(2). LATENCY_MAX one cycle low in seeds 4, 5, 7, 1010, 1015, 2001 and 2005 (known issues) | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 60 proof and cover tasks pass (the cycle budget with L_osd among them), 31 of 31 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.6 % of lines, 97.0 % of branches, 70 of 70 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
@@ -283,7 +284,7 @@ One array uses less than half of its macro bits: the 64 banks of each
 
 The following table lists every failing test, missed target, unfinished
 feature and known weakness. A failing test stays in the suite as a strict
-expected failure (`dv/tests/conftest.py`, none at present), and a failing
+expected failure (`dv/tests/conftest.py`), and a failing
 proof as a known failure (`formal/known_failures.tsv`, empty at present), so
 CI runs both and reports them.
 
@@ -310,5 +311,8 @@ CI runs both and reports them.
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Last write at the budget edge | An iteration that begins exactly at D - TAIL - I accepts its last slot I cycles later, and the write phase P is measured from the cycle after that, so its last write can land at D - TAIL + P + 1. `test_budget.py` checks D - TAIL + P and passes with SETTLE at 26 cycles, but a trial with SETTLE at 28 put its `osc` and `flooding` cases on that cycle. TAIL has to cover that cycle as well. |
+| Latency with other tables | In `test_top_random` seed 5 (the weight-8 pairs, W 6, C 3, cap 4, 2 restarts, BETA 7) a drain's final window left 4,640 cycles after its deadline start with CFG_LATENCY.BOUND at 4,608 and the output ready (reported, not checked). The bound is specified for the default configuration. |
+| Timing in `test_top_random` | The model of the random runs holds each window until the design's record of it offers its first beat, so a window's decode time is checked only through the latency bound, on the windows of the bounded configuration with the output ready. Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. Swapped images keep the code and the noise table, so a size change and a noise change at a swap are not drawn. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
+| LATENCY_MAX of a drain's final window | A final window whose deadline starts at the DRAIN write is measured by LATENCY_MAX from the cycle after that write, so the register reads one cycle below the latency at the ports, which section 12 measures from the drain request. `test_top_random::test_random_latency_max[4]`, `[5]` and `[7]`, `test_random_long_latency_max[1010]` and `[1015]`, and `test_random_long_bounded_latency_max[2001]` and `[2005]` fail on it, because their largest latency is such a window. Ordinary windows read exactly in every seed. |
 | Outcomes where requests meet | `test_top_collide` was written against the specification before sections 8.1 to 8.3 gave the outcome of a table beat in the cycle of the SWAP write (kept), a table beat in the cycle of a CRC_CLEAR write (written, not in the CRC), the read delay of an event's count (four cycles) and a LATENCY_MAX clear beside a latency, so for these it checks only that the outcome is consistent, and the design's outcome agrees with the new text. Still not specified: whether DRAIN and FLUSH in one write set the DRAIN interrupt bit, a swap requested between the close of a window's last round and the window's start (the design gives it to that window up to 16 cycles after the close), and whether a flush one cycle before a record's first accepted beat lets the record complete (the design completes it). |
