@@ -793,10 +793,14 @@ machine, as the following table shows.
      - 2
    * - ``TOL_HEAVY_BUILDS`` of the mutants
      - cores / 2, at most a build per 3 GB
-     - cores / 2, at most a build per 3 GB
+     - cores, at most a build per 3 GB
 
 Below eight cores the suite alone keeps every core busy, so formal gets one
-job and the two heavy builds of the suite run together. Verilating
+job and the two heavy builds of the suite run together. A mutant row of
+``test_engine`` runs one simulation at a time, so below eight cores as many
+heavy rows as cores run at once. In the two-core run of section 8.4 they ran
+one at a time, and for at least the last 12 minutes of ``make mutants`` a
+single row left one core idle. Verilating
 ``tb_top`` or ``tb_engine`` uses one core for one to two minutes before the
 compile jobs start, so two heavy builds at once keep both cores of a
 two-core machine busy.
@@ -834,7 +838,7 @@ The parallel jobs are set by make variables, as the following table shows.
 
 The suite is spread over the workers by test file (``--dist loadfile``).
 ``dv/tests/conftest.py`` puts the files with the longest builds and runs
-first (``FIRST``), led by ``test_top_modes`` and ``test_engine``, which the
+first (``FIRST``), led by ``test_top_osd`` and ``test_engine``, which the
 two workers of a two-core machine take first. A worker is given the next file
 when two tests or fewer of its own are left. ``conftest.py`` also tells
 pytest-xdist to keep that order, which it would otherwise replace by the
@@ -843,7 +847,8 @@ When the session starts, the controller starts the ``tb_top`` and both
 ``tb_engine`` builds, so they run beside the light files instead of holding a
 worker each. The simulations of every selected test of a top-level file are
 started together when the file's first test needs them (``topenv.Batch``),
-``TOL_SIM_JOBS`` at a time.
+``TOL_SIM_JOBS`` at a time, those with the most cycles in their script and
+stimulus first.
 
 8.3 Builds
 ----------
@@ -918,56 +923,119 @@ functions cut the compile by 42 % with no change in run time. A coverage run
 takes about 1.5 times as long as a plain one, so running the mutants on the
 suite's coverage builds would cost more in their runs than it saves in their
 cold plain builds, and they keep their plain builds. Verilating ``tb_engine``
-takes about 60 s with or without coverage. In the CI run of section 8.4,
-before the split, the cold coverage builds took 988 s of processor time for
-``tb_top``, 531 s for ``tb_engine`` with ``TYPE`` 0 and 78 s for ``TYPE`` 1,
-which reused the rest through ccache.
+takes about 60 s with or without coverage.
 
-8.4 Time
---------
-The following table gives the targets of one run of ``.ci/run`` on a clean
-clone of the design before the function split of section 8.3, under
-``taskset -c 0,1`` (``nproc`` reports 2, so the two-core job counts apply),
-with an empty ``HOME``. The shared eight-core machine carried other work at a
-load of 13 to 45 throughout, so the run had between a third and a half of
-its two cores and its wall-clock times are far above those of an idle
-two-core machine. The run was stopped after 6,250 s, before the end of the
-suite, and no run on eight cores was made.
+The Verilator runtime is compiled at ``-O3`` (``OPT_GLOBAL``) instead of the
+default ``-Os``. Verilator 5.052 calls ``VerilatedContext::assertCtlGet`` out
+of line at every evaluation of every assertion, and a profile of a ``tb_top``
+coverage run put a quarter of its time in that call and the mask loop inside
+it, which ``-Os`` leaves rolled. The runtime files are alike in every build, so
+ccache compiles them once. Coverage builds also take
+``dv/coverage/tb_off.vlt``, which turns line coverage off in ``dv/tb`` and in
+the RAM macro models. The report counts neither, and the ``rtl/`` points and
+their counts of the run below were identical with and without the file.
+
+The following table gives the processor time of one ``tb_top`` simulation
+(``resync_refused`` of ``test_top_resync``, 44,801 cycles) on each build.
+The runs of one round went side by side on the shared eight-core machine, so
+only figures of one round are compared.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 20 20 44
+   :widths: 12 58 30
+
+   * - Round
+     - Build
+     - Processor time
+   * - 1
+     - coverage, runtime at ``-Os``, counters in every file
+     - 94.2 s
+   * - 1
+     - coverage, no counters in ``dv/tb`` and the models
+     - 89.4 s
+   * - 1
+     - coverage, runtime at ``-O2``
+     - 90.2 s
+   * - 2
+     - coverage, runtime at ``-Os``, counters in every file
+     - 62.3 s
+   * - 2
+     - coverage, no counters in ``dv/tb`` and the models
+     - 59.1 s
+   * - 2
+     - coverage, runtime at ``-O2``
+     - 55.6 s
+   * - 2
+     - coverage, runtime at ``-O3``
+     - 55.9 s
+   * - 3
+     - coverage, runtime at ``-Os``, counters in every file
+     - 46.9 s
+   * - 3
+     - plain, runtime at ``-Os``
+     - 41.2 s
+
+The counters of ``dv/tb`` and the models cost about 5 % of the run, and the
+runtime at ``-Os`` 4 to 11 %. A ``tb_top`` coverage run is
+only about 1.15 times as long as a plain one, so the line counters are not
+what makes the suite long, and the time of CI is that of the simulations
+themselves. A cold ``tb_top`` coverage build without ccache took 708 s of
+processor time.
+
+8.4 Time
+--------
+
+The following table gives the targets of one run of ``.ci/run`` on a clean
+clone of commit 2d0695e, under ``taskset -c 0,1`` (``nproc`` reports 2, so
+the two-core job counts apply), with an empty ``HOME`` and an empty compiler
+cache. The other six cores of the shared eight-core machine carried other
+work at a load of about 6 to 15. CI passed in 4,019 s (67.0 minutes).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 18 48
 
    * - Target
      - Wall-clock
      - Processor
      - Result
    * - ``lint``
-     - 781 s
-     - 103 s
+     - 179 s
+     - 73 s
      - passed
    * - ``elab``
-     - 31 s
-     - 6 s
+     - 42 s
+     - 16 s
      - passed
    * - ``formal``
-     - 3,210 s
-     - 641 s
-     - 77 of 77 as expected, longest task ``ingest.noise`` 629 s
+     - 1,273 s
+     - 587 s
+     - 91 of 91 as expected
    * - ``test``
-     - stopped
-     -
-     - 81 tests passed and 4 skipped by 6,250 s, none failed
-   * - ``coverage``, ``mutants``
-     - not reached
-     -
-     -
+     - 2,424 s
+     - 4,164 s
+     - 386 passed, 3 skipped (the soak and the two long top-level variants)
+   * - ``coverage``
+     - 4 s
+     - 3 s
+     - 98.6 % of lines, 97.0 % of branches, 70 of 70 points, ``tol_osd``
+       533 of 533 lines and 159 of 159 branches
+   * - ``mutants``
+     - 1,589 s
+     - 2,381 s
+     - 45 killed, 2 proved equivalent, M38 waived, of 48
 
-In the part of the suite that ran, the cold coverage builds took the
-processor times given in section 8.3, and each top-level simulation on the
-``tb_top`` coverage build took up to 190 s of processor time, the longest
-being ``budget_fall_queued`` of ``test_top_budget`` and
-``modes_degenerate_seed1`` of ``test_top_modes``.
+Lint, elaboration and formal ran beside the suite, so the run took the time
+of ``test``, ``coverage`` and ``mutants`` one after the other. The suite's
+longest files were ``test_top_osd`` (1,618 s of test time), ``test_top``
+(774 s), ``test_engine`` (709 s), ``test_top_collide`` (462 s) and
+``test_top_modes`` (375 s). The cold coverage build of ``tb_top`` took 657 s
+(485 s of processor time), and that of ``tb_engine`` 372 s (255 s). In
+``make mutants`` the rows on ``tb_engine`` and ``tb_top`` ran one at a time,
+and the longest was M47 (420 s). The processor seconds sum to 7,224 s, or
+60.2 minutes on two cores, which is just above the limit of section 8.5.
+The run did not contain the tests added after that commit, and no run on
+eight cores was made.
 
 8.5 Rules for new tests
 -----------------------

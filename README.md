@@ -117,18 +117,17 @@ shared by the tests. Its C++ is compiled through ccache, with the cache in
 file and of every testbench build at its end.
 
 CI must finish within 120 minutes, also on a machine with only two cores and
-24 GB. `.ci/run` on a clean clone, limited to two cores of the eight-core
-machine (`taskset -c 0,1`, which gives `JOBS=2`, `TOL_BUILD_JOBS=2` and
-`FORMAL_JOBS=1`) while other work ran on the other six, passed in 119.9
-minutes: `make lint` 308 s (123 s of processor time), `make elab` 71 s
-(28 s), `make formal` 2,436 s (1,115 s) beside the suite, `make test`
-5,894 s (10,223 s, 374 passed, 3 skipped, 2 expected failures), `make
-coverage` 6 s and `make mutants` 1,303 s (2,200 s, 32 rows). That run was
-made on the design before the changes below that add tests, proofs and
-mutant rows, so CI on two cores now takes longer than 120 minutes (known
-issues). The four longest test files were `test_top` (2,553 s),
-`test_top_modes` (2,535 s), `test_top_osd` (2,199 s) and `test_engine`
-(1,652 s), and the coverage build of `tb_top` took 1,276 s.
+24 GB. `.ci/run` on a clean clone of commit 2d0695e, limited to two cores of
+the eight-core machine (`taskset -c 0,1`, which gives `JOBS=2`,
+`TOL_BUILD_JOBS=2` and `FORMAL_JOBS=1`) with an empty compiler cache while
+other work ran on the other six, passed in 67.0 minutes (4,019 s): `make
+lint` 179 s (73 s of processor time), `make elab` 42 s (16 s), `make formal`
+1,273 s (587 s) beside the suite, `make test` 2,424 s (4,164 s, 386 passed,
+3 skipped), `make coverage` 4 s and `make mutants` 1,589 s (2,381 s, 48
+rows). The four longest test files were `test_top_osd` (1,618 s),
+`test_top` (774 s), `test_engine` (709 s) and `test_top_collide` (462 s),
+and the coverage build of `tb_top` took 657 s. Section 8 of
+`doc/verification.rst` gives the build settings behind these figures.
 
 The following targets run outside CI: `make model` (Murphi models, Debian
 package `rumur`), `make quality` (Python package `ldpc`), `make soak` (the 2,000-round throughput
@@ -305,7 +304,6 @@ CI runs both and reports them.
 | Layout | `tol_top` is 325,977 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells and at the reduced sizes of `syn/pnr/config.mk` above it (section 9.1.2 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules. No layout was run on the current design, because the full-size synthesis held the machine until the end of the session. The reduced units (`tol_osd_vars`, `tol_osd_checks`, `tol_osd_elim`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_commit`) have reduced sets checked by the flow's synthesis step only. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells, and the layout of `tol_cnp`'s own logic waits on the abstract of a `tol_cnp_row` layout and on instance parameters that the flow's timer refuses. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
-| CI time on two cores | `.ci/run` limited to two cores passed in 119.9 minutes on the design before the tests, proofs and mutant rows added with the post-processing closure (Use, above), against 120 minutes and the aim of finishing well within them. Those additions (`test_top_loads`, `test_top_osd_edges`, `test_cover_osd`, four proof tasks and four faults, and 16 mutant rows, five of them on top-level tests) bring CI on two cores past 120 minutes, and the run was not repeated. Most of the time is top-level simulation on coverage builds, which run about four times slower than plain builds, and mutant runs of top-level tests. CI on two cores therefore needs shorter top-level runs or a faster coverage build, which is not done. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
