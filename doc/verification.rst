@@ -1032,7 +1032,11 @@ longest files were ``test_top_osd`` (1,618 s of test time), ``test_top``
 ``test_top_modes`` (375 s). The cold coverage build of ``tb_top`` took 657 s
 (485 s of processor time), and that of ``tb_engine`` 372 s (255 s). In
 ``make mutants`` the rows on ``tb_engine`` and ``tb_top`` ran one at a time,
-and the longest was M47 (420 s). The processor seconds sum to 7,224 s, or
+and the longest was M47 (420 s). With two such rows at once (section 8.1,
+commit 1c6958f), ``make mutants`` alone under the same conditions and with
+an empty compiler cache passed in 1,208 s (2,402 s of processor time), 381 s
+less, with the same outcome for every row. The whole of CI was not run again
+with that setting. The processor seconds of the table sum to 7,224 s, or
 60.2 minutes on two cores, which is just above the limit of section 8.5.
 The run did not contain the tests added after that commit, and no run on
 eight cores was made.

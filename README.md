@@ -126,7 +126,9 @@ lint` 179 s (73 s of processor time), `make elab` 42 s (16 s), `make formal`
 3 skipped), `make coverage` 4 s and `make mutants` 1,589 s (2,381 s, 48
 rows). The four longest test files were `test_top_osd` (1,618 s),
 `test_top` (774 s), `test_engine` (709 s) and `test_top_collide` (462 s),
-and the coverage build of `tb_top` took 657 s. Section 8 of
+and the coverage build of `tb_top` took 657 s. Since then two heavy mutant
+rows run at once on two cores, and `make mutants` alone then passed in
+1,208 s (2,402 s) under the same conditions (commit 1c6958f). Section 8 of
 `doc/verification.rst` gives the build settings behind these figures.
 
 The following targets run outside CI: `make model` (Murphi models, Debian
