@@ -26,14 +26,16 @@ table and the verification plan are in `doc/`. The register header for
 software is `sw/tol_regs.h`.
 
 The VERSION register reads 0x0001_0000 (1.0), but the release criteria of
-1.0 are not yet all met. `make synth` synthesizes and times every unit at full
-size with no negative slack, but its last run stopped before the engines and
-`tol_top` were timed over the unit models, six units have been laid out and
-the others have not, and CI does not fit 120 minutes on two cores (known issues). Post-processing on
-small clusters, the first item of the later work, is built and tested at the
-top level against the model with its quality, proof, coverage and mutant
-figures, and its release (1.1) still lacks the timing and layout of
-`tol_osd`.
+1.0 are not yet all met. `make synth` synthesizes every unit at full size and
+times the whole design over the unit models with no negative slack (+344.4
+ps at SS, +67.0 ps at FF), `make gate` passes, and CI passes on two cores in
+67 minutes. Several units have not been laid out on the current design, and
+`tol_gkp_llr` and `tol_window` cannot be laid out unit by unit as written
+(known issues). Post-processing on small clusters, the first item of the
+later work, is built and tested at the top level against the model with its
+quality, proof, coverage, mutant and synthesis figures, and its release (1.1)
+still lacks a layout of `tol_osd` that meets every criterion and release 1.0
+itself.
 
 ## Features
 
@@ -180,27 +182,31 @@ it and the make target that measured each.
 | Layout of `tol_cnp_row` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,104 ps WC and +1,482 ps BC, hold +51.9 ps WC and +21.8 ps BC, 3,917 um2 at 42 % | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 748,192 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-`.ci/run` on a clean clone of the design as committed, on the eight-core
-machine, passed `make lint` in 177 s, `make elab` in 48 s, `make formal` in
-1,980 s beside the suite (91 of 91 as expected), `make test` in 3,902 s on
-coverage builds (386 passed, 3 skipped: the soak and the two long top-level
-variants, which need `TOL_LONG=1`, and no known-issue test) and `make
-coverage` in 5 s. `make mutants` was still running when
-these figures were written. The 16 rows added with post-processing were run
-one by one on the design before the load-order fix and the splits, and the
-rows whose lines moved in `tol_msgmem`, `tol_csr` and its split (M06, M08,
-M19, M20, M23, M48, M49) and in `tol_iterctl` (M29, M30, M46, M47) were
-run again on the design as committed, all killed or, for M49, proved
-equivalent. The latency figures of release 1.0 above come from earlier runs of
-the same tests, and every run checks every window against the same bound.
+`.ci/run` on a clean clone of commit 2599297, limited to six cores of the
+eight-core machine (`taskset -c 2-7`, which gives the settings below eight
+cores) beside a layout and the two-core run, passed in 46.3 minutes: `make
+lint` in 73 s, `make elab` in 25 s, `make formal` in 1,358 s beside the
+suite (91 of 91 as expected), `make test` in 2,062 s on coverage builds (407
+passed, 115 skipped and 3 strict expected failures), `make coverage` in 4 s
+(98.6 % of lines, 97.0 % of branches, 70 of 70 points, `tol_osd` at 100 %
+of both) and `make mutants` in 715 s (45 killed, 2 proved equivalent, M38
+waived, of 48). The skipped tests are the soak, the long top-level variants
+and the long random seeds, which need `TOL_LONG=1`. The expected failures are
+`test_top_random::test_random_latency_max` at seeds 4, 5 and 7 (known
+issues). The commits after it change the number of heavy mutant rows run at
+once below eight cores and the documents. The latency figures of release
+1.0 above come from earlier runs of the same tests, and every run checks
+every window against the same bound.
 `make quality` ran with OSD enabled in parts (`--search`, `--part rtl` in
 three ranges of sweep windows, `--part sweep`, `--part beside` and `--part
 ldpc`), so no single run of the whole target was made, and it ran on the
 design before the load-order fix and the registered slot done pulse of
 `tol_msgmem` and the split of `tol_csr` and `tol_iterctl`. `make synth` ran
-on the same earlier design. `make soak` and `make model` ran on designs
-before post-processing, `make gate` on the design as committed, and `make pnr` ran on the units as committed
-except `tol_iterctl`, `tol_decimate` and `tol_csr`, which changed after their
+on the design as committed (Synthesis, below). `make soak` and `make model`
+ran on designs before post-processing, and `make gate` on commit 9b5d47a,
+before the sizes of `tol_osd` became parameters and L_osd took the settle S.
+The layouts of `make pnr` ran on the units as committed except
+`tol_iterctl`, `tol_decimate` and `tol_csr`, which changed after their
 layouts.
 
 ## Synthesis
@@ -328,11 +334,12 @@ CI runs both and reports them.
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
 | Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array (`make synth`, taken before the list sizes became parameters). The lists and the array are sized by the parameters `VARS` and `CHECKS` of `tol_osd`, which default to `OSD_VARS` and `OSD_CHECKS`. The layout set builds the whole unit, with its own logic, `tol_osd_seeds` and `tol_osd_write`, at 16 variables and 16 checks, where the flow's synthesis step gives 34,715 cells (section 9.1.2 of `doc/verification.rst`). No layout of it has run. The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which that layout contains. |
 | Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
-| Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair (Synthesis, above). Not yet done: the timing of the engines and of `tol_top` over the unit models with `tol_osd` in them (`make synth` was stopped before it), and any layout of `tol_osd`. Release 1.0 is not met either, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
+| Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). Not yet done: a layout of `tol_osd` at its reduced size (VARS 16, CHECKS 16) that meets every criterion. Release 1.0 is not met either, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. The unit models are taken with a 10 ps edge at every input, so the timing of `tol_top` over them (+344.4 ps at SS, +67.0 ps at FF) holds for a layout with a balanced clock tree only. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules, and `tol_cnp_row` with the platform's default power grid, which it no longer takes now that it is a block. No layout was run on the current design, because the full-size synthesis held the machine. The reduced units (`tol_osd`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_commit`) have reduced sets checked by the flow's synthesis step only. `tol_cnp`'s own logic passed synthesis and floorplan (first timing and power grid) over the abstract of a `tol_cnp_row` floorplan, and its layout waits on a `tol_cnp_row` layout. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells and cannot be laid out unit by unit as written. `tol_gkp_llr`'s own logic is 63,393 cells with its 24 `tol_lse` apart, because its eight lanes are inline in its `g_lane` loop, which has to become a lane module. `tol_window`'s own logic is 19,986 cells over its two rings as blocks, but each `tol_window_ring` is 65,985 cells and has to be split, with its load stages and output FIFO in a module of their own. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
+| CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 46.3 minutes on six cores of the eight-core machine beside other work and in 67.0 minutes on two cores (Use, above), within the 120 minutes that CI is given but above that aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. Most of the time is the top-level simulation of `test_top_osd`, `test_top` and `test_engine` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
