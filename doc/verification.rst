@@ -1184,7 +1184,7 @@ run times are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 13 13 13 13 13 13
+   :widths: 16 12 12 12 12 12 12 12
 
    * - Figure
      - ``tol_crc32``
@@ -1193,6 +1193,7 @@ run times are those of a loaded machine.
      - ``tol_csr``
      - ``tol_ingest``
      - ``tol_cnp_row``
+     - ``tol_osd`` (VARS 16, CHECKS 16)
    * - Cells after synthesis
      - 1,649
      - 6,600
@@ -1200,6 +1201,7 @@ run times are those of a loaded machine.
      - 14,918
      - 11,731
      - 25,197
+     - 34,715
    * - Instances after layout (with buffers, tap and fill cells)
      - 4,577
      - 18,448
@@ -1207,12 +1209,14 @@ run times are those of a loaded machine.
      - 42,483
      - 33,519
      - 65,466
+     - 84,758
    * - Macros
      - 0
      - 0
      - 0
      - 0
      - 8
+     - 0
      - 0
    * - Design area, utilization
      - 248 um2, 42 %
@@ -1221,6 +1225,7 @@ run times are those of a loaded machine.
      - 2,303 um2, 46 %
      - 2,639 um2, 42 %
      - 3,917 um2, 42 %
+     - 4,398 um2, 40 %
    * - Setup WNS and TNS at WC
      - +1,411.1 ps, 0
      - +257.0 ps, 0
@@ -1228,6 +1233,7 @@ run times are those of a loaded machine.
      - +479.0 ps, 0
      - +677.8 ps, 0
      - +1,104.3 ps, 0
+     - +913.0 ps, 0
    * - Hold WNS and TNS at WC
      - +50.1 ps, 0
      - +22.1 ps, 0
@@ -1235,6 +1241,7 @@ run times are those of a loaded machine.
      - +21.7 ps, 0
      - +19.9 ps, 0
      - +51.9 ps, 0
+     - +24.8 ps, 0
    * - Setup WNS and TNS at BC
      - +1,636.5 ps, 0
      - +691.0 ps, 0
@@ -1242,6 +1249,7 @@ run times are those of a loaded machine.
      - +766.3 ps, 0
      - +998.8 ps, 0
      - +1,481.9 ps, 0
+     - +1,449.9 ps, 0
    * - Hold WNS and TNS at BC
      - +41.4 ps, 0
      - +20.9 ps, 0
@@ -1249,7 +1257,9 @@ run times are those of a loaded machine.
      - +13.7 ps, 0
      - +4.5 ps, 0
      - +21.8 ps, 0
+     - +27.0 ps, 0
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -1263,6 +1273,7 @@ run times are those of a loaded machine.
      - 0 of 18,071
      - 0 of 13,050
      - 0 of 25,252
+     - 0 of 33,215
    * - Run time of the flow steps
      - 12.0 min
      - 31.3 min
@@ -1270,6 +1281,7 @@ run times are those of a loaded machine.
      - 74.0 min
      - 62.3 min
      - 53.5 min
+     - 72.2 min
    * - Peak memory of a step
      - 1.62 GB
      - 2.94 GB
@@ -1277,7 +1289,9 @@ run times are those of a loaded machine.
      - 5.63 GB
      - 4.98 GB
      - 7.94 GB
+     - 10.69 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -1291,8 +1305,10 @@ buffers, and global routing inserted 37 more. With the port delays taken
 from the ideal edge, its hold repair had stopped at the flow's buffer limit
 (``RSZ-0060``) after 2,626 buffers, also with the core sized for 55 %. Its
 queue is tiled on eight ``fakeregfile_32x46`` macros. ``tol_cnp_row`` passes
-with no hold buffer inserted at clock tree synthesis or global routing. The
-other units, and ``tol_top`` as a whole, have no layout.
+with no hold buffer inserted at clock tree synthesis or global routing.
+``tol_osd`` was laid out at its reduced size on the design as committed,
+the first unit of one ``make pnr`` queue. The other units, and ``tol_top``
+as a whole, have no layout on the current design.
 
 9.1.1 Port delays and the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

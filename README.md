@@ -33,9 +33,8 @@ ps at SS, +67.0 ps at FF), `make gate` passes, and CI passes on two cores in
 `tol_gkp_llr` and `tol_window` cannot be laid out unit by unit as written
 (known issues). Post-processing on small clusters, the first item of the
 later work, is built and tested at the top level against the model with its
-quality, proof, coverage, mutant and synthesis figures, and its release (1.1)
-still lacks a layout of `tol_osd` that meets every criterion and release 1.0
-itself.
+quality, proof, coverage, mutant, synthesis and layout figures, and its
+release (1.1) waits only on release 1.0.
 
 ## Features
 
@@ -180,6 +179,7 @@ it and the make target that measured each.
 | Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 18,071 nets unrouted, 0 DRC, setup +479 ps WC and +766 ps BC, hold +21.7 ps WC and +13.7 ps BC, 2,303 um2 at 46 % | `pnr` |
 | Layout of `tol_ingest` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 13,050 nets unrouted, 0 DRC, setup +678 ps WC and +999 ps BC, hold +19.9 ps WC and +4.5 ps BC, 2,639 um2 at 42 %, 8 macros | `pnr` |
 | Layout of `tol_cnp_row` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,104 ps WC and +1,482 ps BC, hold +51.9 ps WC and +21.8 ps BC, 3,917 um2 at 42 % | `pnr` |
+| Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 748,192 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
 `.ci/run` on a clean clone of commit 2599297, limited to six cores of the
@@ -207,7 +207,7 @@ ran on designs before post-processing, and `make gate` on commit 9b5d47a,
 before the sizes of `tol_osd` became parameters and L_osd took the settle S.
 The layouts of `make pnr` ran on the units as committed except
 `tol_iterctl`, `tol_decimate` and `tol_csr`, which changed after their
-layouts.
+layouts, and `tol_osd` on the design as committed.
 
 ## Synthesis
 
@@ -334,10 +334,10 @@ CI runs both and reports them.
 | Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
 | Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array (`make synth`, taken before the list sizes became parameters). The lists and the array are sized by the parameters `VARS` and `CHECKS` of `tol_osd`, which default to `OSD_VARS` and `OSD_CHECKS`. The layout set builds the whole unit, with its own logic, `tol_osd_seeds` and `tol_osd_write`, at 16 variables and 16 checks, where the flow's synthesis step gives 34,715 cells (section 9.1.2 of `doc/verification.rst`). No layout of it has run. The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which that layout contains. |
 | Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
-| Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). Not yet done: a layout of `tol_osd` at its reduced size (VARS 16, CHECKS 16) that meets every criterion. Release 1.0 is not met either, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
+| Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). `make pnr` lays out `tol_osd` at its reduced size (VARS 16, CHECKS 16) with every criterion met (figures above). Release 1.0 is not met, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. The unit models are taken with a 10 ps edge at every input, so the timing of `tol_top` over them (+344.4 ps at SS, +67.0 ps at FF) holds for a layout with a balanced clock tree only. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules, and `tol_cnp_row` with the platform's default power grid, which it no longer takes now that it is a block. No layout was run on the current design, because the full-size synthesis held the machine. The reduced units (`tol_osd`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_commit`) have reduced sets checked by the flow's synthesis step only. `tol_cnp`'s own logic passed synthesis and floorplan (first timing and power grid) over the abstract of a `tol_cnp_row` floorplan, and its layout waits on a `tol_cnp_row` layout. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells and cannot be laid out unit by unit as written. `tol_gkp_llr`'s own logic is 63,393 cells with its 24 `tol_lse` apart, because its eight lanes are inline in its `g_lane` loop, which has to become a lane module. `tol_window`'s own logic is 19,986 cells over its two rings as blocks, but each `tol_window_ring` is 65,985 cells and has to be split, with its load stages and output FIFO in a module of their own. |
+| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules, and `tol_cnp_row` with the platform's default power grid, which it no longer takes now that it is a block. On the current design `tol_osd` passed at its reduced size (VARS 16, CHECKS 16). The queue that followed it (`tol_commit`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_cnp_row`, `tol_cnp`) had not finished a unit when these figures were written, so the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have reduced sets checked by the flow's synthesis step only. `tol_cnp`'s own logic passed synthesis and floorplan (first timing and power grid) over the abstract of a `tol_cnp_row` floorplan, and its layout waits on a `tol_cnp_row` layout. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells and cannot be laid out unit by unit as written. `tol_gkp_llr`'s own logic is 63,393 cells with its 24 `tol_lse` apart, because its eight lanes are inline in its `g_lane` loop, which has to become a lane module. `tol_window`'s own logic is 19,986 cells over its two rings as blocks, but each `tol_window_ring` is 65,985 cells and has to be split, with its load stages and output FIFO in a module of their own. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 46.3 minutes on six cores of the eight-core machine beside other work and in 67.0 minutes on two cores (Use, above), within the 120 minutes that CI is given but above that aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. Most of the time is the top-level simulation of `test_top_osd`, `test_top` and `test_engine` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
