@@ -167,7 +167,7 @@ it and the make target that measured each.
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 48 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 14 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived | `mutants` (the new rows with `run_mutants.py --rows`) |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
 | Noise point with OSD enabled, float64 model failing 1 % of windows, 4,000 windows at each of sigma 0.284, 0.290 and 0.296 | | sigma 0.2937 (0.10, 0.55 and 1.45 %), 0.294 taken | `quality` (`--search`) |
-| Engine RTL with OSD enabled against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.294 | every record equal | 1,000 of 1,000 equal with their OSD fields, in three runs over sweep windows 0 to 149, 150 to 239 and 240 to 499, 688 to 4,080 cycles, no stall, 4,315 s | `quality` (`--part rtl`) |
+| Engine RTL with OSD enabled against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.294 | every record equal | 1,000 of 1,000 equal with their OSD fields on the design as committed, in three runs over sweep windows 0 to 149, 150 to 349 and 350 to 499, 688 to 4,080 cycles, no stall, OSD run in 813 windows and correcting 128 | `quality` (`--part rtl`, `--rtl-from`) |
 | Bit-exact vs float64 model failure rate with OSD enabled, 20,000 windows at sigma 0.294 | 1.25 | 1.081 (268 and 248 failures, float64 1.24 %), model against model only | `quality` (`--part sweep`) |
 | Failure rates with OSD clear on the same 20,000 windows, bit-exact and float64 | | 1.79 % and 1.63 % (357 and 325 failures) | `quality` (`--part beside`) |
 | Failure rate of the ldpc package's BpLsdDecoder (2.4.1) on the same 20,000 windows | | 0.21 % (42 failures) | `quality` (`--part ldpc`) |
@@ -199,9 +199,9 @@ once below eight cores and the documents. The latency figures of release
 every window against the same bound.
 `make quality` ran with OSD enabled in parts (`--search`, `--part rtl` in
 three ranges of sweep windows, `--part sweep`, `--part beside` and `--part
-ldpc`), so no single run of the whole target was made, and it ran on the
-design before the load-order fix and the registered slot done pulse of
-`tol_msgmem` and the split of `tol_csr` and `tol_iterctl`. `make synth` ran
+ldpc`), so no single run of the whole target was made. The RTL part ran on
+the design as committed, and the model parts, which do not read the RTL, on
+an earlier commit. `make synth` ran
 on the design as committed (Synthesis, below). `make soak` and `make model`
 ran on designs before post-processing, and `make gate` on commit 9b5d47a,
 before the sizes of `tol_osd` became parameters and L_osd took the settle S.
