@@ -159,7 +159,7 @@ it and the make target that measured each.
 | Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,726, iterations per type 19, 12, 5, 19, 22 and 23 | `test` (`test_top_osd::test_worst_case`) |
 | Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 14 of 14 pass, and the 2 cases of `test_top_osd_edges` (runs of two iterations, column words read back) pass | `test` (`test_top_osd`) |
 | Window starts behind load beats that meet on one bank: a weight-8 column block beside the default code in both schedules and with backpressure, one check per group, the largest code with 18 checks of a beat on one bank, OSD set with rounds back to back | every record equal, latency within 4,608 cycles at the default configuration | 5 of 5 pass | `test` (`test_top_loads`) |
-| Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts, OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure and host events at random times (drain, flush, swap, refused swap, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | 31 seeds, 397 records equal, no record, read or counter mismatch. CI seeds 4, 5, 7 and 31 (10 records, 3 windows held to the bound, up to 3,701). With `TOL_LONG=1` seeds 1000 to 1018 (339 records) and 2000 to 2007 of the bounded configuration (48 records, all within the bound, up to 4,572). 123 converged and 57 OSD-corrected window types checked over GF(2). LATENCY_MAX one cycle low in seeds 4, 5, 7, 1010, 1015, 2001 and 2005 (known issues) | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
+| Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts, OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure and host events at random times (drain, flush, swap, refused swap, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | 31 seeds, 397 records equal, no record, read or counter mismatch. CI seeds 4, 5, 7 and 31 (10 records, 3 windows held to the bound, up to 3,701). With `TOL_LONG=1` seeds 1000 to 1018 (339 records) and 2000 to 2007 of the bounded configuration (48 records, all within the bound, up to 4,572). 123 converged and 57 OSD-corrected window types checked over GF(2). LATENCY_MAX one cycle low in seeds 4, 5, 7, 1010, 1015, 2001 and 2005. A later run of long seeds 1019 to 1038 on the design as committed: 13 pass and 7 fail (1021, 1023, 1024, 1030, 1032, 1035, 1036), not yet traced (known issues) | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 60 proof and cover tasks pass (the cycle budget with L_osd among them), 31 of 31 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.6 % of lines, 97.0 % of branches, 70 of 70 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
@@ -349,4 +349,5 @@ CI runs both and reports them.
 | Timing in `test_top_random` | The model of the random runs holds each window until the design's record of it offers its first beat, so a window's decode time is checked only through the latency bound, on the windows of the bounded configuration with the output ready. Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. Swapped images keep the code and the noise table, so a size change and a noise change at a swap are not drawn. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
 | LATENCY_MAX of a drain's final window | A final window whose deadline starts at the DRAIN write is measured by LATENCY_MAX from the cycle after that write, so the register reads one cycle below the latency at the ports, which section 12 measures from the drain request. `test_top_random::test_random_latency_max[4]`, `[5]` and `[7]`, `test_random_long_latency_max[1010]` and `[1015]`, and `test_random_long_bounded_latency_max[2001]` and `[2005]` fail on it, because their largest latency is such a window. Ordinary windows read exactly in every seed. |
+| Long random seeds not yet traced | A run of `test_top_random::test_random_long` over seeds 1019 to 1038 with `TOL_LONG=1`, on the design as committed, failed 7 of 20 seeds, and they are listed as strict expected failures with the first failure each reported: seeds 1021 and 1024 found an output line of the testbench cut short by NUL bytes and then more records than the model, 1023 a window flagged budget-limited while one more iteration would have fitted, 1030 two records with 2 erased rounds against the model's 1 and an OSD correction where the model fails, 1032 a stop on the cycle watchdog, 1035 windows of L 6, C 1 where the model has L 9, C 3 after a swap, and 1036 a drain's final window where section 5.3 gives an ordinary window. Whether each is a fault of the design, of the test's model of window timing or of the testbench has not been found. Seeds 1039 to 1047 and the bounded seeds from 2008 were not run. These seeds run only with `TOL_LONG=1`, so CI skips them. |
 | Outcomes where requests meet | `test_top_collide` was written against the specification before sections 8.1 to 8.3 gave the outcome of a table beat in the cycle of the SWAP write (kept), a table beat in the cycle of a CRC_CLEAR write (written, not in the CRC), the read delay of an event's count (four cycles) and a LATENCY_MAX clear beside a latency, so for these it checks only that the outcome is consistent, and the design's outcome agrees with the new text. Still not specified: whether DRAIN and FLUSH in one write set the DRAIN interrupt bit, a swap requested between the close of a window's last round and the window's start (the design gives it to that window up to 16 cycles after the close), and whether a flush one cycle before a record's first accepted beat lets the record complete (the design completes it). In the unit, whether `tol_osd` raises `o_done` in the very cycle of `i_flush` is not specified either. The design raises it, and `test_osd::test_flush_beside_done` accepts either outcome but requires such a done to carry the model's result and writes. |
