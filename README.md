@@ -337,7 +337,7 @@ CI runs both and reports them.
 | Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). `make pnr` lays out `tol_osd` at its reduced size (VARS 16, CHECKS 16) with every criterion met (figures above). Release 1.0 is not met, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. The unit models are taken with a 10 ps edge at every input, so the timing of `tol_top` over them (+344.4 ps at SS, +67.0 ps at FF) holds for a layout with a balanced clock tree only. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules, and `tol_cnp_row` with the platform's default power grid, which it no longer takes now that it is a block. On the current design `tol_osd` passed at its reduced size (VARS 16, CHECKS 16). The queue that followed it (`tol_commit`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_cnp_row`, `tol_cnp`) had not finished a unit when these figures were written, so the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have reduced sets checked by the flow's synthesis step only. `tol_cnp`'s own logic passed synthesis and floorplan (first timing and power grid) over the abstract of a `tol_cnp_row` floorplan, and its layout waits on a `tol_cnp_row` layout. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells and cannot be laid out unit by unit as written. `tol_gkp_llr`'s own logic is 63,393 cells with its 24 `tol_lse` apart, because its eight lanes are inline in its `g_lane` loop, which has to become a lane module. `tol_window`'s own logic is 19,986 cells over its two rings as blocks, but each `tol_window_ring` is 65,985 cells and has to be split, with its load stages and output FIFO in a module of their own. |
+| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules, and `tol_cnp_row` with the platform's default power grid, which it no longer takes now that it is a block. On the current design `tol_osd` passed at its reduced size (VARS 16, CHECKS 16). The queue that followed it (`tol_commit`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_cnp_row`, `tol_cnp`) was stopped before it finished a unit, so the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have reduced sets checked by the flow's synthesis step only. `tol_cnp`'s own logic passed synthesis and floorplan (first timing and power grid) over the abstract of a `tol_cnp_row` floorplan, and its layout waits on a `tol_cnp_row` layout. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells and cannot be laid out unit by unit as written. `tol_gkp_llr`'s own logic is 63,393 cells with its 24 `tol_lse` apart, because its eight lanes are inline in its `g_lane` loop, which has to become a lane module. `tol_window`'s own logic is 19,986 cells over its two rings as blocks, but each `tol_window_ring` is 65,985 cells and has to be split, with its load stages and output FIFO in a module of their own. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 46.3 minutes on six cores of the eight-core machine beside other work and in 67.0 minutes on two cores (Use, above), within the 120 minutes that CI is given but above that aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. Most of the time is the top-level simulation of `test_top_osd`, `test_top` and `test_engine` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
