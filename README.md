@@ -182,19 +182,18 @@ it and the make target that measured each.
 | Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 748,192 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-`.ci/run` on a clean clone of commit 2599297, limited to six cores of the
-eight-core machine (`taskset -c 2-7`, which gives the settings below eight
-cores) beside a layout and the two-core run, passed in 46.3 minutes: `make
-lint` in 73 s, `make elab` in 25 s, `make formal` in 1,358 s beside the
-suite (91 of 91 as expected), `make test` in 2,062 s on coverage builds (407
-passed, 115 skipped and 3 strict expected failures), `make coverage` in 4 s
-(98.6 % of lines, 97.0 % of branches, 70 of 70 points, `tol_osd` at 100 %
-of both) and `make mutants` in 715 s (45 killed, 2 proved equivalent, M38
-waived, of 48). The skipped tests are the soak, the long top-level variants
+`.ci/run` on a clean clone of commit 8e3aea9 on the otherwise idle
+eight-core machine passed in 19.0 minutes: `make lint` in 76 s, `make elab`
+in 15 s, `make formal` in 452 s beside the suite (91 of 91 as expected),
+`make test` in 721 s on coverage builds (407 passed, 115 skipped and 3
+strict expected failures), `make coverage` in 3 s (98.6 % of lines, 97.0 %
+of branches, 70 of 70 points, `tol_osd` at 100 % of both) and `make
+mutants` in 417 s (45 killed, 2 proved equivalent, M38 waived, of 48). The
+same run on commit 2599297, limited to six cores beside other work, passed
+in 46.3 minutes. The skipped tests are the soak, the long top-level variants
 and the long random seeds, which need `TOL_LONG=1`. The expected failures are
 `test_top_random::test_random_latency_max` at seeds 4, 5 and 7 (known
-issues). The commits after it change the number of heavy mutant rows run at
-once below eight cores and the documents. The latency figures of release
+issues). The commits after it change only the documents. The latency figures of release
 1.0 above come from earlier runs of the same tests, and every run checks
 every window against the same bound.
 `make quality` ran with OSD enabled in parts (`--search`, `--part rtl` in
@@ -339,7 +338,7 @@ CI runs both and reports them.
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules, and `tol_cnp_row` with the platform's default power grid, which it no longer takes now that it is a block. On the current design `tol_osd` passed at its reduced size (VARS 16, CHECKS 16). The queue that followed it (`tol_commit`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_cnp_row`, `tol_cnp`) was stopped before it finished a unit, so the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have reduced sets checked by the flow's synthesis step only. `tol_cnp`'s own logic passed synthesis and floorplan (first timing and power grid) over the abstract of a `tol_cnp_row` floorplan, and its layout waits on a `tol_cnp_row` layout. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells and cannot be laid out unit by unit as written. `tol_gkp_llr`'s own logic is 63,393 cells with its 24 `tol_lse` apart, because its eight lanes are inline in its `g_lane` loop, which has to become a lane module. `tol_window`'s own logic is 19,986 cells over its two rings as blocks, but each `tol_window_ring` is 65,985 cells and has to be split, with its load stages and output FIFO in a module of their own. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
-| CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 46.3 minutes on six cores of the eight-core machine beside other work and in 67.0 minutes on two cores (Use, above), within the 120 minutes that CI is given but above that aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. Most of the time is the top-level simulation of `test_top_osd`, `test_top` and `test_engine` and the mutant rows that run top-level tests. |
+| CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine, but in 67.0 minutes on two cores (Use, above), within the 120 minutes that CI is given but above that aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. Most of the time on two cores is the top-level simulation of `test_top_osd`, `test_top` and `test_engine` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
