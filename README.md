@@ -193,7 +193,7 @@ same run on commit 2599297, limited to six cores beside other work, passed
 in 46.3 minutes. The skipped tests are the soak, the long top-level variants
 and the long random seeds, which need `TOL_LONG=1`. The expected failures are
 `test_top_random::test_random_latency_max` at seeds 4, 5 and 7 (known
-issues). The commits after it change only the documents. The latency figures of release
+issues). The commits after 8e3aea9 change only the documents. The latency figures of release
 1.0 above come from earlier runs of the same tests, and every run checks
 every window against the same bound.
 `make quality` ran with OSD enabled in parts (`--search`, `--part rtl` in
