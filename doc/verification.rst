@@ -1085,8 +1085,10 @@ an empty compiler cache passed in 1,208 s (2,402 s of processor time), 381 s
 less, with the same outcome for every row. The whole of CI was not run again
 with that setting. The processor seconds of the table sum to 7,224 s, or
 60.2 minutes on two cores, which is just above the limit of section 8.5.
-The run did not contain the tests added after that commit, and no run on
-eight cores was made.
+The run did not contain the tests added after that commit. On the idle
+eight-core machine ``.ci/run`` of commit 8e3aea9, which has them, passed in
+19.0 minutes (``make test`` 721 s and 4,596 s of processor time, ``make
+mutants`` 417 s, ``make formal`` 452 s beside the suite).
 
 8.5 Rules for new tests
 -----------------------
