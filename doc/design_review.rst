@@ -412,3 +412,32 @@ The following table lists every finding.
        ``test_engine.py``, ``test_top_collide.py::test_tables_beside_windows``
        and ``a_one_read_user`` and ``a_merge_shadow`` of
        ``tol_graph_tables``. The engines were not timed again
+   * - C-18
+     - Two runs of one plan name, from two pytest workers of one clone or
+       two sessions, wrote the same output file of ``tb_top`` at once. The
+       second run truncated the file under the first simulator, which went
+       on writing at its own offset, so the first log held NUL bytes where
+       the second had not yet written. Long random seeds then reported a line
+       cut short and more records than the model.
+     - medium
+     - A run holds its run folder (``topenv.run_folder``) from writing its
+       script to parsing its log, so a second run of the name waits.
+     - ``test_top_random.py::test_one_plan_twice_at_once``
+   * - C-19
+     - The parser of the ``tb_top`` log went on past a line it could not
+       read and took lines with extra fields, so a damaged log was compared
+       in part, and a NUL run after the last field passed unseen.
+     - medium
+     - The parser stops at the first line with a byte outside printable
+       ASCII, an unknown tag, a wrong field count, a bad number, a line
+       after DONE or a missing last newline, and the run then fails on that
+       line with nothing compared.
+     - ``test_top_random.py::test_parser_stops_at_bad_line``
+   * - C-20
+     - ``tb_top`` wrote DONE and closed its log in the edge after the
+       stream's end at which its port monitors still ran, so a record beat or
+       interrupt change of that cycle was lost from the log.
+     - low
+     - The log is closed on the falling edge after that cycle, with DONE
+       still giving the cycle of the edge.
+     - ``test_top_random.py::test_last_edge_logged``

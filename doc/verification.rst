@@ -177,7 +177,9 @@ that runs them.
        window type. Four seeds in CI, and with ``TOL_LONG=1``
        ``TOL_RANDOM_SEEDS`` longer ones (48 by default) and
        ``TOL_RANDOM_BOUNDED_SEEDS`` longer ones of the bounded configuration
-       with the output ready (8 by default)
+       with the output ready (8 by default). The log path of ``tb_top`` is
+       checked as well: two runs of one plan name at once, a record beat in
+       the cycle of DONE, and the parser stopping at a damaged line
      - ``make test``
    * - ``test_top_budget``
      - a restart followed by a fall of the budget limit, from a closed round

@@ -899,6 +899,8 @@ module tb_top #(
     $fclose(fd);
   endtask
 
+  longint unsigned done_at;
+
   initial begin
     errors       = 0;
     cycle        = 0;
@@ -936,10 +938,15 @@ module tb_top #(
     host();
     wait (stream_done || beats.size() == 0);
     repeat (20) @(posedge clk);
-    $fwrite(out_fd, "DONE %0d errors %0d records %0d lost %0d\n", cycle, errors, records,
+    done_at = cycle;
+
+    // The port monitors of this edge may run after this block, so the log is
+    // closed half a cycle later, once their lines are written.
+    next_fall();
+    $fwrite(out_fd, "DONE %0d errors %0d records %0d lost %0d\n", done_at, errors, records,
             beats_lost);
     $fclose(out_fd);
-    $display("tb_top: %0d records, %0d errors, %0d cycles", records, errors, cycle);
+    $display("tb_top: %0d records, %0d errors, %0d cycles", records, errors, done_at);
     if (errors != 0) $fatal(1, "tb_top: %0d errors", errors);
     $finish;
   end

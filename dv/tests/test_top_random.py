@@ -20,6 +20,7 @@ import os
 import random
 import sys
 import threading
+import time
 
 import pytest
 
@@ -604,12 +605,13 @@ def selected_seeds(request):
     """(seed, long) of every seeded test of this file that the session runs."""
     seeds = []
     for item in request.session.items:
-        if item.module is not sys.modules[__name__] or not hasattr(item, "callspec"):
+        params = item.callspec.params if hasattr(item, "callspec") else {}
+        if item.module is not sys.modules[__name__] or "seed" not in params:
             continue
         long_runs = "long" in item.originalname
         if long_runs and not LONG:
             continue
-        key = (item.callspec.params["seed"], long_runs, "bounded" in item.originalname)
+        key = (params["seed"], long_runs, "bounded" in item.originalname)
         if key not in seeds:
             seeds.append(key)
     return seeds
@@ -747,3 +749,114 @@ def test_checker_catches_each_fault():
     for change in (windows_read, late_record, swap_at_close):
         outcome, _, _ = outcome_of(change)
         assert outcome.failures, f"planted fault {change.__name__} was not caught"
+
+
+# =============================================================================
+# Output path
+# =============================================================================
+
+def test_one_plan_twice_at_once():
+    """Two runs of one plan name, the second started late in the first.
+
+    The second run must not write the first one's output while it runs, so
+    both logs parse whole and agree.
+    """
+    binary = te.build_top_shared(BUILD)
+    img = te.make_image("gross", 12, 6, 0.30)
+    script = te.Script().load(img).reg(bx.REG_CTRL, CTRL_ENABLE).finish(drain=False, settle=64)
+    name = "random_twice"
+    out = te.RUNS / name / "out.txt"
+    out.unlink(missing_ok=True)
+
+    # a table beat line takes at least 28 bytes
+    late = 0.75 * 28 * len(img.writes)
+    results = {}
+
+    def run(key):
+        results[key] = te.simulate(binary, name, script)
+
+    first = threading.Thread(target=run, args=("first",))
+    first.start()
+    started = time.time()
+    while first.is_alive() and not (out.exists() and out.stat().st_size >= late):
+        assert time.time() - started < 600, "the first run wrote too little"
+        time.sleep(0.02)
+    assert first.is_alive(), "the first run ended before the second could start beside it"
+    second = threading.Thread(target=run, args=("second",))
+    second.start()
+    first.join()
+    second.join()
+
+    logs = {}
+    for key, (log, _, problems) in results.items():
+        assert not problems, f"{key} run: {problems}"
+        logs[key] = log
+    assert len(logs["first"].table_writes) == len(logs["second"].table_writes) > 0
+    assert logs["first"].logged == logs["second"].logged
+    assert logs["first"].done == logs["second"].done
+
+
+def test_last_edge_logged():
+    """A port event in the cycle of DONE is in the log.
+
+    The first run measures the cycle of the last record beat. The second
+    run is the same run with its host script ended so that the testbench
+    finishes in exactly that cycle.
+    """
+    binary = te.build_top_shared(BUILD)
+    img = te.make_image("gross", 2, 1, 0.30)
+    beats = te.stream("gross", 3, stim.SEEDS["nominal"], 0.30).beats
+    tail = beats[-1].cycle + 8000
+
+    def run(name, until):
+        log, _, problems = te.simulate(binary, name, te.Script().start(img).until(until), beats)
+        assert not problems, f"{name}: {problems}"
+        return log
+
+    whole = run("random_last_edge_whole", tail)
+    assert whole.outputs, "the first run left no record"
+    offset = whole.done["cycle"] - (whole.go + tail)
+    last = whole.outputs[-1][0]
+    until = last - whole.go - offset
+    assert until > beats[-1].cycle + 64, "the last record beat is too close to the stream"
+    cut = run("random_last_edge_cut", until)
+    assert cut.done["cycle"] == last, (cut.done, last)
+    assert cut.outputs == [beat for beat in whole.outputs if beat[0] <= last], (
+        f"record beats of cycle {last} missing from the log that ends in that cycle")
+
+
+@pytest.mark.parametrize("damage", ["nul", "cut", "field", "tag", "after_done", "no_newline"])
+def test_parser_stops_at_bad_line(tmp_path, damage):
+    """A log line the parser cannot read ends the parse at that line."""
+    good = ["RUN 4", "IRQ 4 0", "G 40", "B 50 " + "0" * 32 + " " + "0" * 12 + " 0",
+            "O 60 00000000000000ff 1", "RR 70 014 00000001 0", "L 70 014 00000001 0",
+            "DONE 90 errors 0 records 1 lost 0"]
+    parsed = te.parse_log(write_log(tmp_path / "good.txt", "\n".join(good) + "\n"))
+    assert not parsed.unparsed and parsed.done["cycle"] == 90 and len(parsed.outputs) == 1
+
+    bad = list(good)
+    text = None
+    if damage == "nul":
+        bad[4] = "O 60 0000\0\0\0\0\0"
+    elif damage == "cut":
+        bad[4] = "O 60 00000000"
+    elif damage == "field":
+        bad[4] = "O 60 00000000000000ff 1 \0"
+    elif damage == "tag":
+        bad[4] = "\0O 60 00000000000000ff 1"
+    elif damage == "after_done":
+        bad.append("O 95 00000000000000ff 1")
+    else:
+        text = "\n".join(good)
+    path = write_log(tmp_path / "bad.txt", text if text is not None else "\n".join(bad) + "\n")
+    log = te.parse_log(path)
+    where = len(bad) if damage == "after_done" else len(good) if damage == "no_newline" else 5
+    assert log.unparsed and log.unparsed[0].startswith(f"{where}: "), log.unparsed
+    assert log.done is None
+    if damage not in ("after_done", "no_newline"):
+        assert not log.outputs and not log.reg_reads, "lines after the bad one were read"
+
+
+def write_log(path, text):
+    path.write_bytes(text.encode("latin-1"))
+    return path

@@ -13,12 +13,15 @@ from the model's close stamps and the cycles of the record beats.
 
 from __future__ import annotations
 
+import fcntl
 import functools
 import json
 import os
+import re
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
+from contextlib import contextmanager
 from dataclasses import dataclass, field
 from pathlib import Path
 
@@ -339,16 +342,43 @@ class Log:
     unparsed: list = field(default_factory=list)
 
 
+# Tokens of every line tb_top writes, tag included
+LINE_FIELDS = {"B": 5, "O": 4, "RW": 6, "RR": 5, "L": 5, "Q": 5, "TW": 8, "TB": 4, "TR": 11,
+               "RST": 2, "RUN": 2, "IRQ": 3, "G": 2, "X": 3, "Y": 4, "I": 3, "DONE": 8,
+               "WATCHDOG": 2}
+HEX_FIELD = re.compile(r"[0-9a-f]+")
+
+
 def parse_log(path):
-    """Parse the tb_top output file; every line must be understood."""
+    """Parse the tb_top output file, stopping at the first line not understood.
+
+    A line with a byte outside printable ASCII, an unknown tag, a wrong
+    field count or a bad number ends the parse there, and no later line is
+    read, so a damaged log can never be compared in part. The line goes to
+    ``unparsed``, and the log then has no DONE.
+    """
     log = Log()
     burst = None
-    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
-        f = line.split()
-        if not f:
-            continue
+    data = Path(path).read_bytes()
+    lines = data.split(b"\n")
+    if lines and lines[-1] == b"":
+        lines.pop()
+    for number, raw in enumerate(lines, 1):
+        line = raw.decode("latin-1")
+        f = line.split(" ")
         tag = f[0]
         try:
+            if not raw or any(byte < 0x20 or byte > 0x7E for byte in raw):
+                raise ValueError("byte outside printable ASCII")
+            if log.done is not None:
+                raise ValueError("line after DONE")
+            if LINE_FIELDS.get(tag) != len(f):
+                raise ValueError("unknown tag or wrong field count")
+            numbers = f[1::2] if tag == "DONE" else f[1:]
+            if not all(HEX_FIELD.fullmatch(value) for value in numbers):
+                raise ValueError("bad number")
+            if number == len(lines) and not data.endswith(b"\n"):
+                raise ValueError("last line without its newline")
             if tag == "B":
                 log.beats.append((int(f[1]), int(f[2], 16), int(f[3], 16), int(f[4])))
             elif tag == "O":
@@ -383,14 +413,16 @@ def parse_log(path):
             elif tag in ("X", "Y", "I"):
                 pass
             elif tag == "DONE":
+                if f[2::2] != ["errors", "records", "lost"]:
+                    raise ValueError("DONE fields")
                 log.done = dict(cycle=int(f[1]), errors=int(f[3]), records=int(f[5]),
                                 lost=int(f[7]))
             elif tag == "WATCHDOG":
                 log.watchdog = True
-            else:
-                log.unparsed.append(f"{number}: {line}")
-        except (IndexError, ValueError, AttributeError):
-            log.unparsed.append(f"{number}: {line}")
+        except (IndexError, ValueError, AttributeError) as error:
+            log.unparsed.append(f"{number}: {line[:160]!r} ({error})")
+            log.done = None
+            break
     return log
 
 
@@ -656,7 +688,27 @@ def simulate(binary, name, script, beats=(), bp=0, seed=1, max_cycles=None,
              timeout=None):
     """Run tb_top on a script and beats; return (log, seconds)."""
     folder = RUNS / name
+    with run_folder(folder):
+        return _simulate(binary, folder, script, beats, bp, seed, max_cycles, timeout)
+
+
+@contextmanager
+def run_folder(folder):
+    """Hold the run folder of one plan name for one run at a time.
+
+    Every run of a plan name writes the same host, stimulus and output
+    files. A second run started while the first still writes, from another
+    batch or pytest worker, would truncate the output under the first
+    simulator, which then leaves NUL bytes where the second has not yet
+    written, so the second waits here.
+    """
     folder.mkdir(parents=True, exist_ok=True)
+    with open(folder / "run.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        yield folder
+
+
+def _simulate(binary, folder, script, beats, bp, seed, max_cycles, timeout):
     host_path = folder / "host.txt"
     stim_path = folder / "stim.txt"
     out_path = folder / "out.txt"
@@ -681,14 +733,14 @@ def simulate(binary, name, script, beats=(), bp=0, seed=1, max_cycles=None,
                 or "WATCHDOG" in line or "%Fatal" in line):
             problems.append(line.strip())
     log = parse_log(out_path) if out_path.exists() else Log()
+    if log.unparsed:
+        problems.append(f"output line {log.unparsed[0]}, the log is read no further")
     if log.watchdog:
         problems.append("cycle watchdog")
     if log.done is None:
         problems.append("no DONE line in the output")
     elif log.done["errors"]:
         problems.append(f"testbench counted {log.done['errors']} errors")
-    if log.unparsed:
-        problems.append(f"{len(log.unparsed)} unparsed lines, first {log.unparsed[0]}")
     return log, seconds, problems
 
 
@@ -1475,7 +1527,13 @@ def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
     expect_failure is passed to vsim.run for the run of a known issue.
     """
     folder = RUNS.parent.parent / Path(binary).parent.name / "runs" / name
-    folder.mkdir(parents=True, exist_ok=True)
+    with run_folder(folder):
+        return _simulate_seeded(binary, folder, script, beats, bp, seed, ram_seed, max_cycles,
+                                timeout, expect_failure)
+
+
+def _simulate_seeded(binary, folder, script, beats, bp, seed, ram_seed, max_cycles, timeout,
+                     expect_failure):
     host_path = folder / "host.txt"
     stim_path = folder / "stim.txt"
     out_path = folder / "out.txt"
@@ -1500,14 +1558,14 @@ def simulate_seeded(binary, name, script, beats=(), bp=0, seed=1, ram_seed=1,
                 or "WATCHDOG" in line or "%Fatal" in line):
             problems.append(line.strip())
     log = parse_log(out_path) if out_path.exists() else Log()
+    if log.unparsed:
+        problems.append(f"output line {log.unparsed[0]}, the log is read no further")
     if log.watchdog:
         problems.append("cycle watchdog")
     if log.done is None:
         problems.append("no DONE line in the output")
     elif log.done["errors"]:
         problems.append(f"testbench counted {log.done['errors']} errors")
-    if log.unparsed:
-        problems.append(f"{len(log.unparsed)} unparsed lines, first {log.unparsed[0]}")
     return log, seconds, problems
 
 
