@@ -165,16 +165,24 @@ that runs them.
      - ``make test``
    * - ``test_top_random``
      - seeded random runs: a code (the default, ``bb72`` or the weight-8
-       pairs), W, C, schedule, check update, ALPHA, BETA, cap, restarts,
+       pairs), W, C, schedule, check update, ALPHA, BETA, cap, restarts
+       (with runs of one to three iterations and 8 to 15 restarts),
        OSC, OSD, governor and costs, ingest and rate settings, noise level,
        stream faults, round gaps and bursts, output backpressure, and host
        events at random times (drain, flush, ENABLE clear, swap, refused
        swap, register, counter and table reads, counter and interrupt
-       clears, CRC_CLEAR), every record and read against the model, the
-       record counts and stream counters read mid-run, the latency bound on
-       the windows of the bounded configuration with the output ready, the
-       final LATENCY_MAX, and GF(2) on every converged and OSD-corrected
-       window type. Four seeds in CI, and with ``TOL_LONG=1``
+       clears, CRC_CLEAR). Swaps mostly change the check update, the
+       schedule or OSD. About half of the unbounded runs change the code,
+       the noise table, W and C at once by a swap under FLUSH, some after a
+       drain, and continue with a stream of the new code. A swap to
+       another code without FLUSH must be refused (section 9.5), and heavy
+       backpressure is drawn with a drain and a flush while it lasts. Every
+       record and read is compared with the model, every planned swap must
+       have its planned outcome in the model, and the record counts and
+       stream counters read mid-run, the latency bound on the windows of
+       the bounded configuration with the output ready, the final
+       LATENCY_MAX, and GF(2) on every converged and OSD-corrected window
+       type are checked. Four seeds in CI, and with ``TOL_LONG=1``
        ``TOL_RANDOM_SEEDS`` longer ones (48 by default) and
        ``TOL_RANDOM_BOUNDED_SEEDS`` longer ones of the bounded configuration
        with the output ready (8 by default). The log path of ``tb_top`` is

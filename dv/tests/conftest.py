@@ -30,8 +30,8 @@ LATENCY_MAX_FINAL = ("LATENCY_MAX of a drain's final window is measured from the
                      "the DRAIN write, one cycle below its latency at the ports")
 KNOWN_ISSUES = {
     "test_top_random.py::test_random_latency_max[4]": LATENCY_MAX_FINAL + ", seed 4",
-    "test_top_random.py::test_random_latency_max[5]": LATENCY_MAX_FINAL + ", seed 5",
     "test_top_random.py::test_random_latency_max[7]": LATENCY_MAX_FINAL + ", seed 7",
+    "test_top_random.py::test_random_latency_max[31]": LATENCY_MAX_FINAL + ", seed 31",
     "test_top_random.py::test_random_long_latency_max[1010]": LATENCY_MAX_FINAL + ", seed 1010",
     "test_top_random.py::test_random_long_latency_max[1015]": LATENCY_MAX_FINAL + ", seed 1015",
     "test_top_random.py::test_random_long_bounded_latency_max[2001]":

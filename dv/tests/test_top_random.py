@@ -7,12 +7,16 @@ Each seed draws a code, a configuration, a stream and a list of host events
 at random times, and the run is compared with the model record by record,
 register read by register read. The model holds each window until the
 design's record of it offers its first beat, so a flush or a swap request
-falls on the same side of every window as in the design. Windows of the
-configuration that section 6.6 bounds are held to 4,608 cycles when the
-output is ready throughout, and every converged or OSD-corrected window
-type is checked over GF(2). CI runs the seeds of SEEDS, and TOL_LONG=1 adds
-TOL_RANDOM_SEEDS longer runs and TOL_RANDOM_BOUNDED_SEEDS longer runs of the
-bounded configuration with the output ready.
+falls on the same side of every window as in the design. Swaps change the
+check update, the schedule and OSD from one configuration to the next, and
+about half of the unbounded runs change the code, the noise table, W and C
+at once by a swap under FLUSH, followed by a stream of the new code. Windows
+of the configuration that section 6.6 bounds are held to 4,608 cycles when
+the output is ready throughout, every planned swap must have its planned
+outcome, and every converged or OSD-corrected window type is checked over
+GF(2). CI runs the seeds of SEEDS, and TOL_LONG=1 adds TOL_RANDOM_SEEDS
+longer runs and TOL_RANDOM_BOUNDED_SEEDS longer runs of the bounded
+configuration with the output ready.
 """
 
 import functools
@@ -44,8 +48,10 @@ BOUNDED_RANGE = range(BOUNDED_FIRST,
 ROUNDS = (8, 12)
 LONG_ROUNDS = (30, 60)
 
-# CI runs keep their stream within this many cycles, about 60 s of simulation
+# CI runs keep their stream within this many cycles, about 60 s of simulation,
+# and long runs each stream within LONG_STREAM_CYCLES
 CI_STREAM_CYCLES = 10000
+LONG_STREAM_CYCLES = 100000
 
 CODES = ("gross", "bb72", "paired")
 ALPHA_RESET = 12
@@ -98,7 +104,20 @@ QUIET = 8
 
 EVENTS = {"read_static": 3, "read_timed": 3, "read_counter": 3, "clear_counter": 1,
           "drain": 1.5, "flush": 0.7, "disable": 0.3, "swap": 1.0, "refused_swap": 0.3,
-          "table_read": 1.5, "crc": 0.7, "backpressure": 1.0, "irq_enable": 0.5}
+          "refused_resize": 0.4, "table_read": 1.5, "crc": 0.7, "backpressure": 1.0,
+          "backpressure_drain_flush": 0.8, "irq_enable": 0.5}
+
+# Share of the unbounded runs whose stream changes code at a swap under
+# FLUSH, and of the configurations drawn for many short restarts
+RESIZE_SHARE = 0.5
+RESTART_SHARE = 0.25
+# Largest CFG_LATENCY.BOUND drawn for many restarts
+RESTART_BOUND_MAX = 16000
+# Largest W of a short run with a code change, which decodes two streams
+RESIZE_SHORT_W = 4
+# Cycles from the estimated release of the code-change flush to the first
+# beat of the next code's stream
+RESIZE_PAUSE = 1500
 
 
 # =============================================================================
@@ -113,19 +132,22 @@ def code_tables(name, w, c):
     return te.code_of(name), te.tables_of(name, w, c)
 
 
-def draw_config(rng, name, bounded, window=None):
+def draw_config(rng, name, bounded, window=None, previous=None, long_runs=True, widest=12):
     """Staged registers of one decoding configuration.
 
     A bounded draw keeps every condition of the latency bound of section
     6.6 (default table, W 12, C 6, cap 24, reset governor and costs) and
-    varies only what the bound does not restrict.
+    varies only what the bound does not restrict. A configuration swapped
+    in after ``previous`` mostly changes its check update, schedule or OSD.
+    A draw for many restarts caps each run at a few iterations, and in long
+    runs raises CFG_LATENCY.BOUND so that up to 15 restarts fit.
     """
     if bounded:
         w, c = 12, 6
     elif window is not None:
         w, c = window
     else:
-        w = rng.randint(2, 12)
+        w = rng.randint(2, widest)
         c = rng.randint(1, w - 1)
     code, tables = code_tables(name, w, c)
     cycles = max(table.timing.cycles for table in tables)
@@ -133,16 +155,35 @@ def draw_config(rng, name, bounded, window=None):
     sum_product = rng.random() < 0.35
     flooding = rng.random() < 0.4
     osd = rng.random() < 0.4
+    if previous is not None:
+        if rng.random() < 0.7:
+            osd = not previous["osd"]
+        if rng.random() < 0.5:
+            sum_product, flooding = previous["sum_product"], previous["flooding"]
+            if rng.random() < 0.5:
+                sum_product = not sum_product
+            else:
+                flooding = not flooding
     alpha = ALPHA_RESET if sum_product else rng.randint(1, 16)
     beta = 0 if rng.random() < 0.7 else rng.randint(1, 7)
     algo = (int(sum_product) | (int(flooding) << 1) | (int(osd) << 2) | (alpha << 4)
             | (beta << 12))
     cap = 24 if bounded or rng.random() < 0.5 else rng.randint(1, 40)
     restarts = 0 if rng.random() < 0.5 else rng.randint(1, 15)
+    many_restarts = not bounded and rng.random() < RESTART_SHARE
+    if many_restarts:
+        cap = rng.randint(1, 3)
+        restarts = rng.randint(8, 15)
     osc = 0 if rng.random() < 0.5 else rng.randint(1, 6)
     registers = [(bx.REG_CFG_ALGO, algo), (bx.REG_CFG_ITER, cap | (restarts << 8) | (osc << 16))]
     latency, budget, cost = BOUND, BUDGET_RESET, cycles | (ZERO_RESET << 16)
-    if not bounded and rng.random() < 0.5:
+    if many_restarts:
+        iteration = cycles * (1.2 if flooding else 1.0)
+        if long_runs:
+            work = restart_work(cap, restarts, iteration, osd)
+            latency = min(RESTART_BOUND_MAX, int(work) + 1000)
+        budget = rng.randint(0, 60) | (rng.randint(100, 200) << 16)
+    elif not bounded and rng.random() < 0.5:
         latency = rng.randint(3200, BOUND)
         budget = rng.randint(0, 300) | (rng.randint(100, 400) << 16)
         cost = rng.randint(cycles, cycles + 120) | (rng.randint(128, 512) << 16)
@@ -150,16 +191,20 @@ def draw_config(rng, name, bounded, window=None):
                   (bx.REG_CFG_LATENCY, latency)]
     config = dict(w=w, c=c, cycles=cycles, cap=cap, restarts=restarts, osd=osd,
                   flooding=flooding, sum_product=sum_product, alpha=alpha, beta=beta,
-                  latency=latency, registers=registers)
+                  latency=latency, many_restarts=many_restarts, registers=registers)
     return code, tables, config
+
+
+def restart_work(cap, restarts, iteration, osd):
+    """Cycles of every run and restart drain of one window, section 6.6."""
+    drain = iteration + iteration + 44 + 26
+    return (1 + restarts) * cap * iteration + restarts * drain + (1000 if osd else 0)
 
 
 def window_time(config):
     """Longest decode of one window of a configuration, for the input rate."""
     iteration = config["cycles"] * (1.2 if config["flooding"] else 1.0)
-    work = config["cap"] * iteration * (1 + config["restarts"]) + 800
-    if config["osd"]:
-        work += 1000
+    work = restart_work(config["cap"], config["restarts"], iteration, config["osd"]) + 800
     return min(config["latency"], work)
 
 
@@ -190,7 +235,8 @@ def draw_faults(rng, rounds, count, gap):
         # to five rounds, which the ring takes beside a full window.
         jump = rng.choice([rng.randint(1, min(5, gap)), rng.randint(gap + 1, 40)])
         faults.append(stim.Fault(name, r, beat=rng.randint(0, 20), count=rng.randint(1, 8),
-                                 bit=rng.randint(0, 15), lag=rng.randint(1, 3),
+                                 bit=rng.randint(0, 15),
+                                 lag=rng.randint(1, min(3, rounds - 1 - r)),
                                  value={"tag_jump": jump, "malformed_type": rng.choice([2, 3])
                                         }.get(name, 0)))
     return tuple(faults)
@@ -267,20 +313,228 @@ class Timeline:
         return max(cycle, self.cycles[-1] + 100)
 
 
+def draw_stream(rng, code, rounds, sigma, gap, period, long_runs, start):
+    """Faults, first tag and retimed beats of one code's stream."""
+    faults = draw_faults(rng, rounds, rng.randint(0, 6 if long_runs else 3), gap)
+    tag_start = rng.choice([rng.randint(1000, 30000), rng.randint(65500, 65535)])
+    if any(f.name == "tag_restart" for f in faults):
+        tag_start = rng.randint(1000, 30000)
+    flags = rng.random() < 0.2
+    source = stim.generate(code, rounds, rng.getrandbits(32), sigma_x=sigma, sigma_z=sigma,
+                           faults=faults, round_period=te.PERIOD, start_cycle=start,
+                           gap_prob=rng.choice([0.0, 0.0, 0.02]), tag_start=tag_start,
+                           clip_rate=0.002 if flags else 0.0,
+                           leak_rate=0.002 if flags else 0.0)
+    return faults, tag_start, retime(source.beats, rng, period, long_runs)
+
+
+def draw_segment(rng, name, bounded, bounded_only, long_runs, swap_count, widest, previous=None,
+                 window=None):
+    """Code, sigma, configuration and swapped configurations of one stream."""
+    code, tables, config = draw_config(rng, name, bounded, window, previous, long_runs, widest)
+    sigma = round(rng.uniform(0.22, 0.36), 3)
+    swaps, last = [], config
+    for _ in range(swap_count):
+        same_window = ((config["w"], config["c"])
+                       if bounded and (rng.random() < 0.7 or bounded_only) else None)
+        if same_window is None and not long_runs:
+            same_window = rng.choice([None, (config["w"], config["c"])])
+        last = draw_config(rng, name, bounded and same_window is not None, same_window, last,
+                           long_runs, widest)[2]
+        swaps.append(last)
+    slowest = max(window_time(cfg) / cfg["c"] for cfg in [config] + swaps)
+    return dict(name=name, code=code, tables=tables, config=config, sigma=sigma, swaps=swaps,
+                pending=list(swaps), bounded=bounded, period=max(te.PERIOD, int(slowest)))
+
+
+def resize_window(rng, config, widest):
+    """W and C of a new code's stream, both differing from config's."""
+    choices = [(w, c) for w in range(3, widest + 1) for c in range(1, w)
+               if w != config["w"] and c != config["c"]]
+    return rng.choice(choices)
+
+
+class Host:
+    """Host script of one seed, built event by event in time order."""
+
+    def __init__(self, rng, script, ingest, bp, bp_changes, irq_enable):
+        self.rng = rng
+        self.script = script
+        self.ingest = ingest
+        self.bp = bp
+        self.bp_changes = bp_changes
+        self.irq_enable = irq_enable
+        self.done = []
+        self.swap_kinds = ["load"]
+        self.staged = 0
+        self.config = None
+
+    def now(self):
+        return self.script.cycles - self.script.go_at
+
+    def allow_wait(self):
+        """Count a window's decode for the poll just written.
+
+        A swap or drain poll waits for the window in decode, which the
+        script's cycle count does not include. Counting it keeps later
+        events, above all the next SWAP write, near their planned cycles
+        instead of drifting onto a round close.
+        """
+        self.script.cycles += int(window_time(self.config))
+
+    def events(self, segment, timeline, times, kinds):
+        rng, script = self.rng, self.script
+        name, code, sigma = segment["name"], segment["code"], segment["sigma"]
+        for at, kind in zip(times, kinds):
+            # events that a swap's table writes pushed back are spread again
+            if at < self.now() + 40:
+                at = self.now() + rng.randint(40, 1500)
+            if kind in ("swap", "refused_swap"):
+                if not segment["pending"]:
+                    continue
+                cfg = segment["pending"].pop(0)
+                _, new_tables = code_tables(name, cfg["w"], cfg["c"])
+                other = image_for(name, code, new_tables, cfg, sigma, self.ingest,
+                                  crc_error=kind == "refused_swap")
+                self.swap(at, timeline, other, kind, cfg)
+            elif kind == "refused_resize":
+                # another code staged without FLUSH, refused as a size change
+                other_name = rng.choice([n for n in CODES if n != name])
+                other_code, other_tables, cfg = draw_config(rng, other_name, False,
+                                                            long_runs=False, widest=4)
+                other = image_for(other_name, other_code, other_tables, cfg,
+                                  round(rng.uniform(0.22, 0.36), 3), self.ingest)
+                self.swap(at, timeline, other, kind, dict(cfg, code=other_name))
+            elif kind == "read_static":
+                script.until(at).read(rng.choice(STATIC_REGISTERS))
+                self.done.append((at, kind, None))
+            elif kind == "read_timed":
+                script.until(at).peek(rng.choice(TIMED_REGISTERS))
+                self.done.append((at, kind, None))
+            elif kind == "read_counter":
+                at = timeline.quiet_after(at, rng)
+                script.until(at).peek(COUNTER[rng.choice(STREAM_COUNTERS)])
+                self.done.append((at, kind, None))
+            elif kind == "clear_counter":
+                at = timeline.quiet_after(at, rng)
+                target = rng.choice(STREAM_COUNTERS)
+                script.until(at).reg(COUNTER[target], rng.getrandbits(32))
+                script.reg(bx.REG_IRQ_STATUS, STREAM_BITS & rng.getrandbits(20))
+                script.peek(COUNTER[target]).peek(bx.REG_IRQ_STATUS)
+                self.done.append((at, kind, target))
+            # DRAIN and FLUSH never share a write, whose interrupt outcome is open
+            elif kind == "drain":
+                script.until(at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+                script.peek(bx.REG_CTRL)
+                self.done.append((at, kind, None))
+            elif kind in ("flush", "disable"):
+                hold = rng.randint(20, 3000)
+                script.until(at).reg(bx.REG_CTRL,
+                                     CTRL_ENABLE | CTRL_FLUSH if kind == "flush" else 0)
+                script.peek(bx.REG_STATUS)
+                script.until(at + hold).reg(bx.REG_CTRL, CTRL_ENABLE)
+                self.done.append((at, kind, hold))
+            elif kind == "table_read":
+                select = rng.choice(list(TABLE_WORDS) + [7])
+                words = TABLE_WORDS.get(select, 16)
+                word = rng.randrange(words + 8) if rng.random() < 0.1 else rng.randrange(words)
+                address = image.table_address(rng.randint(0, 1), select, min(word, 4095),
+                                              copy=rng.randint(0, 1))
+                script.until(at).table_read(address)
+                self.done.append((at, kind, address))
+            elif kind == "crc":
+                script.until(at).read(bx.REG_CRC_VALUE)
+                script.reg(bx.REG_CTRL, CTRL_ENABLE | te.CTRL_CRC_CLEAR)
+                script.read(bx.REG_CRC_VALUE)
+                self.done.append((at, kind, None))
+            elif kind == "backpressure" and self.bp_changes:
+                percent = rng.choice([0, rng.randint(5, 70)])
+                script.until(at).backpressure(percent)
+                self.bp = percent
+                self.done.append((at, kind, percent))
+            elif kind == "backpressure_drain_flush" and self.bp_changes:
+                self.drain_flush_under_backpressure(at)
+            elif kind == "irq_enable":
+                self.irq_enable = rng.getrandbits(20)
+                script.until(at).reg(bx.REG_IRQ_ENABLE, self.irq_enable)
+                script.peek(bx.REG_IRQ_STATUS)
+                self.done.append((at, kind, self.irq_enable))
+
+    def swap(self, at, timeline, img, kind, cfg):
+        script = self.script
+        script.until(at)
+        script.stage(img)
+        self.staged += 1
+        request = timeline.swap_after(self.now() + 300, self.rng)
+        script.until(request).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+        script.poll(bx.REG_CTRL, CTRL_SWAP, 0)
+        self.allow_wait()
+        script.peek(bx.REG_STATUS)
+        if kind == "swap":
+            self.config = cfg
+        self.swap_kinds.append(kind)
+        self.done.append((request, kind, {k: v for k, v in cfg.items() if k != "registers"}))
+
+    def drain_flush_under_backpressure(self, at):
+        """Heavy backpressure, then a drain and a flush while it lasts."""
+        rng, script = self.rng, self.script
+        percent = rng.randint(50, 90)
+        script.until(at).backpressure(percent)
+        drain = at + rng.randint(100, 1500)
+        script.until(drain).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+        script.peek(bx.REG_CTRL)
+        flush = drain + rng.randint(200, 3000)
+        hold = rng.randint(20, 2000)
+        script.until(flush).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
+        script.peek(bx.REG_STATUS)
+        script.until(flush + hold).reg(bx.REG_CTRL, CTRL_ENABLE)
+        self.bp = rng.choice([0, self.bp])
+        script.backpressure(self.bp)
+        self.done.append((at, "backpressure_drain_flush", (percent, drain, flush, hold)))
+
+    def resize(self, at, segment, drain_first):
+        """Swap to another code, noise table, W and C under FLUSH (section 9.5)."""
+        rng, script = self.rng, self.script
+        script.until(at)
+        if drain_first:
+            script.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+            script.poll(bx.REG_CTRL, CTRL_DRAIN, 0)
+            self.allow_wait()
+        img = image_for(segment["name"], segment["code"], segment["tables"],
+                        segment["config"], segment["sigma"], self.ingest)
+        script.stage(img)
+        self.staged += 1
+        script.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
+        script.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH | CTRL_SWAP)
+        script.poll(bx.REG_CTRL, CTRL_SWAP, 0).peek(bx.REG_STATUS)
+        script.wait(rng.randint(20, 500))
+        script.reg(bx.REG_CTRL, CTRL_ENABLE)
+        self.config = segment["config"]
+        self.swap_kinds.append("resize")
+        self.done.append((at, "resize", dict(code=segment["name"], sigma=segment["sigma"],
+                                             drain_first=drain_first,
+                                             **{k: v for k, v in segment["config"].items()
+                                                if k != "registers"})))
+
+
 @functools.lru_cache(maxsize=None)
 def draw(seed, long_runs=False, bounded_only=False):
     """Configuration, stimulus and host script of one seed.
 
     ``bounded_only`` takes the bounded configuration with the output ready,
-    after the same draws as any other seed.
+    after the same draws as any other seed. An unbounded run may change its
+    code, noise table, W and C at once by a swap under FLUSH, after which a
+    stream of the new code follows.
     """
     rng = random.Random(seed)
     name = rng.choice(CODES)
     bounded = name == "gross" and rng.random() < 0.5
     if bounded_only:
         name, bounded = "gross", True
-    code, tables, config = draw_config(rng, name, bounded)
-    sigma = round(rng.uniform(0.22, 0.36), 3)
+    resize = not bounded_only and rng.random() < RESIZE_SHARE
+    widest = RESIZE_SHORT_W if resize and not long_runs else 12
+    if resize and not long_runs:
+        bounded = False
     ingest = draw_ingest(rng)
     gap = ingest[0] & 0xF
     idle = (ingest[0] >> 8) & 0xFFFF
@@ -289,137 +543,141 @@ def draw(seed, long_runs=False, bounded_only=False):
     if bounded_only:
         bp, bp_changes = 0, False
 
-    # swapped configurations keep the code and the noise table, so only the
-    # window that first uses them depends on the swap point
-    swaps = []
-    for _ in range(4 if long_runs else 1):
-        same_window = ((config["w"], config["c"])
-                       if bounded and (rng.random() < 0.7 or bounded_only) else None)
-        swaps.append(draw_config(rng, name, bounded and same_window is not None,
-                                 same_window)[2])
-    slowest = max(window_time(cfg) / cfg["c"] for cfg in [config] + swaps)
-    period = max(te.PERIOD, int(slowest))
+    # The first stream and, after a code change, the second. Swaps within a
+    # stream keep its code and noise table, so only the window that first
+    # uses them depends on the swap point.
+    swap_total = 4 if long_runs else 0 if resize else 1
+    first_swaps = rng.randint(0, swap_total) if resize else swap_total
+    segments = [draw_segment(rng, name, bounded, bounded_only, long_runs, first_swaps, widest)]
+    if resize:
+        other = rng.choice([n for n in CODES if n != name])
+        window = resize_window(rng, segments[0]["config"], widest)
+        segments.append(draw_segment(rng, other, False, False, long_runs,
+                                     swap_total - first_swaps, widest,
+                                     segments[0]["config"], window))
 
-    rounds = rng.randint(*(LONG_ROUNDS if long_runs else ROUNDS))
-    if not long_runs:
-        rounds = max(config["w"] + 2, 6, min(rounds, CI_STREAM_CYCLES // period))
-    faults = draw_faults(rng, rounds, rng.randint(0, 6 if long_runs else 3), gap)
-    tag_start = rng.choice([rng.randint(1000, 30000), rng.randint(65500, 65535)])
-    if any(f.name == "tag_restart" for f in faults):
-        tag_start = rng.randint(1000, 30000)
-    flags = rng.random() < 0.2
-    source = stim.generate(code, rounds, rng.getrandbits(32), sigma_x=sigma, sigma_z=sigma,
-                           faults=faults, round_period=te.PERIOD, start_cycle=START,
-                           gap_prob=rng.choice([0.0, 0.0, 0.02]), tag_start=tag_start,
-                           clip_rate=0.002 if flags else 0.0,
-                           leak_rate=0.002 if flags else 0.0)
-    beats = retime(source.beats, rng, period, long_runs)
-    timeline = Timeline(beats)
+    # A short stream cannot fill the ring, so its rounds come at about
+    # PERIOD and its windows may queue behind slow ones.
+    total = rng.randint(*(LONG_ROUNDS if long_runs else ROUNDS))
+    for segment in segments:
+        if not long_runs:
+            segment["period"] = te.PERIOD
+        w = max([segment["config"]["w"]] + [cfg["w"] for cfg in segment["swaps"]])
+        cycles = (LONG_STREAM_CYCLES if long_runs else CI_STREAM_CYCLES) // len(segments)
+        segment["rounds"] = max(w + 2, 6, min(total // len(segments),
+                                              cycles // segment["period"]))
 
-    img = image_for(name, code, tables, config, sigma, ingest)
+    first = segments[0]
+    faults, tag_start, beats = draw_stream(rng, first["code"], first["rounds"], first["sigma"],
+                                           gap, first["period"], long_runs, START)
+    first.update(faults=faults, tag_start=tag_start, beats=beats)
+
+    img = image_for(name, first["code"], first["tables"], first["config"], first["sigma"],
+                    ingest)
     script = te.Script().start(img)
-    irq_enable = rng.getrandbits(20)
-    script.reg(bx.REG_IRQ_ENABLE, irq_enable)
+    host = Host(rng, script, ingest, bp, bp_changes, rng.getrandbits(20))
+    host.config = first["config"]
+    script.reg(bx.REG_IRQ_ENABLE, host.irq_enable)
 
-    # events at increasing times over the stream
-    end = beats[-1].cycle
+    # events at increasing times over each stream, every run with a swap and a drain
     count = rng.randint(*(20, 40) if long_runs else (6, 10))
-    times = sorted(rng.randint(200, end) for _ in range(count))
-    kinds = rng.choices(list(EVENTS), weights=list(EVENTS.values()), k=count)
+    counts = [count] if not resize else [max(2, count // 2), max(2, count - count // 2)]
+    kinds_all = []
+    for segment, share in zip(segments, counts):
+        kinds_all.append(rng.choices(list(EVENTS), weights=list(EVENTS.values()), k=share))
+    for segment, kinds in zip(segments, kinds_all):
+        if segment["swaps"] and "swap" not in kinds:
+            kinds[rng.randrange(len(kinds))] = "swap"
+    if not any("drain" in kinds for kinds in kinds_all):
+        kinds = kinds_all[rng.randrange(len(kinds_all))]
+        kinds[rng.choice([i for i, kind in enumerate(kinds) if kind != "swap"] or [0])] = "drain"
 
-    # every run has a swap and a drain
-    for kind, index in zip(("swap", "drain"), rng.sample(range(count), 2)):
-        if kind not in kinds:
-            kinds[index] = kind
-    done, swaps_left, staged = [], list(swaps), 0
-    for at, kind in zip(times, kinds):
-        # events that a swap's table writes pushed back are spread again
-        now = script.cycles - script.go_at
-        if at < now + 40:
-            at = now + rng.randint(40, 1500)
-        if kind in ("swap", "refused_swap"):
-            if not swaps_left:
-                continue
-            cfg = swaps_left.pop(0)
-            _, new_tables = code_tables(name, cfg["w"], cfg["c"])
-            other = image_for(name, code, new_tables, cfg, sigma, ingest,
-                              crc_error=kind == "refused_swap")
-            script.until(at)
-            script.stage(other)
-            staged += 1
-            request = timeline.swap_after(int((script.cycles - script.go_at) * 1.3) + 300, rng)
-            script.until(request).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
-            script.poll(bx.REG_CTRL, CTRL_SWAP, 0).peek(bx.REG_STATUS)
-            done.append((request, kind, cfg))
-        elif kind == "read_static":
-            script.until(at).read(rng.choice(STATIC_REGISTERS))
-            done.append((at, kind, None))
-        elif kind == "read_timed":
-            script.until(at).peek(rng.choice(TIMED_REGISTERS))
-            done.append((at, kind, None))
-        elif kind == "read_counter":
-            at = timeline.quiet_after(at, rng)
-            script.until(at).peek(COUNTER[rng.choice(STREAM_COUNTERS)])
-            done.append((at, kind, None))
-        elif kind == "clear_counter":
-            at = timeline.quiet_after(at, rng)
-            target = rng.choice(STREAM_COUNTERS)
-            script.until(at).reg(COUNTER[target], rng.getrandbits(32))
-            script.reg(bx.REG_IRQ_STATUS, STREAM_BITS & rng.getrandbits(20))
-            script.peek(COUNTER[target]).peek(bx.REG_IRQ_STATUS)
-            done.append((at, kind, target))
-        # DRAIN and FLUSH never share a write, whose interrupt outcome is open
-        elif kind == "drain":
-            script.until(at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
-            script.peek(bx.REG_CTRL)
-            done.append((at, kind, None))
-        elif kind in ("flush", "disable"):
-            hold = rng.randint(20, 3000)
-            script.until(at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH if kind == "flush" else 0)
-            script.peek(bx.REG_STATUS)
-            script.until(at + hold).reg(bx.REG_CTRL, CTRL_ENABLE)
-            done.append((at, kind, hold))
-        elif kind == "table_read":
-            select = rng.choice(list(TABLE_WORDS) + [7])
-            words = TABLE_WORDS.get(select, 16)
-            word = rng.randrange(words + 8) if rng.random() < 0.1 else rng.randrange(words)
-            address = image.table_address(rng.randint(0, 1), select, min(word, 4095),
-                                          copy=rng.randint(0, 1))
-            script.until(at).table_read(address)
-            done.append((at, kind, address))
-        elif kind == "crc":
-            script.until(at).read(bx.REG_CRC_VALUE)
-            script.reg(bx.REG_CTRL, CTRL_ENABLE | te.CTRL_CRC_CLEAR)
-            script.read(bx.REG_CRC_VALUE)
-            done.append((at, kind, None))
-        elif kind == "backpressure" and bp_changes:
-            percent = rng.choice([0, rng.randint(5, 70)])
-            script.until(at).backpressure(percent)
-            done.append((at, kind, percent))
-        elif kind == "irq_enable":
-            irq_enable = rng.getrandbits(20)
-            script.until(at).reg(bx.REG_IRQ_ENABLE, irq_enable)
-            script.peek(bx.REG_IRQ_STATUS)
-            done.append((at, kind, irq_enable))
+    beats_all = list(beats)
+    timeline = Timeline(beats_all)
+    end = beats[-1].cycle
+    times = sorted(rng.randint(200, end) for _ in kinds_all[0])
+    host.events(first, timeline, times, kinds_all[0])
+
+    if resize:
+        second = segments[1]
+        at = max(end + rng.randint(200, 3000 if long_runs else 1000), host.now() + 100)
+        drain_first = rng.random() < 0.6
+        host.resize(at, second, drain_first)
+
+        start = max(end + 1500, host.now() + RESIZE_PAUSE)
+        faults2, tag_start2, beats2 = draw_stream(rng, second["code"], second["rounds"],
+                                                  second["sigma"], gap, second["period"],
+                                                  long_runs, start)
+        second.update(faults=faults2, tag_start=tag_start2, beats=beats2)
+        beats_all += beats2
+        timeline = Timeline(beats_all)
+        times = sorted(rng.randint(beats2[0].cycle + 200, beats2[-1].cycle)
+                       for _ in kinds_all[1])
+        host.events(second, timeline, times, kinds_all[1])
 
     script.finish()
     for addr in FINAL_EXTRA:
         script.read(addr)
-    max_cycles = (max(script.cycles, script.go_at + end) + (3 + 2 * staged) * BOUND + 20000)
-    summary = dict(code=name, bounded=bounded, sigma=sigma, rounds=rounds, period=period,
-                   bp=bp, bp_changes=bp_changes, ingest=ingest, idle=idle,
-                   faults=[(f.name, f.round) for f in faults], tag_start=tag_start,
-                   config={k: v for k, v in config.items() if k != "registers"},
-                   swaps=[{k: v for k, v in cfg.items() if k != "registers"} for cfg in swaps],
-                   events=[(at, kind) for at, kind, _ in done])
+    end = beats_all[-1].cycle
+    max_cycles = (max(script.cycles, script.go_at + end)
+                  + (3 + 2 * host.staged) * max(BOUND, max_latency(segments)) + 20000)
+    summary = dict(code=name, bounded=bounded, resize=resize,
+                   rounds=[s["rounds"] for s in segments],
+                   period=[s["period"] for s in segments], bp=bp, bp_changes=bp_changes,
+                   ingest=ingest, idle=idle,
+                   streams=[dict(code=s["name"], sigma=s["sigma"], tag_start=s["tag_start"],
+                                 faults=[(f.name, f.round) for f in s["faults"]],
+                                 config={k: v for k, v in s["config"].items()
+                                         if k != "registers"})
+                            for s in segments],
+                   swaps=host.swap_kinds,
+                   events=[(at, kind) for at, kind, _ in host.done])
+    codes_by_size = {(s["code"].n, s["code"].h(0).shape[0], s["code"].h(1).shape[0]): s["code"]
+                     for s in segments}
     plan_name = f"random_{seed}" + ("_bounded" if bounded_only else "")
-    return te.Plan(plan_name, script, beats, bp=bp, seed=seed, max_cycles=max_cycles,
-                   extra=dict(summary=summary, code=code, idle=idle))
+    return te.Plan(plan_name, script, beats_all, bp=bp, seed=seed, max_cycles=max_cycles,
+                   extra=dict(summary=summary, codes=codes_by_size, idle=idle,
+                              swap_kinds=host.swap_kinds))
+
+
+def max_latency(segments):
+    return max(cfg["latency"] for s in segments for cfg in [s["config"]] + s["swaps"])
 
 
 # =============================================================================
 # Replay
 # =============================================================================
+
+class RandomModel(top_osd.ObservedModel):
+    """ObservedModel for streams that repeat a tag, which keeps its swaps.
+
+    ``record_starts`` lists the first beats of the records of each first
+    tag, and a window is held until the first of them at or after its start,
+    so a window of a later stream that starts with the same tag as an
+    abandoned one still waits for its own record.
+    """
+
+    def reset(self):
+        super().reset()
+        self.swaps = []
+
+    def _cycles(self, stream_number, window):
+        view = self.in_flight[1]
+        starts = self.record_starts.get(view.tags[0] if view.tags else None, [])
+        later = [first for first in starts if first >= self.now]
+        if later:
+            return later[0] - self.now
+        return 0 if starts else 1 << 30
+
+    def _perform_swap(self):
+        before = (self.config.n, self.config.m) if self.config else None
+        flush = self.flush
+        super()._perform_swap()
+        self.swaps.append(dict(cycle=self.now, accepted=not self.swap_refused,
+                               refusal=self.refusal if self.swap_refused else 0, flush=flush,
+                               before=before, after=(self.config.n, self.config.m)
+                               if self.config else None))
+
 
 def observed_replay(log, span, timed=False, passes=6, **hooks):
     """Replay on the model that holds each window until the design's record.
@@ -429,7 +687,9 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
     repeated until both settle.
     """
     records = te.records_in(log, span)
-    starts = {te.header(r.beats)["tag"]: r.first for r in records}
+    starts = {}
+    for record in records:
+        starts.setdefault(te.header(record.beats)["tag"], []).append(record.first)
     dut = [r for r in records if r.complete]
     wanted_last, fits = {}, {}
     model = None
@@ -437,8 +697,7 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
         budget = {key: tuple(None if value is None else te.design_budget(*value)
                              for value in pair)
                   for key, pair in wanted_last.items()}
-        model = top_osd.ObservedModel(starts, budget=budget or None, osd_fits=fits or None,
-                                      **hooks)
+        model = RandomModel(starts, budget=budget or None, osd_fits=fits or None, **hooks)
         model.run(te.transactions(log, span))
         end = span[1] if span[1] is not None else log.done["cycle"]
         model.finish(max(model.now, end - 1))
@@ -473,20 +732,75 @@ def check_collisions(outcome, plan):
     model = outcome.models[0]
     closes = [r.closed_at for s in model.all_streams for r in s.rounds
               if getattr(r, "closed_at", None) is not None]
-    firsts = [r.first for r in te.records_in(log, (0, None))]
-    margin = HANDOVER_MARGIN_BP if plan.extra["summary"]["bp_changes"] else HANDOVER_MARGIN
+    records = te.records_in(log, (0, None))
+    firsts = [r.first for r in records]
+    backpressure = plan.extra["summary"]["bp_changes"]
+    margin = HANDOVER_MARGIN_BP if backpressure else HANDOVER_MARGIN
+    waiting = waiting_spans(records, margin) if backpressure else []
+    stopped = True
     for cycle, value in ctrl_writes(log):
+        was_stopped, stopped = stopped, bool(value & CTRL_FLUSH or not value & CTRL_ENABLE)
+        if was_stopped and stopped:
+            continue
         if value & CTRL_SWAP:
             near = [c for c in closes if -4 <= cycle - c <= SWAP_AFTER_CLOSE]
             near += [f for f in firsts if -16 <= cycle - f <= margin]
-        elif value & CTRL_FLUSH or not value & CTRL_ENABLE:
+        elif stopped:
             near = [f for f in firsts if 0 <= f - cycle <= margin]
+            near += [f for first, f in waiting if first <= cycle <= f]
         else:
             continue
         if near:
             outcome.fail(f"{outcome.name}: the draw placed CTRL {value:02x} in cycle {cycle}, "
                          f"beside a round close or a record start in cycle {near[0]}, where "
                          f"the outcome is open (draw collision)")
+
+
+def waiting_spans(records, margin):
+    """(first beat of a record, first beat of the next) where the next record
+    starts within margin of the end of the one before it.
+
+    Under backpressure such a record may have been finished and waiting for
+    the output from any cycle of the record before it, and whether a flush
+    then abandons it is open, because section 11.2 abandons a window in
+    decode and completes only a record already being sent.
+    """
+    spans = []
+    for before, after in zip(records, records[1:]):
+        if before.last is not None and after.first - before.last <= margin:
+            spans.append((before.first, after.first))
+    return spans
+
+
+def check_plan(outcome, plan):
+    """Every swap the draw planned had its planned outcome in the model.
+
+    A load or swap is accepted, a refused swap fails its CRC (REFUSAL 1), a
+    refused code change is refused as a size change without FLUSH (REFUSAL
+    3, section 9.5) and a code change under FLUSH is accepted with a new N
+    or M. The design is held to the same swaps by the record and register
+    comparison, so this check keeps the draw honest.
+    """
+    kinds = plan.extra.get("swap_kinds")
+    if kinds is None or not outcome.models:
+        return 0
+    performed = [swap for model in outcome.models for swap in getattr(model, "swaps", [])]
+    if len(performed) != len(kinds):
+        outcome.fail(f"{outcome.name}: the draw planned {len(kinds)} swaps ({', '.join(kinds)}), "
+                     f"the model performed {len(performed)}")
+        return 0
+    for number, (kind, swap) in enumerate(zip(kinds, performed)):
+        if kind in ("load", "swap"):
+            wanted = swap["accepted"]
+        elif kind == "refused_swap":
+            wanted = not swap["accepted"] and swap["refusal"] == bx.REFUSE_CRC
+        elif kind == "refused_resize":
+            wanted = not swap["accepted"] and swap["refusal"] == bx.REFUSE_CHANGE
+        else:
+            wanted = swap["accepted"] and swap["flush"] and swap["before"] != swap["after"]
+        if not wanted:
+            outcome.fail(f"{outcome.name}: planned {kind} (swap {number}) came out as {swap}")
+    return len(kinds)
 
 
 def bounded_config(cfg):
@@ -497,9 +811,14 @@ def bounded_config(cfg):
             and cfg.cost_iter == 144 and cfg.cost_zero == ZERO_RESET)
 
 
-def check_bound(outcome, plan, code_name):
-    """Latency of every window that section 6.6 bounds; returns the count."""
-    if plan.extra["summary"]["bp_changes"] or code_name != "gross":
+def check_bound(outcome, plan):
+    """Latency of every window that section 6.6 bounds; returns the count.
+
+    The bound holds with the output ready, so a run with backpressure at
+    any time is left out, and otherwise every window whose configuration is
+    the bounded one is held to it, also after a code change.
+    """
+    if plan.extra["summary"]["bp_changes"]:
         return 0
     checked = 0
     for record, view, start in te.deadline_starts(outcome):
@@ -641,11 +960,18 @@ def outcome_of(sims, plan):
     outcome.sim_seconds = seconds
     outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
     check_collisions(outcome, plan)
-    bounded = check_bound(outcome, plan, summary["code"])
+    bounded = check_bound(outcome, plan)
     reads = check_timed_reads(outcome, plan)
-    code = plan.extra["code"]
+    swaps = check_plan(outcome, plan)
+    codes = plan.extra["codes"]
+
+    def code(cfg):
+        return codes[(cfg.n,) + tuple(cfg.m)]
+
     converged = te.converged_windows_reproduce(outcome, code)
     corrected = te.osd_windows_reproduce(outcome, code)
+    restarts = sorted({value for _, _, record, _, _ in outcome.matched
+                       for value in restart_counts(record)})
     if not outcome.matched:
         outcome.fail(f"{plan.name}: no record was compared")
     if outcome.log.done and outcome.reads(COUNTER["OVERFLOW"]) \
@@ -653,12 +979,18 @@ def outcome_of(sims, plan):
         outcome.fail(f"{plan.name}: OVERFLOW reads {outcome.last_read(COUNTER['OVERFLOW'])}, "
                      f"the model assumes no ring overflow")
     te.note(f"{outcome.summary()}; {bounded} windows held to the bound, {reads} timed reads "
-            f"checked, {converged} converged and {corrected} OSD-corrected window types "
-            f"checked over GF(2)")
+            f"checked, {swaps} planned swaps, {converged} converged and {corrected} "
+            f"OSD-corrected window types checked over GF(2), restart counts {restarts}")
     te.save_summary(outcome, dict(draw=summary, bounded=bounded, timed_reads=reads,
-                                  converged=converged, corrected=corrected))
+                                  swaps=swaps, converged=converged, corrected=corrected,
+                                  restarts=restarts))
     _OUTCOMES[plan.name] = outcome
     return outcome
+
+
+def restart_counts(record):
+    h = te.header(record.beats)
+    return h["restart_x"], h["restart_z"]
 
 
 def check_seed(sims, plan):
@@ -714,10 +1046,13 @@ def test_checker_catches_each_fault():
     """The checks of this file pass an ideal log and fail each planted fault."""
     img = te.make_image("gross", 12, 6, 0.30)
     source = te.stream("gross", 24, stim.SEEDS["nominal"], 0.30)
-    plan = te.Plan("random_checker", te.Script(),
-                   extra=dict(summary=dict(bp_changes=False, code="gross"), idle=256))
 
-    def outcome_of(change=None):
+    def plan_of(kinds=("load",), backpressure=False):
+        return te.Plan("random_checker", te.Script(),
+                       extra=dict(summary=dict(bp_changes=backpressure, code="gross"), idle=256,
+                                  swap_kinds=list(kinds)))
+
+    def outcome_of(change=None, plan=plan_of()):
         log = te.synthetic_log(img, source.beats)
         last = max(r.last for r in te.records_in(log, (0, None)))
         log.reg_reads.append((last + 2, bx.REG_WINDOWS, 0, te.OKAY))
@@ -727,13 +1062,14 @@ def test_checker_catches_each_fault():
         outcome = te.evaluate("random_checker", log, replay=observed_replay)
         outcome.failures = []
         check_collisions(outcome, plan)
-        bounded = check_bound(outcome, plan, "gross")
+        bounded = check_bound(outcome, plan)
         reads = check_timed_reads(outcome, plan)
-        return outcome, bounded, reads
+        swaps = check_plan(outcome, plan)
+        return outcome, bounded, reads, swaps
 
-    ideal, bounded, reads = outcome_of()
+    ideal, bounded, reads, swaps = outcome_of()
     assert not ideal.failures, ideal.report()
-    assert bounded == 4 and reads == 1, (bounded, reads)
+    assert bounded == 4 and reads == 1 and swaps == 1, (bounded, reads, swaps)
 
     def windows_read(log):
         cycle, addr, value, resp, tag = log.logged[-1]
@@ -747,8 +1083,61 @@ def test_checker_catches_each_fault():
                                0xF, te.OKAY))
 
     for change in (windows_read, late_record, swap_at_close):
-        outcome, _, _ = outcome_of(change)
+        outcome, _, _, _ = outcome_of(change)
         assert outcome.failures, f"planted fault {change.__name__} was not caught"
+
+    # a flush while a finished record waits behind a slow one
+    def flush_behind_record(log):
+        records = te.records_in(log, (0, None))
+        slow, waiting = records[0], records[1]
+        moved = []
+        for cycle, data, last in log.outputs:
+            if slow.first <= cycle <= slow.last:
+                cycle = slow.first + 20 * (cycle - slow.first)
+            elif waiting.first <= cycle <= waiting.last:
+                cycle = slow.first + 20 * (slow.last - slow.first) + 5 + cycle - waiting.first
+            moved.append((cycle, data, last))
+        log.outputs = moved
+        flush = slow.first + 10
+        log.reg_writes += [(flush, bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH, 0xF, te.OKAY),
+                           (flush + 40, bx.REG_CTRL, CTRL_ENABLE, 0xF, te.OKAY)]
+
+    pressed = plan_of(backpressure=True)
+    outcome, _, _, _ = outcome_of(plan=pressed)
+    assert not outcome.failures, outcome.report()
+    outcome, _, _, _ = outcome_of(flush_behind_record, pressed)
+    assert any("draw collision" in text for text in outcome.failures), outcome.report()
+
+    # code changes at the end of the run, with and without FLUSH
+    def code_change(flush):
+        def change(log):
+            other = te.make_image("bb72", 6, 2, 0.25)
+            cycle = log.done["cycle"] + 10
+            if flush:
+                log.reg_writes.append((cycle, bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH, 0xF,
+                                       te.OKAY))
+                cycle += 4
+            for address, data, strobe in other.writes:
+                log.table_writes.append(te.TableBurst(cycle, address, 0, 3, bx.INCR, 1, te.OKAY,
+                                                      [(cycle, data, strobe)]))
+                cycle += 1
+            for address, value in other.registers:
+                log.reg_writes.append((cycle, address, value, 0xF, te.OKAY))
+                cycle += 2
+            swap = CTRL_ENABLE | CTRL_SWAP | (CTRL_FLUSH if flush else 0)
+            log.reg_writes += [(cycle, bx.REG_CTRL, swap, 0xF, te.OKAY),
+                               (cycle + 100, bx.REG_CTRL, CTRL_ENABLE, 0xF, te.OKAY)]
+            log.done["cycle"] = cycle + 110
+        return change
+
+    for kind, flush in (("resize", True), ("refused_resize", False)):
+        outcome, _, _, swaps = outcome_of(code_change(flush), plan_of(("load", kind)))
+        assert not outcome.failures and swaps == 2, outcome.report()
+    for kind, flush in (("resize", False), ("refused_resize", True)):
+        outcome, _, _, _ = outcome_of(code_change(flush), plan_of(("load", kind)))
+        assert any(f"planned {kind}" in text for text in outcome.failures), outcome.report()
+    outcome, _, _, _ = outcome_of(plan=plan_of(("load", "swap")))
+    assert any("planned 2 swaps" in text for text in outcome.failures), outcome.report()
 
 
 # =============================================================================

@@ -1080,6 +1080,8 @@ def compare_records(outcome, model, log, span, cut, segment):
 
     for i, (record, beats) in enumerate(zip(dut, expected)):
         view = model.windows[i]
+        if getattr(view, "config", None) is not None:
+            names = sections(view.config.n, view.config.m[0], view.config.m[1])
         where = (f"{tag}: record {i} (stream {view.stream} window {view.number}, "
                  f"rounds {view.first}..{view.first + view.length - 1})")
         if not record.complete and not cut:
@@ -1310,6 +1312,16 @@ def check_drain_completion(outcome):
 # GF(2) checks
 # =============================================================================
 
+def window_code(code, view, model):
+    """Configuration a window decoded with and its code.
+
+    ``code`` is the code of the run, or a function of that configuration
+    for a run whose swaps change the code.
+    """
+    cfg = getattr(view, "config", None) or model.config
+    return cfg, code(cfg) if callable(code) else code
+
+
 def converged_windows_reproduce(outcome, code):
     """Every window the design flagged converged solves its detectors.
 
@@ -1322,7 +1334,7 @@ def converged_windows_reproduce(outcome, code):
     checked = 0
     for segment, i, record, view, model in outcome.matched:
         h = header(record.beats)
-        cfg = model.config
+        cfg, window = window_code(code, view, model)
         nx = -(-cfg.n // 64)
         offsets = [2, 2 + nx]
         boundary_at = [2 + 2 * nx, 2 + 2 * nx + -(-cfg.m[0] // 64)]
@@ -1333,7 +1345,7 @@ def converged_windows_reproduce(outcome, code):
             net = unpack(record.beats[offsets[p]:offsets[p] + nx], cfg.n)
             boundary = unpack(record.beats[boundary_at[p]:boundary_at[p] + -(-m // 64)], m)
             types = view.types[p]
-            matrix = code.h(p)
+            matrix = window.h(p)
             detectors = np.asarray(types["detectors"], dtype=np.uint8)
             if not gf2.reproduces_detectors(matrix, view.length, types["e"], types["f"],
                                             detectors):
@@ -1362,7 +1374,7 @@ def osd_windows_reproduce(outcome, code):
     checked = 0
     for segment, i, record, view, model in outcome.matched:
         h = header(record.beats)
-        cfg = model.config
+        cfg, window = window_code(code, view, model)
         nx = -(-cfg.n // 64)
         offsets = [2, 2 + nx]
         boundary_at = [2 + 2 * nx, 2 + 2 * nx + -(-cfg.m[0] // 64)]
@@ -1372,7 +1384,7 @@ def osd_windows_reproduce(outcome, code):
             where = f"{outcome.name}: window {view.number} type {'XZ'[p]}"
             m = cfg.m[p]
             commit = view.commit
-            matrix = field2(code.h(p))
+            matrix = field2(window.h(p))
             types = view.types[p]
             detectors = np.asarray(types["detectors"], dtype=np.uint8)
             e = np.asarray(types["e"], dtype=np.uint8)
