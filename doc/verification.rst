@@ -187,7 +187,9 @@ that runs them.
        ``TOL_RANDOM_BOUNDED_SEEDS`` longer ones of the bounded configuration
        with the output ready (8 by default). The log path of ``tb_top`` is
        checked as well: two runs of one plan name at once, a record beat in
-       the cycle of DONE, and the parser stopping at a damaged line
+       the cycle of DONE, and the parser stopping at a damaged line. A
+       short case of the random runs reads the row table while rounds wait
+       for the next window
      - ``make test``
    * - ``test_top_budget``
      - a restart followed by a fall of the budget limit, from a closed round

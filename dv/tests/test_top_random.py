@@ -101,6 +101,9 @@ SWAP_AFTER_CLOSE = 64
 HANDOVER_MARGIN = 48
 HANDOVER_MARGIN_BP = 96
 QUIET = 8
+STATUS_BUSY = 1 << 7
+# Cycles a table read may take with no window in decode
+TABLE_READ_WAIT = 2000
 
 EVENTS = {"read_static": 3, "read_timed": 3, "read_counter": 3, "clear_counter": 1,
           "drain": 1.5, "flush": 0.7, "disable": 0.3, "swap": 1.0, "refused_swap": 0.3,
@@ -1138,6 +1141,39 @@ def test_checker_catches_each_fault():
         assert any(f"planned {kind}" in text for text in outcome.failures), outcome.report()
     outcome, _, _, _ = outcome_of(plan=plan_of(("load", "swap")))
     assert any("planned 2 swaps" in text for text in outcome.failures), outcome.report()
+
+
+# =============================================================================
+# Short cases of the random runs
+# =============================================================================
+
+def test_row_read_with_rounds_waiting():
+    """A row table read while rounds wait for the next window.
+
+    The default configuration decodes window 0 of 14 rounds, and rounds 12
+    and 13 then wait for window 1. A read of the shadow copy never waits for
+    a window (section 9.3), and no window is in decode anyway, so the read
+    must be answered within a few cycles.
+    """
+    binary = te.build_top_shared(BUILD)
+    img = te.make_image("gross", 12, 6, 0.30)
+    beats = te.stream("gross", 14, stim.SEEDS["nominal"], 0.30).beats
+    address = image.table_address(0, image.TAB_ROW, 0, copy=0)
+    script = te.Script().start(img).until(beats[-1].cycle + 6000)
+    script.read(bx.REG_STATUS).table_read(address).wait(64)
+    script.finish(drain=True, settle=64)
+    read_at = script.go_at + beats[-1].cycle + 6000
+    log, _, problems = te.simulate(binary, "random_row_read", script, beats,
+                                   max_cycles=read_at + TABLE_READ_WAIT + 2 * BOUND)
+    status = [value for cycle, addr, value, _, _ in log.logged if addr == bx.REG_STATUS]
+    records = [r for r in te.records_in(log, (0, None)) if r.complete]
+    assert status and not status[0] & STATUS_BUSY and len(records) >= 1, (
+        f"no window may be in decode at the read: STATUS {status[:1]}, "
+        f"{len(records)} records")
+    answered = [r for r in log.table_reads if r["addr"] == address]
+    assert answered and not problems, (
+        f"the read of shadow row word 0 issued near cycle {read_at} was not answered: "
+        f"{problems[:2]}")
 
 
 # =============================================================================
