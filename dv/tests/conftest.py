@@ -32,10 +32,10 @@ KNOWN_ISSUES = {
     "test_top_random.py::test_random_latency_max[4]": LATENCY_MAX_FINAL + ", seed 4",
     "test_top_random.py::test_random_latency_max[7]": LATENCY_MAX_FINAL + ", seed 7",
     "test_top_random.py::test_random_latency_max[31]": LATENCY_MAX_FINAL + ", seed 31",
-    "test_top_random.py::test_random_long_latency_max[1010]": LATENCY_MAX_FINAL + ", seed 1010",
     "test_top_random.py::test_random_long_latency_max[1015]": LATENCY_MAX_FINAL + ", seed 1015",
     "test_top_random.py::test_random_long_latency_max[1009]": LATENCY_MAX_FINAL + ", seed 1009",
     "test_top_random.py::test_random_long_latency_max[1023]": LATENCY_MAX_FINAL + ", seed 1023",
+    "test_top_random.py::test_random_long_latency_max[1032]": LATENCY_MAX_FINAL + ", seed 1032",
 }
 
 # A row table read that waits forever, short case and random seeds
@@ -46,6 +46,8 @@ KNOWN_ISSUES.update({
     "test_top_random.py::test_row_read_with_rounds_waiting": ROW_READ,
     "test_top_random.py::test_random_long[1000]": ROW_READ + ", seed 1000",
     "test_top_random.py::test_random_long_latency_max[1000]": ROW_READ + ", seed 1000",
+    "test_top_random.py::test_random_long[1010]": ROW_READ + ", seed 1010",
+    "test_top_random.py::test_random_long_latency_max[1010]": ROW_READ + ", seed 1010",
     "test_top_random.py::test_random_long_bounded[2005]": ROW_READ + ", seed 2005",
     "test_top_random.py::test_random_long_bounded_latency_max[2005]": ROW_READ + ", seed 2005",
     "test_top_random.py::test_random_long_bounded[2006]": ROW_READ + ", seed 2006",
@@ -53,15 +55,10 @@ KNOWN_ISSUES.update({
 })
 
 # Long random seeds that fail and are not yet traced to the design or the
-# test, with the first failure each run reported
+# test, with the first failure each run reported. Their split has the
+# signature of the drain split under work in the RTL and the model.
 UNTRACED = "long random seed, not yet traced to the design or the test: "
 KNOWN_ISSUES.update({
-    "test_top_random.py::test_random_long[1032]":
-        UNTRACED + "the cycle watchdog stops the run",
-    "test_top_random.py::test_random_long[1035]":
-        UNTRACED + "windows of L 6, C 1 where the model has L 9, C 3 after a swap",
-    "test_top_random.py::test_random_long[1036]":
-        UNTRACED + "a drain's split where section 5.3 gives an ordinary window",
     "test_top_random.py::test_random_long[1006]":
         UNTRACED + "a drain's split where section 5.3 gives an ordinary window (W 3, rounds "
         "24 to 26, request 2,795 cycles after the close and 385 after E)",
