@@ -275,7 +275,7 @@ The following table gives how each window is handed to it.
    * - priors
      - float64 LLRs L of the window, as the float64 model decodes them
    * - channel
-     - hard decision y = (L < 0), error probability 1 / (1 + exp(|L|)),
+     - hard decision y = (L < 0), error probability 1 / (1 + exp(abs(L))),
        syndrome of the detectors plus H y, result y plus the decoded error
    * - BP
      - minimum-sum, scaling 0.75, serial schedule, 24 iterations
