@@ -431,6 +431,14 @@ package tol_pkg;
   } osd_var_t;
 
   // ===========================================================================
+  // Window load
+  // ===========================================================================
+  // A beat read from the ring takes LOAD_STAGES cycles to its FIFO, and the
+  // FIFO holds every beat in flight plus two.
+  localparam int unsigned LOAD_STAGES     = 3;
+  localparam int unsigned LOAD_FIFO_DEPTH = LOAD_STAGES + 2;
+
+  // ===========================================================================
   // Window to commit
   // ===========================================================================
   typedef struct packed {

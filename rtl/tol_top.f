@@ -24,7 +24,9 @@ rtl/tol_ingest_items.sv
 rtl/tol_ingest_ring.sv
 rtl/tol_ingest.sv
 rtl/tol_gkp_llr.sv
-rtl/tol_window_ring.sv
+rtl/tol_window_store.sv
+rtl/tol_window_load.sv
+rtl/tol_window_fifo.sv
 rtl/tol_window_rounds.sv
 rtl/tol_window_queue.sv
 rtl/tol_window_readout.sv

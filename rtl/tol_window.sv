@@ -479,7 +479,7 @@ module tol_window #(
   assign o_hdr       = hdr_r;
 
   // ===========================================================================
-  // Ring, load and readout per type
+  // Store, load, FIFO and readout per type
   // ===========================================================================
   logic                                         beat_wr     [2];
   logic                  [  tol_pkg::CHECK_W:0] check_count [2];
@@ -514,11 +514,46 @@ module tol_window #(
   assign answer_bits  = '{i_rdx_bits, i_rdz_bits};
 
   for (genvar typ = 0; typ < 2; typ++) begin : g_type
-    tol_window_ring #(
+    // widths of the store and load ports
+    localparam int unsigned WORD_LANES = (NLANE > 8) ? NLANE : 8;
+    localparam int unsigned BANKS = WORD_LANES / 8;
+    localparam int unsigned SLOT_WORDS = ((N_MAX + M_MAX + 7) / 8 + BANKS - 1) / BANKS;
+    localparam int unsigned WORD_W = $clog2(SLOT_WORDS);
+    localparam int unsigned ROW_W = SLOT_WORDS * BANKS;
+    localparam int unsigned OFFSET_W = (WORD_LANES > 1) ? $clog2(WORD_LANES) : 1;
+    localparam int unsigned LEVEL_W = $clog2(tol_pkg::LOAD_FIFO_DEPTH + 1);
+
+    logic                                              store_active;
+    logic                                              issue;
+    logic                                              issue_push;
+    logic                                              read_meas;
+    logic                                              read_first;
+    logic [         ROUND_W-1:0]                       read_round;
+    logic [         CARRY_W-1:0]                       read_index;
+    logic [tol_pkg::QUBIT_W-1:0]                       read_base;
+    logic [tol_pkg::QUBIT_W-1:0]                       read_remaining;
+    logic [        OFFSET_W-1:0]                       read_offset;
+    logic                                              read_straddle;
+    logic [          WORD_W-1:0]                       read_word;
+    logic [          SLOT_W-1:0]                       read_slot;
+    logic [           BANKS-1:0][8*tol_pkg::LLR_W-1:0] bank_data;
+    logic [           ROW_W-1:0]                       row_data;
+    logic                                              stages_busy;
+    logic [                 2:0]                       inflight;
+    logic                                              beat_push;
+    logic                                              beat_meas;
+    logic [         ROUND_W-1:0]                       beat_round;
+    logic [tol_pkg::QUBIT_W-1:0]                       beat_base;
+    logic [           NLANE-1:0][  tol_pkg::LLR_W-1:0] beat_prior;
+    logic [           NLANE-1:0]                       beat_det;
+    logic [           NLANE-1:0]                       beat_lane;
+    logic [         LEVEL_W-1:0]                       fifo_level;
+
+    tol_window_store #(
         .N_MAX(N_MAX),
         .M_MAX(M_MAX),
         .NLANE(NLANE)
-    ) u_ring (
+    ) u_store (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
         .i_run        (i_run),
@@ -531,24 +566,92 @@ module tol_window #(
         .i_open       (beat_opens),
         .i_close      (close_round),
         .i_close_slot (close_slot),
-        .i_erased     (erased_r),
         .i_load_start (window_start),
         .i_load_slot  (base_slot_r),
         .i_load_length(start_length),
         .i_load_first (first_r),
-        .o_load_busy  (load_busy[typ]),
-        .o_ld_valid   (ld_valid[typ]),
-        .i_ld_ready   (ld_ready[typ]),
-        .o_ld_meas    (ld_meas[typ]),
-        .o_ld_round   (ld_round[typ]),
-        .o_ld_base    (ld_base[typ]),
-        .o_ld_prior   (ld_prior[typ]),
-        .o_ld_det     (ld_det[typ]),
-        .o_ld_lane    (ld_lane[typ]),
+        .i_level      (fifo_level),
+        .i_inflight   (inflight),
+        .o_active     (store_active),
+        .o_issue      (issue),
+        .o_push       (issue_push),
+        .o_meas       (read_meas),
+        .o_first      (read_first),
+        .o_round      (read_round),
+        .o_index      (read_index),
+        .o_base       (read_base),
+        .o_remaining  (read_remaining),
+        .o_offset     (read_offset),
+        .o_straddle   (read_straddle),
+        .o_word       (read_word),
+        .o_slot       (read_slot),
+        .o_bank_data  (bank_data),
+        .o_row_data   (row_data)
+    );
+
+    tol_window_load #(
+        .N_MAX(N_MAX),
+        .M_MAX(M_MAX),
+        .NLANE(NLANE)
+    ) u_load (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_run        (i_run),
+        .i_issue      (issue),
+        .i_push       (issue_push),
+        .i_meas       (read_meas),
+        .i_first      (read_first),
+        .i_round      (read_round),
+        .i_index      (read_index),
+        .i_base       (read_base),
+        .i_remaining  (read_remaining),
+        .i_offset     (read_offset),
+        .i_straddle   (read_straddle),
+        .i_word       (read_word),
+        .i_slot       (read_slot),
+        .i_erased     (erased_r),
+        .i_bank_data  (bank_data),
+        .i_row_data   (row_data),
+        .i_load_start (window_start),
         .i_carry_valid(carry_valid[typ]),
         .i_carry_index(carry_index[typ]),
-        .i_carry_bits (carry_bits[typ])
+        .i_carry_bits (carry_bits[typ]),
+        .o_busy       (stages_busy),
+        .o_inflight   (inflight),
+        .o_push       (beat_push),
+        .o_meas       (beat_meas),
+        .o_round      (beat_round),
+        .o_base       (beat_base),
+        .o_prior      (beat_prior),
+        .o_det        (beat_det),
+        .o_lane       (beat_lane)
     );
+
+    tol_window_fifo #(
+        .NLANE(NLANE)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_run  (i_run),
+        .i_valid(beat_push),
+        .i_meas (beat_meas),
+        .i_round(beat_round),
+        .i_base (beat_base),
+        .i_prior(beat_prior),
+        .i_det  (beat_det),
+        .i_lane (beat_lane),
+        .o_level(fifo_level),
+        .o_valid(ld_valid[typ]),
+        .i_ready(ld_ready[typ]),
+        .o_meas (ld_meas[typ]),
+        .o_round(ld_round[typ]),
+        .o_base (ld_base[typ]),
+        .o_prior(ld_prior[typ]),
+        .o_det  (ld_det[typ]),
+        .o_lane (ld_lane[typ])
+    );
+
+    assign load_busy[typ] = store_active || stages_busy || ld_valid[typ];
 
     tol_window_readout #(
         .N_MAX(N_MAX),
@@ -717,6 +820,10 @@ module tol_window #(
   property p_grant_no_start;
     @(posedge i_clk) disable iff (!i_rst_n) o_swap_grant |=> !o_busy;
   endproperty
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
+      window_start |-> !load_busy[0] && !load_busy[1];
+  endproperty
   property p_commit_rounds;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       o_start |-> (o_commit == (window_final_r ? o_length : i_cfg.c)) && (o_commit != '0);
@@ -729,6 +836,8 @@ module tol_window #(
   assert property (p_grant_no_start);
   a_commit_rounds :
   assert property (p_commit_rounds);
+  a_start_idle :
+  assert property (p_start_idle);
   a_window_ordinary :
   assert property (p_window_ordinary);
   a_window_final :

@@ -1,44 +1,135 @@
 // =============================================================================
-// tol_window_stubs.sv : free-output stand-ins for the ring and readout
+// tol_window_stubs.sv : free-output stand-ins for the window submodules
 // =============================================================================
 
-module tol_window_ring #(
+module tol_window_store #(
     parameter int unsigned N_MAX = tol_pkg::N_MAX,
     parameter int unsigned M_MAX = tol_pkg::M_MAX,
     parameter int unsigned NLANE = tol_pkg::NLANE,
     localparam int unsigned CARRY_W = ((M_MAX + NLANE - 1) / NLANE > 1) ? $clog2(
         (M_MAX + NLANE - 1) / NLANE
-    ) : 1
+    ) : 1,
+    localparam int unsigned WORD_LANES = (NLANE > 8) ? NLANE : 8,
+    localparam int unsigned BANKS = WORD_LANES / 8,
+    localparam int unsigned SLOT_WORDS = ((N_MAX + M_MAX + 7) / 8 + BANKS - 1) / BANKS,
+    localparam int unsigned WORD_W = $clog2(SLOT_WORDS),
+    localparam int unsigned ROW_W = SLOT_WORDS * BANKS,
+    localparam int unsigned OFFSET_W = (WORD_LANES > 1) ? $clog2(WORD_LANES) : 1,
+    localparam int unsigned LEVEL_W = $clog2(tol_pkg::LOAD_FIFO_DEPTH + 1)
 ) (
-    input  logic                                                         i_clk,
-    input  logic                                                         i_rst_n,
-    input  logic                                                         i_run,
-    input  logic          [    tol_pkg::QUBIT_W-1:0]                     i_n,
-    input  logic          [      tol_pkg::CHECK_W:0]                     i_m,
-    input  logic                                                         i_wr_valid,
-    input  logic          [     tol_pkg::SLOT_W-1:0]                     i_wr_slot,
-    input  logic          [     tol_pkg::BEAT_W-1:0]                     i_wr_beat,
-    input  logic          [                     7:0][tol_pkg::LLR_W-1:0] i_wr_llr,
-    input  logic                                                         i_open,
-    input  logic                                                         i_close,
-    input  logic          [     tol_pkg::SLOT_W-1:0]                     i_close_slot,
-    input  logic          [tol_pkg::RING_ROUNDS-1:0]                     i_erased,
-    input  logic                                                         i_load_start,
-    input  logic          [     tol_pkg::SLOT_W-1:0]                     i_load_slot,
-    input  logic          [    tol_pkg::ROUND_W-1:0]                     i_load_length,
-    input  logic                                                         i_load_first,
-    output logic                                                         o_load_busy,
-    output logic                                                         o_ld_valid,
-    input  logic                                                         i_ld_ready,
-    output logic                                                         o_ld_meas,
-    output logic          [    tol_pkg::ROUND_W-1:0]                     o_ld_round,
-    output logic          [    tol_pkg::QUBIT_W-1:0]                     o_ld_base,
-    output tol_pkg::llr_t [               NLANE-1:0]                     o_ld_prior,
-    output logic          [               NLANE-1:0]                     o_ld_det,
-    output logic          [               NLANE-1:0]                     o_ld_lane,
-    input  logic                                                         i_carry_valid,
-    input  logic          [             CARRY_W-1:0]                     i_carry_index,
-    input  logic          [               NLANE-1:0]                     i_carry_bits
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_run,
+    input  logic [tol_pkg::QUBIT_W-1:0]                       i_n,
+    input  logic [  tol_pkg::CHECK_W:0]                       i_m,
+    input  logic                                              i_wr_valid,
+    input  logic [ tol_pkg::SLOT_W-1:0]                       i_wr_slot,
+    input  logic [ tol_pkg::BEAT_W-1:0]                       i_wr_beat,
+    input  logic [                 7:0][  tol_pkg::LLR_W-1:0] i_wr_llr,
+    input  logic                                              i_open,
+    input  logic                                              i_close,
+    input  logic [ tol_pkg::SLOT_W-1:0]                       i_close_slot,
+    input  logic                                              i_load_start,
+    input  logic [ tol_pkg::SLOT_W-1:0]                       i_load_slot,
+    input  logic [tol_pkg::ROUND_W-1:0]                       i_load_length,
+    input  logic                                              i_load_first,
+    input  logic [         LEVEL_W-1:0]                       i_level,
+    input  logic [                 2:0]                       i_inflight,
+    output logic                                              o_active,
+    output logic                                              o_issue,
+    output logic                                              o_push,
+    output logic                                              o_meas,
+    output logic                                              o_first,
+    output logic [tol_pkg::ROUND_W-1:0]                       o_round,
+    output logic [         CARRY_W-1:0]                       o_index,
+    output logic [tol_pkg::QUBIT_W-1:0]                       o_base,
+    output logic [tol_pkg::QUBIT_W-1:0]                       o_remaining,
+    output logic [        OFFSET_W-1:0]                       o_offset,
+    output logic                                              o_straddle,
+    output logic [          WORD_W-1:0]                       o_word,
+    output logic [ tol_pkg::SLOT_W-1:0]                       o_slot,
+    output logic [           BANKS-1:0][8*tol_pkg::LLR_W-1:0] o_bank_data,
+    output logic [           ROW_W-1:0]                       o_row_data
+);
+
+  // outputs are left undriven and become free inputs of the proof
+
+endmodule
+
+module tol_window_load #(
+    parameter int unsigned N_MAX = tol_pkg::N_MAX,
+    parameter int unsigned M_MAX = tol_pkg::M_MAX,
+    parameter int unsigned NLANE = tol_pkg::NLANE,
+    localparam int unsigned CARRY_W = ((M_MAX + NLANE - 1) / NLANE > 1) ? $clog2(
+        (M_MAX + NLANE - 1) / NLANE
+    ) : 1,
+    localparam int unsigned WORD_LANES = (NLANE > 8) ? NLANE : 8,
+    localparam int unsigned BANKS = WORD_LANES / 8,
+    localparam int unsigned SLOT_WORDS = ((N_MAX + M_MAX + 7) / 8 + BANKS - 1) / BANKS,
+    localparam int unsigned WORD_W = $clog2(SLOT_WORDS),
+    localparam int unsigned ROW_W = SLOT_WORDS * BANKS,
+    localparam int unsigned OFFSET_W = (WORD_LANES > 1) ? $clog2(WORD_LANES) : 1
+) (
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
+    input  logic                                                  i_run,
+    input  logic                                                  i_issue,
+    input  logic                                                  i_push,
+    input  logic                                                  i_meas,
+    input  logic                                                  i_first,
+    input  logic [    tol_pkg::ROUND_W-1:0]                       i_round,
+    input  logic [             CARRY_W-1:0]                       i_index,
+    input  logic [    tol_pkg::QUBIT_W-1:0]                       i_base,
+    input  logic [    tol_pkg::QUBIT_W-1:0]                       i_remaining,
+    input  logic [            OFFSET_W-1:0]                       i_offset,
+    input  logic                                                  i_straddle,
+    input  logic [              WORD_W-1:0]                       i_word,
+    input  logic [     tol_pkg::SLOT_W-1:0]                       i_slot,
+    input  logic [tol_pkg::RING_ROUNDS-1:0]                       i_erased,
+    input  logic [               BANKS-1:0][8*tol_pkg::LLR_W-1:0] i_bank_data,
+    input  logic [               ROW_W-1:0]                       i_row_data,
+    input  logic                                                  i_load_start,
+    input  logic                                                  i_carry_valid,
+    input  logic [             CARRY_W-1:0]                       i_carry_index,
+    input  logic [               NLANE-1:0]                       i_carry_bits,
+    output logic                                                  o_busy,
+    output logic [                     2:0]                       o_inflight,
+    output logic                                                  o_push,
+    output logic                                                  o_meas,
+    output logic [    tol_pkg::ROUND_W-1:0]                       o_round,
+    output logic [    tol_pkg::QUBIT_W-1:0]                       o_base,
+    output logic [               NLANE-1:0][  tol_pkg::LLR_W-1:0] o_prior,
+    output logic [               NLANE-1:0]                       o_det,
+    output logic [               NLANE-1:0]                       o_lane
+);
+
+  // outputs are left undriven and become free inputs of the proof
+
+endmodule
+
+module tol_window_fifo #(
+    parameter  int unsigned NLANE   = tol_pkg::NLANE,
+    localparam int unsigned LEVEL_W = $clog2(tol_pkg::LOAD_FIFO_DEPTH + 1)
+) (
+    input  logic                                                     i_clk,
+    input  logic                                                     i_rst_n,
+    input  logic                                                     i_run,
+    input  logic                                                     i_valid,
+    input  logic                                                     i_meas,
+    input  logic          [tol_pkg::ROUND_W-1:0]                     i_round,
+    input  logic          [tol_pkg::QUBIT_W-1:0]                     i_base,
+    input  logic          [           NLANE-1:0][tol_pkg::LLR_W-1:0] i_prior,
+    input  logic          [           NLANE-1:0]                     i_det,
+    input  logic          [           NLANE-1:0]                     i_lane,
+    output logic          [         LEVEL_W-1:0]                     o_level,
+    output logic                                                     o_valid,
+    input  logic                                                     i_ready,
+    output logic                                                     o_meas,
+    output logic          [tol_pkg::ROUND_W-1:0]                     o_round,
+    output logic          [tol_pkg::QUBIT_W-1:0]                     o_base,
+    output tol_pkg::llr_t [           NLANE-1:0]                     o_prior,
+    output logic          [           NLANE-1:0]                     o_det,
+    output logic          [           NLANE-1:0]                     o_lane
 );
 
   // outputs are left undriven and become free inputs of the proof

@@ -1,44 +1,55 @@
 // =============================================================================
-// tol_window_ring.sv : round ring and engine load of one type
+// tol_window_store.sv : round storage and load sequencer of one type
 // =============================================================================
 
-module tol_window_ring #(
+module tol_window_store #(
     parameter int unsigned N_MAX = tol_pkg::N_MAX,
     parameter int unsigned M_MAX = tol_pkg::M_MAX,
     parameter int unsigned NLANE = tol_pkg::NLANE,
     localparam int unsigned CARRY_W = ((M_MAX + NLANE - 1) / NLANE > 1) ? $clog2(
         (M_MAX + NLANE - 1) / NLANE
-    ) : 1
+    ) : 1,
+    localparam int unsigned WORD_LANES = (NLANE > 8) ? NLANE : 8,
+    localparam int unsigned BANKS = WORD_LANES / 8,
+    localparam int unsigned SLOT_WORDS = ((N_MAX + M_MAX + 7) / 8 + BANKS - 1) / BANKS,
+    localparam int unsigned WORD_W = $clog2(SLOT_WORDS),
+    localparam int unsigned ROW_W = SLOT_WORDS * BANKS,
+    localparam int unsigned OFFSET_W = (WORD_LANES > 1) ? $clog2(WORD_LANES) : 1,
+    localparam int unsigned LEVEL_W = $clog2(tol_pkg::LOAD_FIFO_DEPTH + 1)
 ) (
-    input  logic                                                         i_clk,
-    input  logic                                                         i_rst_n,
-    input  logic                                                         i_run,
-    input  logic          [    tol_pkg::QUBIT_W-1:0]                     i_n,
-    input  logic          [      tol_pkg::CHECK_W:0]                     i_m,
-    input  logic                                                         i_wr_valid,
-    input  logic          [     tol_pkg::SLOT_W-1:0]                     i_wr_slot,
-    input  logic          [     tol_pkg::BEAT_W-1:0]                     i_wr_beat,
-    input  logic          [                     7:0][tol_pkg::LLR_W-1:0] i_wr_llr,
-    input  logic                                                         i_open,
-    input  logic                                                         i_close,
-    input  logic          [     tol_pkg::SLOT_W-1:0]                     i_close_slot,
-    input  logic          [tol_pkg::RING_ROUNDS-1:0]                     i_erased,
-    input  logic                                                         i_load_start,
-    input  logic          [     tol_pkg::SLOT_W-1:0]                     i_load_slot,
-    input  logic          [    tol_pkg::ROUND_W-1:0]                     i_load_length,
-    input  logic                                                         i_load_first,
-    output logic                                                         o_load_busy,
-    output logic                                                         o_ld_valid,
-    input  logic                                                         i_ld_ready,
-    output logic                                                         o_ld_meas,
-    output logic          [    tol_pkg::ROUND_W-1:0]                     o_ld_round,
-    output logic          [    tol_pkg::QUBIT_W-1:0]                     o_ld_base,
-    output tol_pkg::llr_t [               NLANE-1:0]                     o_ld_prior,
-    output logic          [               NLANE-1:0]                     o_ld_det,
-    output logic          [               NLANE-1:0]                     o_ld_lane,
-    input  logic                                                         i_carry_valid,
-    input  logic          [             CARRY_W-1:0]                     i_carry_index,
-    input  logic          [               NLANE-1:0]                     i_carry_bits
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_run,
+    input  logic [tol_pkg::QUBIT_W-1:0]                       i_n,
+    input  logic [  tol_pkg::CHECK_W:0]                       i_m,
+    input  logic                                              i_wr_valid,
+    input  logic [ tol_pkg::SLOT_W-1:0]                       i_wr_slot,
+    input  logic [ tol_pkg::BEAT_W-1:0]                       i_wr_beat,
+    input  logic [                 7:0][  tol_pkg::LLR_W-1:0] i_wr_llr,
+    input  logic                                              i_open,
+    input  logic                                              i_close,
+    input  logic [ tol_pkg::SLOT_W-1:0]                       i_close_slot,
+    input  logic                                              i_load_start,
+    input  logic [ tol_pkg::SLOT_W-1:0]                       i_load_slot,
+    input  logic [tol_pkg::ROUND_W-1:0]                       i_load_length,
+    input  logic                                              i_load_first,
+    input  logic [         LEVEL_W-1:0]                       i_level,
+    input  logic [                 2:0]                       i_inflight,
+    output logic                                              o_active,
+    output logic                                              o_issue,
+    output logic                                              o_push,
+    output logic                                              o_meas,
+    output logic                                              o_first,
+    output logic [tol_pkg::ROUND_W-1:0]                       o_round,
+    output logic [         CARRY_W-1:0]                       o_index,
+    output logic [tol_pkg::QUBIT_W-1:0]                       o_base,
+    output logic [tol_pkg::QUBIT_W-1:0]                       o_remaining,
+    output logic [        OFFSET_W-1:0]                       o_offset,
+    output logic                                              o_straddle,
+    output logic [          WORD_W-1:0]                       o_word,
+    output logic [ tol_pkg::SLOT_W-1:0]                       o_slot,
+    output logic [           BANKS-1:0][8*tol_pkg::LLR_W-1:0] o_bank_data,
+    output logic [           ROW_W-1:0]                       o_row_data
 );
 
   // ===========================================================================
@@ -53,13 +64,8 @@ module tol_window_ring #(
   localparam int unsigned BEAT_LANES = 8;
   localparam int unsigned SAMPLES = N_MAX + M_MAX;
   localparam int unsigned BEATS = (SAMPLES + BEAT_LANES - 1) / BEAT_LANES;
-  localparam int unsigned WORD_LANES = (NLANE > BEAT_LANES) ? NLANE : BEAT_LANES;
-  localparam int unsigned BANKS = WORD_LANES / BEAT_LANES;
-  localparam int unsigned SLOT_WORDS = (BEATS + BANKS - 1) / BANKS;
   localparam int unsigned DEPTH = ROUNDS * SLOT_WORDS;
   localparam int unsigned ADDR_W = $clog2(DEPTH);
-  localparam int unsigned WORD_W = $clog2(SLOT_WORDS);
-  localparam int unsigned ROW_W = SLOT_WORDS * BANKS;
   localparam int unsigned BANK_DATA_W = BEAT_LANES * LLR_W;
   localparam int unsigned LANE_SHIFT = $clog2(NLANE);
   localparam int unsigned WORD_SHIFT = $clog2(WORD_LANES);
@@ -70,36 +76,19 @@ module tol_window_ring #(
       ((DATA_BEATS > MEAS_BEATS) ? DATA_BEATS : MEAS_BEATS) + 1
   );
   localparam int unsigned SAMPLE_W = $clog2(SAMPLES + NLANE);
-  localparam int unsigned OFFSET_W = (WORD_SHIFT > 0) ? WORD_SHIFT : 1;
-  localparam int unsigned START_W = WORD_SHIFT + 1;
-  localparam int unsigned SPAN = 2 * WORD_LANES;
-  localparam int unsigned PIPE_STAGES = 3;
-  localparam int unsigned FIFO_DEPTH = PIPE_STAGES + 2;
-  localparam int unsigned LEVEL_W = $clog2(FIFO_DEPTH + 1);
-
-  typedef struct packed {
-    logic                        meas;
-    logic [ROUND_W-1:0]          round;
-    logic [QUBIT_W-1:0]          base;
-    logic [NLANE-1:0][LLR_W-1:0] prior;
-    logic [NLANE-1:0]            det;
-    logic [NLANE-1:0]            lane;
-  } load_beat_t;
-
-  localparam int unsigned BEAT_T_W = $bits(load_beat_t);
+  localparam int unsigned FIFO_DEPTH = tol_pkg::LOAD_FIFO_DEPTH;
 
   typedef logic [BANK_DATA_W-1:0] bank_word_t;
-  typedef logic [SPAN-1:0][LLR_W-1:0] span_t;
 
   // ===========================================================================
   // Parameter checks
   // ===========================================================================
   if ((NLANE & (NLANE - 1)) != 0 || NLANE > 64 || NLANE < 1) begin : g_bad_lanes
-    $fatal(1, "tol_window_ring: NLANE %0d must be a power of two up to 64", NLANE);
+    $fatal(1, "tol_window_store: NLANE %0d must be a power of two up to 64", NLANE);
   end
   if (BEATS > (1 << tol_pkg::BEAT_W) || N_MAX >= (1 << QUBIT_W) || SAMPLES >= (1 << SAMPLE_W))
   begin : g_bad_samples
-    $fatal(1, "tol_window_ring: N_MAX %0d, M_MAX %0d out of range", N_MAX, M_MAX);
+    $fatal(1, "tol_window_store: N_MAX %0d, M_MAX %0d out of range", N_MAX, M_MAX);
   end
 
   // ===========================================================================
@@ -171,12 +160,10 @@ module tol_window_ring #(
   // ===========================================================================
   // Missing beats are never zero-filled. Each closed round stores its beat
   // bitmap, and the load masks the beats that never arrived.
-  logic                   rd_en;
-  logic [     ADDR_W-1:0] rd_addr;
-  logic [     SLOT_W-1:0] rd_slot;
-  logic [BANK_DATA_W-1:0] bank_rd_data[BANKS];
-  logic [      ROW_W-1:0] row_rd_data;
-  logic [      BANKS-1:0] bank_wr;
+  logic              rd_en;
+  logic [ADDR_W-1:0] rd_addr;
+  logic [SLOT_W-1:0] rd_slot;
+  logic [ BANKS-1:0] bank_wr;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic bank_hit;
@@ -205,7 +192,7 @@ module tol_window_ring #(
         .i_clk    (i_clk),
         .i_rd_en  (rd_en),
         .i_rd_addr(rd_addr),
-        .o_rd_data(bank_rd_data[bank]),
+        .o_rd_data(o_bank_data[bank]),
         .i_wr_en  (wr_en_r),
         .i_wr_addr(wr_addr_r),
         .i_wr_data(wr_data_r)
@@ -219,7 +206,7 @@ module tol_window_ring #(
       .i_clk    (i_clk),
       .i_rd_en  (rd_en),
       .i_rd_addr(rd_slot),
-      .o_rd_data(row_rd_data),
+      .o_rd_data(o_row_data),
       .i_wr_en  (close_r),
       .i_wr_addr(close_slot_r),
       .i_wr_data(close_bits)
@@ -284,8 +271,6 @@ module tol_window_ring #(
   logic [  WORD_W-1:0] step_word;
   logic [  WORD_W-1:0] meas_word;
   logic [  WORD_W-1:0] round_word;
-  logic [ LEVEL_W-1:0] fifo_level;
-  logic [         2:0] inflight;
 
   function automatic logic [SLOT_W-1:0] slot_next(input logic [SLOT_W-1:0] slot);
     return (32'(slot) == ROUNDS - 1) ? '0 : slot + 1'b1;
@@ -308,7 +293,9 @@ module tol_window_ring #(
   assign base = QUBIT_W'(32'(index_r) << LANE_SHIFT);
   assign remaining = (meas_r ? i_m : i_n) - base;
 
-  assign credit = (32'(fifo_level) + 32'(inflight)) < FIFO_DEPTH;
+  // Reads are issued only against free FIFO entries, so the load pipeline
+  // never stalls and a full FIFO is never pushed.
+  assign credit = (32'(i_level) + 32'(i_inflight)) < FIFO_DEPTH;
   assign issue = active_r && (pre_r || credit) && i_rst_n;
   assign issue_push = issue && !pre_r;
   assign rd_en = issue;
@@ -419,23 +406,9 @@ module tol_window_ring #(
   end
 
   // ===========================================================================
-  // Stage 1: RAM read, erase missing beats
+  // Read beat to the load stages
   // ===========================================================================
-  logic                             p1_valid_r;
-  logic                             p1_push_r;
-  logic                             p1_meas_r;
-  logic                             p1_first_r;
-  logic [   ROUND_W-1:0]            p1_round_r;
-  logic [   CARRY_W-1:0]            p1_index_r;
-  logic [   QUBIT_W-1:0]            p1_base_r;
-  logic [   QUBIT_W-1:0]            p1_remaining_r;
-  logic [  OFFSET_W-1:0]            p1_offset_r;
-  logic                             p1_straddle_r;
-  logic [    WORD_W-1:0]            p1_word_r;
-  logic                             p1_erased_r;
-  logic [     BANKS-1:0]            word_beats;
-  logic [WORD_LANES-1:0][LLR_W-1:0] masked;
-  logic [  OFFSET_W-1:0]            offset;
+  logic [OFFSET_W-1:0] offset;
 
   if (WORD_SHIFT > 0) begin : g_offset
     assign offset = sample_r[WORD_SHIFT-1:0];
@@ -443,244 +416,19 @@ module tol_window_ring #(
     assign offset = '0;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      p1_valid_r <= 1'b0;
-      p1_push_r  <= 1'b0;
-    end else begin
-      p1_valid_r <= issue;
-      p1_push_r  <= issue_push;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      p1_meas_r      <= meas_r;
-      p1_first_r     <= (round_r == '0) && !pre_r;
-      p1_round_r     <= round_r;
-      p1_index_r     <= meas_r ? CARRY_W'(index_r) : '0;
-      p1_base_r      <= base;
-      p1_remaining_r <= remaining;
-      p1_offset_r    <= offset;
-      p1_straddle_r  <= (32'(offset) + NLANE) > WORD_LANES;
-      p1_word_r      <= word_r;
-      p1_erased_r    <= i_erased[slot_r];
-    end
-  end
-
-  // An erased round keeps the bitmap of an older round in its slot.
-  assign word_beats = p1_erased_r ? '0 : row_rd_data[32'(p1_word_r)*BANKS+:BANKS];
-
-  always_comb begin
-    for (int unsigned bank = 0; bank < BANKS; bank++) begin
-      for (int unsigned lane = 0; lane < BEAT_LANES; lane++) begin
-        masked[bank*BEAT_LANES+lane] = word_beats[bank]
-            ? bank_rd_data[bank][lane*LLR_W+:LLR_W] : '0;
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Stage 2: align lanes across two words
-  // ===========================================================================
-  logic                             p2_valid_r;
-  logic                             p2_push_r;
-  logic                             p2_meas_r;
-  logic                             p2_first_r;
-  logic [   ROUND_W-1:0]            p2_round_r;
-  logic [   CARRY_W-1:0]            p2_index_r;
-  logic [   QUBIT_W-1:0]            p2_base_r;
-  logic [   QUBIT_W-1:0]            p2_remaining_r;
-  logic [  OFFSET_W-1:0]            p2_offset_r;
-  logic                             p2_straddle_r;
-  logic [WORD_LANES-1:0][LLR_W-1:0] p2_word_r;
-  logic [WORD_LANES-1:0][LLR_W-1:0] prev_word_r;
-  logic [   START_W-1:0]            start;
-  logic [     NLANE-1:0][LLR_W-1:0] aligned;
-  logic [     NLANE-1:0]            lane_valid;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      p2_valid_r <= 1'b0;
-      p2_push_r  <= 1'b0;
-    end else begin
-      p2_valid_r <= p1_valid_r;
-      p2_push_r  <= p1_push_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (p1_valid_r) begin
-      p2_meas_r      <= p1_meas_r;
-      p2_first_r     <= p1_first_r;
-      p2_round_r     <= p1_round_r;
-      p2_index_r     <= p1_index_r;
-      p2_base_r      <= p1_base_r;
-      p2_remaining_r <= p1_remaining_r;
-      p2_offset_r    <= p1_offset_r;
-      p2_straddle_r  <= p1_straddle_r;
-      p2_word_r      <= masked;
-    end
-    if (p2_valid_r) begin
-      prev_word_r <= p2_word_r;
-    end
-  end
-
-  // A beat that straddles starts in the previous word, otherwise in the
-  // current one. The shift is a logarithmic lane shifter over both words.
-  assign start = p2_straddle_r ? START_W'(p2_offset_r) : START_W'(32'(p2_offset_r) + WORD_LANES);
-
-  always_comb begin
-    logic [SPAN-1:0][LLR_W-1:0] level;
-    level = span_t'({p2_word_r, prev_word_r});
-    for (int unsigned bit_index = 0; bit_index < START_W; bit_index++) begin
-      if (start[bit_index]) begin
-        level = level >> ((1 << bit_index) * LLR_W);
-      end
-    end
-    aligned = level[NLANE-1:0];
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < NLANE; lane++) begin
-      lane_valid[lane] = 32'(p2_remaining_r) > lane;
-    end
-  end
-
-  // ===========================================================================
-  // Stage 3: priors and detectors
-  // ===========================================================================
-  logic                                   p3_valid_r;
-  logic                                   p3_push_r;
-  logic                                   p3_meas_r;
-  logic                                   p3_first_r;
-  logic       [   ROUND_W-1:0]            p3_round_r;
-  logic       [   CARRY_W-1:0]            p3_index_r;
-  logic       [   QUBIT_W-1:0]            p3_base_r;
-  logic       [     NLANE-1:0][LLR_W-1:0] p3_llr_r;
-  logic       [     NLANE-1:0]            p3_lane_r;
-  logic       [MEAS_BEATS-1:0][NLANE-1:0] syndrome_r;
-  logic       [MEAS_BEATS-1:0][NLANE-1:0] carry_r;
-  logic       [     NLANE-1:0]            syndrome;
-  logic       [     NLANE-1:0]            previous;
-  logic       [     NLANE-1:0]            carry_in;
-  load_beat_t                             beat_out;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      p3_valid_r <= 1'b0;
-      p3_push_r  <= 1'b0;
-    end else begin
-      p3_valid_r <= p2_valid_r;
-      p3_push_r  <= p2_push_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (p2_valid_r) begin
-      p3_meas_r  <= p2_meas_r;
-      p3_first_r <= p2_first_r;
-      p3_round_r <= p2_round_r;
-      p3_index_r <= p2_index_r;
-      p3_base_r  <= p2_base_r;
-      p3_llr_r   <= aligned;
-      p3_lane_r  <= lane_valid;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned lane = 0; lane < NLANE; lane++) begin
-      syndrome[lane] = p3_lane_r[lane] && p3_llr_r[lane][LLR_W-1];
-    end
-  end
-
-  assign previous = syndrome_r[p3_index_r];
-  assign carry_in = p3_first_r ? carry_r[p3_index_r] : '0;
-
-  // The syndrome and carry words are packed registers, because synthesis
-  // rounds a memory inferred from an array up to a power of two words.
-
-  // syndrome of the previous round
-  always_ff @(posedge i_clk) begin
-    for (int unsigned index = 0; index < MEAS_BEATS; index++) begin
-      if (i_load_start) begin
-        syndrome_r[index] <= '0;
-      end else if (p3_valid_r && p3_meas_r && (32'(p3_index_r) == index)) begin
-        syndrome_r[index] <= syndrome;
-      end
-    end
-  end
-
-  // carry-in from the previous readout
-  always_ff @(posedge i_clk) begin
-    for (int unsigned index = 0; index < MEAS_BEATS; index++) begin
-      if (!i_rst_n || !i_run) begin
-        carry_r[index] <= '0;
-      end else if (i_carry_valid && (32'(i_carry_index) == index)) begin
-        carry_r[index] <= i_carry_bits;
-      end
-    end
-  end
-
-  always_comb begin
-    beat_out.meas  = p3_meas_r;
-    beat_out.round = p3_round_r;
-    beat_out.base  = p3_base_r;
-    for (int unsigned lane = 0; lane < NLANE; lane++) begin
-      logic [LLR_W-1:0] value;
-      value = p3_llr_r[lane];
-      if (!p3_lane_r[lane]) begin
-        beat_out.prior[lane] = '0;
-      end else if (p3_meas_r && value[LLR_W-1]) begin
-        beat_out.prior[lane] = -value;
-      end else begin
-        beat_out.prior[lane] = value;
-      end
-    end
-    beat_out.det  = p3_meas_r ? (syndrome ^ previous ^ carry_in) & p3_lane_r : '0;
-    beat_out.lane = p3_lane_r;
-  end
-
-  // ===========================================================================
-  // Output FIFO
-  // ===========================================================================
-  // Reads are issued only against free FIFO entries, so the pipeline never
-  // stalls and a full FIFO is never pushed.
-  logic                      fifo_ready;
-  logic       [BEAT_T_W-1:0] fifo_data;
-  load_beat_t                beat_head;
-
-  assign inflight = 3'(p1_push_r) + 3'(p2_push_r) + 3'(p3_push_r);
-
-  tol_fifo #(
-      .DEPTH(FIFO_DEPTH),
-      .WIDTH(BEAT_T_W)
-  ) u_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_flush(!i_run),
-      .i_valid(p3_push_r),
-      .o_ready(fifo_ready),
-      .i_data (beat_out),
-      .o_valid(o_ld_valid),
-      .i_ready(i_ld_ready),
-      .o_data (fifo_data),
-      .o_level(fifo_level)
-  );
-
-  assign beat_head  = load_beat_t'(fifo_data);
-  assign o_ld_meas  = beat_head.meas;
-  assign o_ld_round = beat_head.round;
-  assign o_ld_base  = beat_head.base;
-  assign o_ld_det   = beat_head.det;
-  assign o_ld_lane  = beat_head.lane;
-  always_comb begin
-    for (int unsigned lane = 0; lane < NLANE; lane++) begin
-      o_ld_prior[lane] = tol_pkg::llr_t'(beat_head.prior[lane]);
-    end
-  end
-
-  assign o_load_busy = active_r || p1_valid_r || p2_valid_r || p3_valid_r || o_ld_valid;
+  assign o_active    = active_r;
+  assign o_issue     = issue;
+  assign o_push      = issue_push;
+  assign o_meas      = meas_r;
+  assign o_first     = (round_r == '0) && !pre_r;
+  assign o_round     = round_r;
+  assign o_index     = meas_r ? CARRY_W'(index_r) : '0;
+  assign o_base      = base;
+  assign o_remaining = remaining;
+  assign o_offset    = offset;
+  assign o_straddle  = (32'(offset) + NLANE) > WORD_LANES;
+  assign o_word      = word_r;
+  assign o_slot      = slot_r;
 
   // ===========================================================================
   // Assertions
@@ -690,25 +438,16 @@ module tol_window_ring #(
 
   assign word_full = (sample_r + SAMPLE_W'(NLANE - 1)) >> WORD_SHIFT;
 
-  property p_push_space;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run) p3_push_r |-> fifo_ready;
-  endproperty
   property p_occupancy;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      (32'(fifo_level) + 32'(inflight)) <= FIFO_DEPTH;
-  endproperty
-  property p_ld_hold;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      o_ld_valid && !i_ld_ready |=> o_ld_valid && $stable(
-        fifo_data
-    );
-  endproperty
-  property p_start_idle;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_load_start |-> !o_load_busy;
+      (32'(i_level) + 32'(i_inflight)) <= FIFO_DEPTH;
   endproperty
   property p_start_length;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       i_load_start |-> (i_load_length != '0) && (data_beats_r != '0);
+  endproperty
+  property p_start_between_loads;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_load_start |-> !active_r;
   endproperty
   property p_write_in_round;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) i_wr_valid |-> (32'(i_wr_beat) < BEATS);
@@ -716,10 +455,6 @@ module tol_window_ring #(
   property p_word_range;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       issue && (32'(word_full) >= SLOT_WORDS) |-> meas_r;
-  endproperty
-  property p_carry_index;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      i_carry_valid |-> (32'(i_carry_index) < MEAS_BEATS);
   endproperty
   property p_geometry;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) (32'(i_n) <= N_MAX) && (32'(i_m) <= M_MAX);
@@ -736,22 +471,16 @@ module tol_window_ring #(
   property p_bitmap_write_read;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) issue && close_r |-> (close_slot_r != rd_slot);
   endproperty
-  a_push_space :
-  assert property (p_push_space);
   a_occupancy :
   assert property (p_occupancy);
-  a_ld_hold :
-  assert property (p_ld_hold);
-  a_start_idle :
-  assert property (p_start_idle);
   a_start_length :
   assert property (p_start_length);
+  a_start_between_loads :
+  assert property (p_start_between_loads);
   a_write_in_round :
   assert property (p_write_in_round);
   a_word_range :
   assert property (p_word_range);
-  a_carry_index :
-  assert property (p_carry_index);
   a_geometry :
   assert property (p_geometry);
   a_read_address :

@@ -64,7 +64,8 @@ final window of a drain and a flush (which clears every piece at once).
 Erased rounds enter the chain as `ITEM_ERASED` items or as slots skipped by
 an opening beat, and are numbered and committed like any other round.
 
-The window harness replaces `tol_window_ring`, `tol_window_readout` and
+The window harness replaces `tol_window_store`, `tol_window_load`,
+`tol_window_fifo`, `tol_window_readout` and
 `tol_window_queue` with stand-ins whose outputs are free
 (`tol_window_stubs.sv`), and the commit harness does the same for the mask
 RAM (`tol_commit_stubs.sv`). Any behaviour of those blocks is allowed, so the
