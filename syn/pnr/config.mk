@@ -103,6 +103,10 @@ export MACRO_PLACE_HALO = 2 2
 # them before that step.
 TOL_BLOCKS_tol_cnp = tol_cnp_row
 
+# tol_window's own logic is laid out with the store, load stages and load
+# FIFO of both types as blocks.
+TOL_BLOCKS_tol_window = tol_window_store tol_window_load tol_window_fifo
+
 export TOL_BLOCKS = $(TOL_BLOCKS_$(TOL_UNIT))
 TOL_BLOCK_RESULTS = $(abspath $(WORK_HOME)/../$(1)/results/$(PLATFORM)/$(1)/base)
 
@@ -115,10 +119,15 @@ ifneq ($(TOL_BLOCKS),)
 endif
 
 # A block takes the platform's block grid, with its power pins on M5, so
-# that the parent's grid (pdn_blocks.tcl) can reach them from M6.
+# that the parent's grid (pdn_blocks.tcl) can reach them from M6. That grid
+# connects no macro, so a block with RAM macros takes pdn_block_rams.tcl,
+# the same grid with the RAM macros connected from M4 to M5.
 TOL_BLOCK_UNITS = $(sort $(foreach name,$(filter TOL_BLOCKS_%,$(.VARIABLES)),$($(name))))
+TOL_RAM_BLOCKS  = tol_window_store
 
-ifneq ($(filter $(TOL_UNIT),$(TOL_BLOCK_UNITS)),)
+ifneq ($(filter $(TOL_UNIT),$(TOL_RAM_BLOCKS)),)
+  export PDN_TCL = $(TOL_ROOT)/syn/pnr/pdn_block_rams.tcl
+else ifneq ($(filter $(TOL_UNIT),$(TOL_BLOCK_UNITS)),)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 else ifneq ($(TOL_BLOCKS),)
   export PDN_TCL = $(TOL_ROOT)/syn/pnr/pdn_blocks.tcl
