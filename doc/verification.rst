@@ -1395,8 +1395,8 @@ of the flow's synthesis step (``make pnr``, first step) at that set.
 ``tol_msgmem`` is laid out whole, with its arbiter, banks and crossbar muxes.
 ``W_MAX``, ``G_MAX`` and ``K_MAX`` keep their full values in every set.
 
-``tol_gkp_llr`` and ``tol_window`` have no reduced set under the limit, and
-each needs a change of its RTL before it can be laid out unit by unit. The
+``tol_gkp_llr`` has no reduced set under the limit, and it needs a change of
+its RTL before it can be laid out unit by unit. The
 figures below come from the flow's synthesis step, some with the modules of
 the unit kept apart (``SYNTH_HIERARCHICAL=1``, which gives each module's own
 cells and slightly more cells in all than a flat synthesis).
@@ -1414,37 +1414,107 @@ parameter set. A lane is then laid out once, and the own logic of
 ``tol_gkp_llr`` (noise tables, item delay and host reads) over eight lane
 blocks.
 
-In ``tol_window`` the round tracking, the window queue and the ring's
-read-out muxes over its macro rows do not shrink with the lanes. ``NLANE``
-16 with ``N_MAX`` 920 and ``M_MAX`` 456 keeps both macro types at 68,631
-cells and 144 macros. Below 1,361 samples per round the row array of the
-ring falls under 4,096 bits and leaves ``fakeregfile_32x46``, and ``NLANE``
-16 with ``N_MAX`` 304 and ``M_MAX`` 152 still gives 66,566 cells. At the full
-size the own logic of ``tol_window``, with its round tracking, window queue
-and read-out units and with its two ``tol_window_ring`` as black boxes, is
-19,986 cells, and both ring instances carry the default parameters that a
-block requires (section 9.1.3). Each ring, however, is 65,985 cells at the
-full size with its modules kept apart: 36,002 of its own (write stage,
-sequencer and the three load stages across 64 lanes), 18,895 in its
-five-entry output FIFO and 11,088 in its RAM wrappers, on 96
-``fakeregfile_128x64`` and 5 ``fakeregfile_32x46``. With the FIFO as a block
-the rest is still 47,090 cells. ``tol_window_ring`` has to be split, with its
-load stages (RAM read, lane alignment, priors and detectors) and its output
-FIFO in a module of their own, so that the storage with its sequencer and
-the load path are laid out apart. These figures do not show how the 36,002
-cells divide between the two sides, so the split still has to be sized.
-``tol_window`` is then laid out over its two rings as blocks.
+``tol_window`` is laid out at the full size over blocks (section 9.1.3).
+Each of its two types has a store, load stages and a load FIFO, which
+``tol_window`` instantiates directly, so that the flow has one level of
+blocks. The store (``tol_window_store``) holds the write stage, the beat
+bitmaps, the RAM wrappers and the load sequencer. The load stages
+(``tol_window_load``) read the RAM and erase missing beats, align the lanes
+across two words and form the priors and detectors. The load FIFO
+(``tol_window_fifo``) holds five beats, and the store issues a read only
+against a free entry. The two instances of each module carry its default
+parameters. The round tracking, the window queue, the read-out units and
+the per-type glue stay in the own logic of ``tol_window``.
+
+The following table gives the cell count and macros of the flow's synthesis
+step for each block at the full size and for the own logic of
+``tol_window`` over the six blocks as black boxes (``make pnr``, first step,
+run alone with ``NUM_CORES=2``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Module
+     - Cells
+     - Flops
+     - Macros
+   * - ``tol_window_store``
+     - 10,756
+     - 1,257
+     - 96 ``fakeregfile_128x64``, 5 ``fakeregfile_32x46``
+   * - ``tol_window_load``
+     - 35,248
+     - 3,247
+     - none
+   * - ``tol_window_fifo``
+     - 19,686
+     - 3,932
+     - none
+   * - ``tol_window``, own logic
+     - 19,854
+     - 2,185
+     - none, 2 instances of each block
+
+The synthesis of the own logic stops after the netlist is written, because
+the block abstracts do not exist before the block layouts. ``blocks.tcl``
+found two instances of each block with the parameters of its default
+instance.
+
+Before the split, each type was one module of 65,985 cells. The split moves
+code and adds no stage. It was proved equivalent cycle for cycle to the
+design before it (commit 98c209b), with ``tol_window`` as the top and every
+module below it flattened, at the lint size (``N_MAX`` 8, ``M_MAX`` 8,
+``W_MAX`` 3, ``NLANE`` 2) and at ``N_MAX`` 16, ``M_MAX`` 16, ``W_MAX`` 12,
+``NLANE`` 16. Yosys read both designs with ``read_slang -D SYNTHESIS``,
+joined them with ``miter -equiv -flatten``, mapped the memories to flops
+(``memory_map``, ``techmap``, ``aigmap``), set every flop to start at zero
+(``setundef -init -zero``) and wrote the miter with ``write_aiger -zinit``.
+``yosys-abc`` then proved it with ``strash; dprove``. The reset input is free,
+so the proof covers every input sequence from that state. The following
+table gives the results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Size
+     - Flops of the miter
+     - Split as committed
+     - One constant bit changed
+   * - Lint size
+     - 23,182
+     - equivalent, 4.1 s
+     - not equivalent, output asserted in frame 18
+   * - ``N_MAX`` 16, ``M_MAX`` 16, ``W_MAX`` 12, ``NLANE`` 16
+     - 43,758
+     - equivalent, 12.0 s
+     - not equivalent, output asserted in frame 19
+
+The store, load stages and load FIFO behind a wrapper with the ports of the
+former ring were also proved equivalent to the former ring alone, in the same
+way, at the full lane count (``N_MAX`` 64, ``M_MAX`` 64, ``NLANE`` 64, 76,242
+flops, 23.2 s), and the copy with the changed bit failed there in frame 6.
+The wrapper was a scratch file and is not part of the design.
+
+The changed copy compares the round of the first-round flag
+(``o_first``) of the store with 1 instead of 0, so the carry-in of the
+previous read-out is applied to the second round of a window. Note that
+``dsec`` with a single network compares that network with itself and reports
+a miter with a fault as equivalent, so the miter was proved with ``dprove``.
 
 9.1.3 Blocks
 ~~~~~~~~~~~~
 
 ``tol_cnp``'s own logic is laid out at the full size with its 32 rows as
-blocks. The blocks of a unit are listed in ``TOL_BLOCKS_<unit>`` of
-``syn/pnr/config.mk``. Each block is the abstract of its own layout in the
+blocks, and ``tol_window``'s own logic with the store, load stages and load
+FIFO of both types (section 9.1.2). The blocks of a unit are listed in
+``TOL_BLOCKS_<unit>`` of ``syn/pnr/config.mk``. Each block is the abstract of its own layout in the
 same build folder, a LEF and one Liberty model per corner, which ``make pnr``
 writes with the flow's ``generate_abstract`` after the block's layout
-passes. ``tol_cnp_row`` must therefore come before ``tol_cnp`` in
-``PNR_UNITS``, and a failed row layout fails ``tol_cnp``.
+passes. A block must therefore come before its parent in ``PNR_UNITS``
+(``tol_cnp_row`` before ``tol_cnp``), and a failed block layout fails the
+parent.
 
 Synthesis reads the rows as black boxes. The frontend writes every parameter
 of a row, derived ones included, onto each instance, and the flow's timer
@@ -1462,7 +1532,18 @@ power pins on M5. The grid of the parent (``syn/pnr/pdn_blocks.tcl``) reaches
 the blocks from M6 and the RAM macros from M5 down to their pins on M4. The
 platform's own grid for a design with blocks connects every macro from M5 to
 M6, which leaves the RAM macros unconnected, and the default grid leaves the
-blocks unconnected (``PDN-0233``).
+blocks unconnected (``PDN-0233``). The platform's block grid defines no macro
+grid, so a block with RAM macros (``TOL_RAM_BLOCKS``, at present
+``tol_window_store``) takes ``syn/pnr/pdn_block_rams.tcl``, the same grid
+with the RAM macros connected from M4 to M5 as in the parent's grid. The
+flow's power grid step does not check connectivity, so both grids were run
+through the floorplan of a ``tol_ram_1r1w`` of 256 words of 64 bits (two
+``fakeregfile_128x64``) with ``check_power_grid`` on VDD and VSS afterwards.
+With the platform's block grid both macros were unconnected (``PSM-0039``)
+and the check failed (``PSM-0069``), while the flow itself ended without
+error. With ``pdn_block_rams.tcl`` every shape of both nets was connected
+(``PSM-0040``). The grid has not yet been run in a layout of
+``tol_window_store``.
 
 The full layout of ``tol_cnp`` has not run. A trial took the abstract of a
 ``tol_cnp_row`` floorplan (``ABSTRACT_SOURCE=2_floorplan``) and ran the flow
