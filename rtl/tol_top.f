@@ -23,6 +23,7 @@ rtl/tol_csr.sv
 rtl/tol_ingest_items.sv
 rtl/tol_ingest_ring.sv
 rtl/tol_ingest.sv
+rtl/tol_gkp_llr_lane.sv
 rtl/tol_gkp_llr.sv
 rtl/tol_window_ring.sv
 rtl/tol_window_rounds.sv

@@ -25,6 +25,7 @@ SOURCES = [
     vsim.RTL / "tol_lse_table.sv",
     vsim.RTL / "tol_lse.sv",
     vsim.RTL / "tol_ram_1r1w.sv",
+    vsim.RTL / "tol_gkp_llr_lane.sv",
     vsim.RTL / "tol_gkp_llr.sv",
     vsim.TB / "tb_gkp_llr.sv",
 ]
