@@ -92,7 +92,8 @@ export MACRO_PLACE_HALO = 2 2
 # =============================================================================
 # Blocks
 # =============================================================================
-# tol_cnp's own logic is laid out with its rows as blocks. A block is the
+# tol_cnp's own logic is laid out with its rows as blocks, and
+# tol_gkp_llr's own logic with its eight lanes. A block is the
 # abstract of its own layout in the same build folder, written by the
 # flow's generate_abstract after that layout: a LEF and one Liberty model
 # per corner. Synthesis reads a block as a black box, and blocks.tcl then
@@ -101,7 +102,8 @@ export MACRO_PLACE_HALO = 2 2
 # parameters on an instance of a Liberty cell. The Liberty models are kept
 # out of ADDITIONAL_LIBS, because Yosys would check the parameters against
 # them before that step.
-TOL_BLOCKS_tol_cnp = tol_cnp_row
+TOL_BLOCKS_tol_cnp     = tol_cnp_row
+TOL_BLOCKS_tol_gkp_llr = tol_gkp_llr_lane
 
 export TOL_BLOCKS = $(TOL_BLOCKS_$(TOL_UNIT))
 TOL_BLOCK_RESULTS = $(abspath $(WORK_HOME)/../$(1)/results/$(PLATFORM)/$(1)/base)
