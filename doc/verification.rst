@@ -1395,24 +1395,97 @@ of the flow's synthesis step (``make pnr``, first step) at that set.
 ``tol_msgmem`` is laid out whole, with its arbiter, banks and crossbar muxes.
 ``W_MAX``, ``G_MAX`` and ``K_MAX`` keep their full values in every set.
 
-``tol_gkp_llr`` and ``tol_window`` have no reduced set under the limit, and
-each needs a change of its RTL before it can be laid out unit by unit. The
-figures below come from the flow's synthesis step, some with the modules of
-the unit kept apart (``SYNTH_HIERARCHICAL=1``, which gives each module's own
-cells and slightly more cells in all than a flat synthesis).
+``tol_gkp_llr`` and ``tol_window`` have no reduced set under the limit.
+``tol_gkp_llr`` is laid out over blocks of its lane module, and
+``tol_window`` needs a change of its RTL before it can be laid out unit by
+unit. The figures below come from the flow's synthesis step, some with the
+modules of the unit kept apart (``SYNTH_HIERARCHICAL=1``, which gives each
+module's own cells and slightly more cells in all than a flat synthesis).
 
-``tol_gkp_llr`` has no lane parameter, and its only parameter leaves 75,612
+``tol_gkp_llr`` has no lane parameter, and its only parameter left 75,612
 cells at ``SAMPLES_MAX`` 520, the smallest size that keeps its tables on
-``fakeregfile_128x64``. With its modules kept apart at that size, its own
-logic is 63,393 cells beside 24 ``tol_lse`` of 828 to 961 cells and eight RAM
-wrappers of 273 cells, because the wrap, product and energy stages of the
-eight lanes are written inline in its ``g_lane`` loop. The LSEs as blocks
-would therefore still leave it past the limit. The body of ``g_lane``, with
-its three ``tol_lse``, has to become a lane module, with the lane's noise
-entry selected outside it so that the eight lanes are instances of one
-parameter set. A lane is then laid out once, and the own logic of
-``tol_gkp_llr`` (noise tables, item delay and host reads) over eight lane
-blocks.
+``fakeregfile_128x64``, while its lanes were written inline in its ``g_lane``
+loop. With its modules kept apart, its own logic was then 63,393 cells beside
+24 ``tol_lse`` of 828 to 961 cells. Each lane is now an instance of
+``tol_gkp_llr_lane``, which holds the wrap, product, energy, LSE and rounding
+stages of one lane with its three ``tol_lse``. ``tol_gkp_llr`` keeps the noise tables, the item delay and the
+host reads, and it selects each lane's noise entry and erase bit, so the
+eight lane instances carry one parameter set, the defaults of the lane. A
+lane is laid out once at the full size, and the own logic of
+``tol_gkp_llr`` at the full size over eight lane blocks (section 9.1.3).
+
+The following table gives the figures of the flow's synthesis step (the
+first step of ``make pnr``) for both, each at the full size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 14 12 24
+
+   * - Design
+     - Parameters
+     - Cells
+     - Flops
+     - Macros
+   * - ``tol_gkp_llr_lane``
+     - defaults
+     - 9,607
+     - 830
+     - none
+   * - ``tol_gkp_llr``, lanes as black boxes
+     - ``SAMPLES_MAX`` 1,728
+     - 9,213
+     - 2,085
+     - 16 ``fakeregfile_128x64``
+
+The cell count of ``tol_gkp_llr`` includes its 16 macros and its eight lane
+instances, which ``syn/pnr/blocks.tcl`` found to carry the 18 parameters of
+the default lane. Its synthesis target stops after the netlist and the
+statistics, because the database that follows needs the LEF of the lane's
+abstract.
+
+A sequential equivalence check shows that the split changes no output of
+``tol_gkp_llr`` in any cycle at ``SAMPLES_MAX`` 16, the size of the lint
+build (``N_MAX`` 8 plus ``M_MAX`` 8). The version before the split is taken
+with ``git show 033799d:rtl/tol_gkp_llr.sv`` into a folder outside the
+repository. Each version is read by Yosys, flattened with its lanes,
+``tol_lse`` and RAM wrappers, and written as AIGER with every flop starting
+at zero::
+
+   read_slang -D SYNTHESIS --ignore-assertions --compat=vcs --top tol_gkp_llr \
+     -G SAMPLES_MAX=16 <sources>
+   hierarchy -check -top tol_gkp_llr
+   proc; flatten; memory; opt_clean; async2sync; techmap; opt -fast; dffunmap
+   setundef -undriven -zero; setundef -init -zero; aigmap; opt_clean
+   write_aiger -symbols <version>.aig
+
+ABC then builds the miter of the two netlists, with inputs and outputs
+matched by name, and proves it with ``yosys-abc -c "miter old.aig new.aig;
+dprove -E 100000 -v"``. The following table gives the results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Figure
+     - Result
+   * - Each netlist
+     - 9,942 flops, 273 inputs, 224 outputs
+   * - Bounded check
+     - no difference in 19 cycles
+   * - Induction
+     - sequential cleanup and retiming left 4,279 of the 19,884 flops of the
+       miter, and latch correspondence merged every one of them
+   * - Split version
+     - ``Networks are equivalent`` (2.2 s), and the same from ``dsec``
+   * - Negative control
+     - ``Networks are not equivalent``, miter output asserted in cycle 14
+
+The negative control is a copy of the split RTL in which the lane inverts
+bit 0 of the sample between stages 1 and 2 (``x2_r <= x1_r ^ X_W'(1)``).
+With the default conflict limit of the bounded check (2,000) the bounded
+check gave up on the control, and ``dprove`` had not decided it after three
+minutes, so the limit is raised to 100,000. The check compares the two
+versions from the all-zero state only.
 
 In ``tol_window`` the round tracking, the window queue and the ring's
 read-out muxes over its macro rows do not shrink with the lanes. ``NLANE``
@@ -1439,12 +1512,14 @@ cells divide between the two sides, so the split still has to be sized.
 ~~~~~~~~~~~~
 
 ``tol_cnp``'s own logic is laid out at the full size with its 32 rows as
-blocks. The blocks of a unit are listed in ``TOL_BLOCKS_<unit>`` of
+blocks, and ``tol_gkp_llr``'s with its eight lanes. The blocks of a unit are
+listed in ``TOL_BLOCKS_<unit>`` of
 ``syn/pnr/config.mk``. Each block is the abstract of its own layout in the
 same build folder, a LEF and one Liberty model per corner, which ``make pnr``
 writes with the flow's ``generate_abstract`` after the block's layout
 passes. ``tol_cnp_row`` must therefore come before ``tol_cnp`` in
-``PNR_UNITS``, and a failed row layout fails ``tol_cnp``.
+``PNR_UNITS``, and ``tol_gkp_llr_lane`` before ``tol_gkp_llr``, and a failed
+block layout fails its parent.
 
 Synthesis reads the rows as black boxes. The frontend writes every parameter
 of a row, derived ones included, onto each instance, and the flow's timer
