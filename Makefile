@@ -110,9 +110,10 @@ synth:
 # of the config) has its abstract written after its flow passes, and the old
 # abstract is removed first, so a failed block fails its parent too. A block
 # must therefore come before its parent in PNR_UNITS (tol_cnp_row before
-# tol_cnp, tol_gkp_llr_lane before tol_gkp_llr). The flow is run with -j1
-# because its synthesis rule has two targets, and under -j2 two syntheses of
-# the same design start at once.
+# tol_cnp, tol_gkp_llr_lane before tol_gkp_llr, the window store, load and
+# FIFO before tol_window). The flow is run with -j1 because its synthesis
+# rule has two targets, and under -j2 two syntheses of the same design start
+# at once.
 PNR_UNITS    ?= tol_crc32 tol_iterctl tol_ingest tol_decimate tol_csr tol_cnp_row
 PNR_CONFIG   := syn/pnr/config.mk
 PNR_WORK     := $(abspath $(BUILD)/pnr)

@@ -1536,16 +1536,26 @@ instance.
 
 Before the split, each type was one module of 65,985 cells. The split moves
 code and adds no stage. It was proved equivalent cycle for cycle to the
-design before it (commit 98c209b), with ``tol_window`` as the top and every
-module below it flattened, at the lint size (``N_MAX`` 8, ``M_MAX`` 8,
-``W_MAX`` 3, ``NLANE`` 2) and at ``N_MAX`` 16, ``M_MAX`` 16, ``W_MAX`` 12,
-``NLANE`` 16. Yosys read both designs with ``read_slang -D SYNTHESIS``,
-joined them with ``miter -equiv -flatten``, mapped the memories to flops
-(``memory_map``, ``techmap``, ``aigmap``), set every flop to start at zero
-(``setundef -init -zero``) and wrote the miter with ``write_aiger -zinit``.
-``yosys-abc`` then proved it with ``strash; dprove``. The reset input is free,
-so the proof covers every input sequence from that state. The following
-table gives the results.
+design before it, taken with ``git show 010d4e3:rtl/<file>`` into a folder
+outside the repository, with ``tol_window`` as the top and every module below
+it flattened, at the lint size (``N_MAX`` 8, ``M_MAX`` 8, ``W_MAX`` 3,
+``NLANE`` 2) and at ``N_MAX`` 16, ``M_MAX`` 16, ``W_MAX`` 12, ``NLANE`` 16.
+Yosys joined the two versions into one miter, with every flop starting at
+zero::
+
+   read_slang -D SYNTHESIS --ignore-assertions --top tol_window <parameters> <old>
+   hierarchy -top tol_window; proc; flatten; rename tol_window gold; design -stash gold
+   read_slang -D SYNTHESIS --ignore-assertions --top tol_window <parameters> <new>
+   hierarchy -top tol_window; proc; flatten; rename tol_window gate; design -stash gate
+   design -copy-from gold -as gold gold; design -copy-from gate -as gate gate
+   miter -equiv -flatten gold gate miter; hierarchy -top miter
+   memory -nomap; memory_map; techmap; async2sync; dffunmap
+   setundef -undriven -zero; setundef -init -zero; aigmap; opt_clean
+   write_aiger -zinit miter.aig
+
+``yosys-abc -c "read_aiger miter.aig; strash; dprove -v"`` then proved the
+miter. The reset input is free, so the proof covers every input sequence
+from that state. The following table gives the results.
 
 .. list-table::
    :header-rows: 1
@@ -1557,11 +1567,11 @@ table gives the results.
      - One constant bit changed
    * - Lint size
      - 23,182
-     - equivalent, 4.1 s
+     - equivalent, 3.7 s
      - not equivalent, output asserted in frame 18
    * - ``N_MAX`` 16, ``M_MAX`` 16, ``W_MAX`` 12, ``NLANE`` 16
      - 43,758
-     - equivalent, 12.0 s
+     - equivalent, 11.3 s
      - not equivalent, output asserted in frame 19
 
 The store, load stages and load FIFO behind a wrapper with the ports of the
