@@ -287,13 +287,37 @@ module tb_top #(
   // ===========================================================================
   int records;
 
+  // backpressure changes the host placed at cycles after the digitizer start
+  longint unsigned bp_at[$];
+  int              bp_value[$];
+
   initial records = 0;
 
   always @(posedge clk) begin
+    if (stream_go && bp_at.size() != 0 && cycle + 1 >= go_cycle + bp_at[0]) begin
+      backpressure = bp_value[0];
+      void'(bp_at.pop_front());
+      void'(bp_value.pop_front());
+    end
     m_tready <= ($urandom_range(99) >= backpressure);
     if (rst_n && m_tvalid && m_tready) begin
       $fwrite(out_fd, "O %0d %016h %0d\n", cycle, m_tdata, m_tlast);
       if (m_tlast) records++;
+    end
+  end
+
+  // first cycle in which the first beat of a record is offered
+  bit out_in_record;
+  bit out_held;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      out_in_record <= 1'b0;
+      out_held      <= 1'b0;
+    end else begin
+      if (m_tvalid && !out_in_record && !out_held) $fwrite(out_fd, "OF %0d\n", cycle);
+      out_held <= m_tvalid && !m_tready;
+      if (m_tvalid && m_tready) out_in_record <= !m_tlast;
     end
   end
 
@@ -674,6 +698,8 @@ module tb_top #(
   //   A d u l        input beat in the first cycle after the next reset
   //   I v            o_irq must be v
   //   B p            output backpressure of p percent from now on
+  //   V n p          output backpressure of p percent from n cycles after the digitizer
+  //                  start, in order of n
   //   C r a w b v s  AXI4-Lite read of a after r cycles beside a write of b (data v,
   //                  strobe s) after w cycles, the read logged as by L
   //   D t a d s w b v  AXI4 single write of a (data d, strobe s) after t cycles beside
@@ -891,6 +917,11 @@ module tb_top #(
         "B": begin
           void'($fscanf(fd, "%d\n", count));
           backpressure = int'(count);
+        end
+        "V": begin
+          void'($fscanf(fd, "%d %d\n", count, v));
+          bp_at.push_back(count);
+          bp_value.push_back(int'(v));
         end
         default: $fatal(1, "unknown host command %s", tag);
       endcase

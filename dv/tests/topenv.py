@@ -256,6 +256,10 @@ class Script:
     def backpressure(self, percent):
         return self.add(f"B {int(percent)}", 0)
 
+    def backpressure_at(self, cycle, percent):
+        """Backpressure from a cycle after the digitizer start, placed in order."""
+        return self.add(f"V {int(cycle)} {int(percent)}", 0)
+
     def stage(self, img):
         """Write an image and its registers into the shadow, no swap."""
         for address, data, strobe in img.writes:
@@ -331,6 +335,7 @@ class Log:
     table_writes: list = field(default_factory=list)
     table_reads: list = field(default_factory=list)
     outputs: list = field(default_factory=list)
+    offers: list = field(default_factory=list)
     resets: list = field(default_factory=list)
     runs: list = field(default_factory=list)
     irq: list = field(default_factory=list)
@@ -353,6 +358,8 @@ def parse_log(path):
                 log.beats.append((int(f[1]), int(f[2], 16), int(f[3], 16), int(f[4])))
             elif tag == "O":
                 log.outputs.append((int(f[1]), int(f[2], 16), int(f[3])))
+            elif tag == "OF":
+                log.offers.append(int(f[1]))
             elif tag == "RW":
                 log.reg_writes.append((int(f[1]), int(f[2], 16), int(f[3], 16),
                                        int(f[4], 16), int(f[5])))
