@@ -376,6 +376,12 @@ o_post_rd_*, i_post_ret_*       -       posterior reads, returned in order
 o_post_wr_*, i_post_wr_idle     -       best-bit writes
 ==============================  ======  ===================================
 
+``i_flush`` takes effect from the cycle after the one in which it is high. A
+run whose ``o_done`` falls in the cycle of ``i_flush`` is complete, so
+``o_done`` is raised with the run's result after its last best-bit write has
+landed. A flush in an earlier cycle abandons the run, and neither ``o_done``
+nor a posterior read or write of that run follows it.
+
 When a window stops unconverged and CFG_ALGO.OSD is set, ``tol_iterctl``
 tests ``now + L_osd`` against the budget limit, with L_osd = I + P +
 ``OSD_SETTLE`` + ``OSD_COST``. If it fits, the sequencer issues one more

@@ -810,10 +810,9 @@ def test_flush_beside_done(binary):
     """A flush two and one cycles before o_done, in its cycle and after it.
 
     A flush before o_done abandons the run, so no o_done, read or write
-    follows it. A done in the cycle of the flush is not specified either way,
-    and when it comes it must carry the model's result and writes. A flush
-    after o_done leaves the run complete. A clean run of the same window
-    follows every flush.
+    follows it. A flush in the cycle of o_done or after it leaves the run
+    complete, with o_done in its own cycle carrying the model's result and
+    writes. A clean run of the same window follows every flush.
     """
     rng = random.Random(113)
     windows = flush_windows(rng)
@@ -840,7 +839,6 @@ def test_flush_beside_done(binary):
     results, failures = simulate(binary, "flush_beside_done", program, cost_bound=False)
     failures += unplaced
 
-    done_in_flush_cycle = []
     for number, window, length, offset in placed:
         where = f"flush_beside_done run {number} (offset {offset})"
         seen = program.runs[number].get("seen")
@@ -855,13 +853,9 @@ def test_flush_beside_done(binary):
         if offset < 0 and dones:
             failures.append(f"{where}: o_done in cycle {dones[0]} after the flush in "
                             f"cycle {flush}")
-        if offset > 0 and dones != [flush - offset]:
+        if offset >= 0 and dones != [flush - offset]:
             failures.append(f"{where}: o_done in cycles {dones}, expected only in cycle "
-                            f"{flush - offset}")
-        if offset == 0:
-            done_in_flush_cycle.append(bool(dones))
-            if dones and dones != [flush]:
-                failures.append(f"{where}: o_done in cycles {dones}, flush in {flush}")
+                            f"{flush - offset}, {offset} cycles before the flush")
         late = [edge - 1 for edge, *_ in seen["reads"] + seen["writes"] if edge - 1 > flush]
         if late:
             failures.append(f"{where}: posterior transfers in cycles {late} after the "
@@ -870,8 +864,6 @@ def test_flush_beside_done(binary):
         if after is not None and after.get("took") != length:
             failures.append(f"{where}: the next run took {after.get('took')} cycles, "
                             f"{length} before the flush")
-    print(f"flush_beside_done: o_done in the cycle of the flush for "
-          f"{sum(done_in_flush_cycle)} of {len(done_in_flush_cycle)} windows")
     report("flush_beside_done", results, failures)
 
 
