@@ -476,7 +476,9 @@ record offers its first beat. Beats accepted after the request
 belong to rounds after the drain point, and the window after the final window
 starts at the next round with the final window's carry-in. The drain completes
 when the final window's record has left (or at once when R = 0), which clears
-STATUS.DRAIN_PENDING and sets IRQ bit DRAIN.
+STATUS.DRAIN_PENDING and sets IRQ bit DRAIN. No other event sets IRQ bit
+DRAIN. A drain cancelled by a flush clears DRAIN_PENDING without setting it,
+and a DRAIN write without effect (section 8.2) changes neither.
 
 The rule is applied when a window starts, so a window whose last round closed
 before the request but which had not started (because windows were queued
@@ -1040,7 +1042,9 @@ the round that was open at the swap point has closed (section 9.5).
 
 WINDOWS, the WINDOW interrupt bit, the UNCONVERGED, OSD_CORRECTED and
 OSD_FAILED counts and LATENCY_MAX belong to the cycle in which the last beat of a record is accepted, and a read
-accepted two cycles later or after returns them. Records completed while FLUSH
+accepted two cycles later or after returns them. For the final window of a
+drain the cleared DRAIN_PENDING and the DRAIN interrupt bit belong to that
+cycle as well. Records completed while FLUSH
 is 1 are included. The stream counts decided on an input beat, and their IRQ
 bits, are returned by a read accepted four cycles after the beat or later.
 ROUNDS counts every round that enters the ring, erased and overflowed rounds
@@ -1295,6 +1299,23 @@ last round that reads the old noise copy has closed, and only then does the
 shadow accept writes again. A swap requested in the middle of a window waits
 for the end of that window.
 
+The first window that a swap reaches is fixed at the ports. For an ordinary
+window k whose last round is closed by a beat (section 4.4), let C_k be the
+cycle in which that beat is accepted and O_(k-1) the first cycle in which
+``o_m_tvalid`` is high for the first beat of the record of window k-1. A
+SWAP write accepted in cycle Q, and not ignored as in section 8.2, is
+performed before window k when Q <= C_k + 20 or Q <= O_(k-1) - 7, and after
+it otherwise. For the first window of a stream only the first condition
+applies. The swap is performed before the first window in order that meets
+the condition, and that window is the first one decoded with the new
+configuration. A read of the noise copy in use can start a window up to two
+cycles later (section 9.3), and a SWAP write accepted in cycle C_k + 21 or
+C_k + 22 can then be performed before window k or after it. When the last
+round of an ordinary window is closed other than by a beat, only the second
+condition is given, and a SWAP write accepted after that close that does not
+meet it can be performed before that window or after it. The final window of
+a drain starts as given in section 5.3.
+
 9.6 Compiled tables
 -------------------
 
@@ -1396,7 +1417,11 @@ from the cycle after the burst's address was accepted.
 While FLUSH is 1 (or ENABLE is 0) every beat is dropped and counted as
 FLUSHED, a window in decode is abandoned without a record, the ring empties, a
 pending drain is cancelled and the frame and window number are cleared. A
-record already being sent completes. Tables, registers and counters are kept.
+record whose first beat is offered (``o_m_tvalid`` high) no later than two
+cycles after the cycle of the FLUSH write is sent whole, whatever the
+backpressure. No record is offered later, so a window whose record had not
+been offered by then, finished or not, is abandoned. Tables, registers and
+counters are kept.
 A swap that changes N, M or K is accepted only while FLUSH is 1. Releasing
 FLUSH starts a new stream (section 4.2).
 
@@ -1432,6 +1457,10 @@ register write is accepted in the cycle of its later half.
      - no effect
    * - swap request in the middle of a window
      - performed after that window, the next window uses the new tables
+   * - swap request between the close of a window's last round and the
+       window's start
+     - performed before that window up to C_k + 20, or up to O_(k-1) - 7
+       while the window waits for the window before it (section 9.5)
    * - swap request while a window runs OSD
      - performed after that window, like any swap during a window
    * - flush while a window runs OSD
@@ -1444,9 +1473,13 @@ register write is accepted in the cycle of its later half.
    * - beat and a CTRL write that changes ENABLE or FLUSH in one cycle
      - the beat is handled with the old values (section 8.2)
    * - drain and flush
-     - the flush cancels the drain, a drain during a flush has no effect
+     - the flush cancels the drain without setting IRQ bit DRAIN, a drain
+       during a flush has no effect
    * - DRAIN in a write that also clears ENABLE or sets FLUSH
-     - no drain
+     - no drain, DRAIN_PENDING and IRQ bit DRAIN stay clear (section 5.3)
+   * - flush and a record at the output
+     - the record is sent whole when its first beat is offered no later
+       than two cycles after the FLUSH write (section 11.2)
    * - drain request and a window start
      - section 5.3
    * - swap while a drain is pending

@@ -196,10 +196,13 @@ that runs them.
        register read and write, a counter clear or W1C and its event, ENABLE
        and FLUSH beside beats, a table beat beside SWAP and beside CRC_CLEAR,
        an AXI4 read and write of one word, a drain beside the beat that opens
-       a round, a swap beside a window start, drain and flush in one write, a
-       flush beside a record, shadow writes while windows decode, a round
-       token and the IDLE timeout beside a beat, a swap while a drain is
-       pending
+       a round, a swap at and one cycle past the limits of section 9.5 with
+       the engines idle, a window queued and the output stalled, drain and
+       flush in one write and the other drains without effect with the
+       DRAIN interrupt bit, a flush from three cycles before a record's
+       first beat to three after it with the output ready and stalled,
+       shadow writes while windows decode, a round token and the IDLE
+       timeout beside a beat, a swap while a drain is pending
      - ``make test``
    * - proofs
      - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,

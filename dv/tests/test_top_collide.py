@@ -758,18 +758,48 @@ def test_crc_clear_beside_table_write(sims):
 # Swap request beside the start of a window (sections 5.2, 9.5, 11.3)
 # =============================================================================
 # The staged configuration differs from the active one only in C, which each
-# record carries. A request accepted before the last round of a window has
-# closed must reach that window, and one accepted after the window's record
-# has started to leave must not. Between the two the start decides, and the
-# model is then held back to the design's side of it.
+# record carries, so the record of the window under test shows on which side
+# of the swap it was decoded. Section 9.5 places the swap from C_k, the cycle
+# of the beat that closes the window's last round, and O_(k-1), the first
+# cycle in which the previous record offers its first beat. Each load state
+# has requests at its limit and one cycle past it, and the model is held back
+# to the side that the rule gives.
 
 SWAP_OLD_C, SWAP_NEW_C = 2, 1
-START_PERIOD = 320
-START_OPEN = 1800
-START_SLOT = 4800
-START_ROUNDS = 6
+START_SLOT = 4200
+START_OPEN = 1300
 START_CAP = 4
-START_OFFSETS = [[-3, -2, -1, 0, 1, 2], [3, 4, 6, 8, 12, 16], [24, 32, 64, 128, 256, 560]]
+START_LIMIT_CLOSE = 20
+START_LIMIT_OFFER = 7
+
+# output backpressure of the stalled state from C_k
+START_STALLS = [(57, 0), (95, 100), (125, 0)]
+
+# round start times, window under test and its last round
+START_LOADS = {
+    "idle": ([320 * r for r in range(6)], 0, 3),
+    "queued": ([215 * r for r in range(8)], 1, 5),
+    "close_last": ([215 * r for r in range(4)] + [903, 1118, 1290, 1505], 1, 5),
+    "stalled": ([100 * r for r in range(4)] + [400, 500, 1300, 1400, 1700, 1800], 2, 7),
+}
+
+# requests from C_k: the idle window's limit is C_k + 20, the queued window's
+# O_(k-1) - 7, which is C_k + 56 here, and with the last round closed 20
+# cycles before the previous record C_k + 20 again. The stalled window waits
+# for the record before the previous one, and the previous record is held
+# offered for 30 cycles, so its limit from the offer is C_k + 97.
+START_PARTS = [
+    [("idle", offset) for offset in (0, 10, 19, 20, 21, 22)],
+    [("queued", offset) for offset in (30, 55, 56, 57)]
+    + [("close_last", offset) for offset in (19, 20, 21)],
+    [("stalled", offset) for offset in (96, 97, 98, 99)],
+]
+
+
+def start_limit(close, offer):
+    """Last cycle of a SWAP write that reaches the window (section 9.5)."""
+    limit = close + START_LIMIT_CLOSE
+    return limit if offer is None else max(limit, offer - START_LIMIT_OFFER)
 
 
 class HeldWindowModel(te.TopModel):
@@ -809,73 +839,90 @@ def plan_swap_beside_window_start(part):
     new = te.make_image(CODE, CODE_W, SWAP_NEW_C, extra=[(bx.REG_CFG_ITER, START_CAP)])
     script = PairScript().go()
     beats = []
-    for slot, offset in enumerate(START_OFFSETS[part]):
+    for slot, (load, offset) in enumerate(START_PARTS[part]):
+        times, _, last = START_LOADS[load]
         base = 200 + START_SLOT * slot
         script.until(base).reset(4)
+        script.backpressure(100 if load == "stalled" else 0)
         script.load(old).stage(new).reg(bx.REG_CTRL, CTRL_ENABLE)
-        source = te.stream(CODE, START_ROUNDS, stim.SEEDS["timing"] + slot, 0.30,
-                           start=base + START_OPEN, round_period=START_PERIOD)
-        beats += source.beats
-        close = source.beats[4 * (CODE_W - 1) + 3].cycle
+
+        # one data set for the states whose limit follows a decode time
+        seed = stim.SEEDS["timing"] + (slot if load == "idle" else 0)
+        source = te.stream(CODE, len(times), seed, 0.30, start=0)
+        for number, at in enumerate(times):
+            for i, beat in enumerate(source.beats[4 * number:4 * number + 4]):
+                beats.append(stim.Beat(base + START_OPEN + at + i, beat.tdata, beat.tuser,
+                                       beat.tlast))
+        close = base + START_OPEN + times[last] + 3
+
+        # the stalled state lets the first record go, then holds the second
+        if load == "stalled":
+            for at, percent in START_STALLS:
+                script.backpressure_at(close + at, percent)
         script.until(close + offset).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
         script.until(base + START_SLOT - 100)
         for addr in (bx.REG_CTRL, bx.REG_STATUS, bx.REG_WINDOWS):
             script.read(addr)
-    script.until(200 + START_SLOT * len(START_OFFSETS[part]))
+    script.until(200 + START_SLOT * len(START_PARTS[part]))
     plan = te.Plan(f"collide_swap_start_{part}", script, beats)
-    plan.extra["offsets"] = START_OFFSETS[part]
+    plan.extra["cases"] = START_PARTS[part]
     return plan
 
 
-@pytest.mark.parametrize("part", range(len(START_OFFSETS)))
+@pytest.mark.parametrize("part", range(len(START_PARTS)))
 def test_swap_beside_window_start(sims, part):
     plan = plan_swap_beside_window_start(part)
     outcome = simulated(sims, plan)
     log = outcome.log
     holds = {}
-    chosen = []
-    spans = case_spans(log, len(plan.extra["offsets"]), outcome)
-    for span, planned in zip(spans, plan.extra["offsets"]):
+    from_limit = {}
+    spans = case_spans(log, len(plan.extra["cases"]), outcome)
+    for span, (load, planned) in zip(spans, plan.extra["cases"]):
+        times, window, last = START_LOADS[load]
         swaps = [w for w in writes_in(log, span, bx.REG_CTRL) if w[2] & CTRL_SWAP]
         stream_beats = in_span(log.beats, span)
         records = [r for r in te.records_in(log, span) if r.complete]
-        if len(swaps) != 2 or len(stream_beats) != 4 * START_ROUNDS or len(records) < 2:
-            outcome.fail(f"segment at {span[0]}: {len(swaps)} swap writes, "
-                         f"{len(stream_beats)} beats and {len(records)} records, expected 2, "
-                         f"{4 * START_ROUNDS} and at least 2")
+        offers = [cycle for cycle in log.offers if te.inside(cycle, span)]
+        if len(swaps) != 2 or len(stream_beats) != 4 * len(times) \
+                or len(records) <= window or len(offers) != len(records):
+            outcome.fail(f"{load} segment at {span[0]}: {len(swaps)} swap writes, "
+                         f"{len(stream_beats)} beats, {len(records)} records and "
+                         f"{len(offers)} first beats offered, expected 2, {4 * len(times)}, "
+                         f"more than {window} and one offer a record")
             continue
         request = swaps[1][0]
         closes = {b[2] & 0xFFFF: b[0] for b in stream_beats if b[3]}
-        offset = request - closes[CODE_W - 1]
+        close = closes[last]
+        offset = request - close
         if offset != planned:
-            outcome.fail(f"segment at {span[0]}: request {offset} cycles from the close of "
-                         f"window 0, planned {planned}")
-        uses_new = []
-        for number, record in enumerate(records):
-            h = te.header(record.beats)
-            commit = h["commit"]
-            if commit not in (SWAP_OLD_C, SWAP_NEW_C):
-                outcome.fail(f"offset {offset}: window {number} commits {commit}")
-                continue
-            new = commit == SWAP_NEW_C
-            uses_new.append(new)
-            last_close = closes.get(h["tag"] + h["length"] - 1)
-            where = (f"SWAP written {offset} cycles after the close of window 0 (cycle "
-                     f"{request}): window {number} (tags {h['tag']}.."
-                     f"{h['tag'] + h['length'] - 1}, record from cycle {record.first})")
-            if last_close is not None and request < last_close and not new:
-                outcome.fail(f"{where} used the old C, but its last round closed in cycle "
-                             f"{last_close}, after the request")
-            if request >= record.first and new:
-                outcome.fail(f"{where} used the new C, but its record had started to leave")
-        if uses_new != sorted(uses_new):
-            outcome.fail(f"offset {offset}: windows use the new C as {uses_new}, which "
-                         f"returns to the old one")
-        if uses_new and uses_new[0]:
-            holds[span[0]] = {(0, 0): 2}
-        chosen.append((offset, bool(uses_new and uses_new[0])))
-    te.note(f"{plan.name}: window 0 takes the new C at offsets "
-            f"{[o for o, new in chosen if new]}, the old at {[o for o, new in chosen if not new]}")
+            outcome.fail(f"{load} segment at {span[0]}: request {offset} cycles from the "
+                         f"close of window {window}, planned {planned}")
+        offer = offers[window - 1] if window else None
+        limit = start_limit(close, offer)
+        reaches = request <= limit
+        from_limit.setdefault(load, set()).add(request - limit)
+        where = (f"{load}: SWAP written in cycle {request}, {offset} cycles after the beat "
+                 f"closing the last round of window {window} (cycle {close})"
+                 + (f", record {window - 1} offered from cycle {offer}" if window else "")
+                 + f", limit {limit}")
+
+        # every window before the one under test is old, every window after it new
+        heads = [te.header(r.beats) for r in records]
+        commits = [h["commit"] for h in heads]
+        want = [SWAP_OLD_C] * window + [SWAP_NEW_C if reaches else SWAP_OLD_C]
+        want += [SWAP_NEW_C] * (len(commits) - len(want))
+        if commits != want:
+            outcome.fail(f"{where}: the windows commit {commits}, expected {want} (section "
+                         f"9.5 puts window {window} {'after' if reaches else 'before'} the "
+                         f"swap)")
+        if reaches:
+            holds[span[0]] = {(0, window): 2}
+    te.note(f"{plan.name}: requests from the limit by load state "
+            f"{ {load: sorted(seen) for load, seen in from_limit.items()} }")
+    for load, seen in from_limit.items():
+        if not {0, 1} <= seen:
+            outcome.fail(f"{load}: no request at the limit and one cycle after it, requests "
+                         f"at {sorted(seen)} from it")
 
     compared = te.evaluate(plan.name, log, replay=held_replay(holds))
     outcome.failures += compared.failures
@@ -883,13 +930,22 @@ def test_swap_beside_window_start(sims, part):
 
 
 # =============================================================================
-# Drain and flush (sections 8.2, 11.2, 11.3)
+# Drain and flush (sections 5.3, 8.1, 8.2, 11.2, 11.3)
 # =============================================================================
 # Two writes of CTRL cannot be accepted one cycle apart by this host, so the
 # drain meets the flush in one write, and a flush follows a pending drain.
+# After each of them, and again once the stream runs, CTRL, STATUS and
+# IRQ_STATUS are read: a drain that was cancelled or had no effect leaves
+# DRAIN_PENDING and the DRAIN bit clear. The last drain completes, and every
+# IRQ_STATUS read from its request on sees the DRAIN bit with the WINDOW bit
+# of its final record, which was cleared before.
 
 FLUSH_ROUNDS = 32
 FLUSH_CAP = 8
+FLUSH_SETTLE = 2000
+DRAIN_BIT = 1 << bx.IRQ_DRAIN
+WINDOW_BIT = 1 << bx.IRQ_WINDOW
+STATUS_DRAIN_PENDING = 1 << 6
 
 
 @functools.lru_cache(maxsize=None)
@@ -901,21 +957,46 @@ def plan_drain_and_flush():
         return source.beats[4 * number + 3].cycle
 
     script = PairScript().start(img)
+    probes = []
+
+    def probe(what, ctrl):
+        script.read(bx.REG_CTRL).read(bx.REG_STATUS).read(bx.REG_IRQ_STATUS)
+        probes.append((what, ctrl))
 
     # a flush while the final window of a drain decodes
     script.until(close(6) + 100).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
     script.until(close(6) + 150).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
-    script.read(bx.REG_CTRL)
+    probe("flush after a drain", CTRL_ENABLE | CTRL_FLUSH)
     script.until(close(9) + 100).reg(bx.REG_CTRL, CTRL_ENABLE)
+    script.wait(100)
+    probe("stream after the cancelled drain", CTRL_ENABLE)
 
     # drain and flush in one write, then a drain during the flush
     script.until(close(19) + 100).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH | CTRL_DRAIN)
-    script.read(bx.REG_CTRL)
+    probe("drain and flush in one write", CTRL_ENABLE | CTRL_FLUSH)
     script.until(close(20) + 100).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH | CTRL_DRAIN)
-    script.read(bx.REG_CTRL)
+    probe("drain during the flush", CTRL_ENABLE | CTRL_FLUSH)
     script.until(close(22) + 100).reg(bx.REG_CTRL, CTRL_ENABLE)
-    script.finish()
-    return te.Plan("collide_drain_flush", script, source.beats)
+    script.wait(100)
+    probe("stream after the flush", CTRL_ENABLE)
+
+    # a drain in the write that clears ENABLE
+    script.until(close(28) + 100).reg(bx.REG_CTRL, CTRL_DRAIN)
+    probe("drain clearing ENABLE", 0)
+    script.until(close(29) + 100).reg(bx.REG_CTRL, CTRL_ENABLE)
+    script.wait(100)
+    probe("stream after the drain clearing ENABLE", CTRL_ENABLE)
+
+    # the last drain, with the WINDOW bit of the earlier records cleared
+    script.end_stream().wait(FLUSH_SETTLE)
+    probe("end of the stream", CTRL_ENABLE)
+    script.reg(bx.REG_IRQ_STATUS, WINDOW_BIT | DRAIN_BIT)
+    script.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
+    script.poll(bx.REG_IRQ_STATUS, DRAIN_BIT, DRAIN_BIT)
+    script.finish(drain=False, settle=64)
+    plan = te.Plan("collide_drain_flush", script, source.beats)
+    plan.extra["probes"] = probes
+    return plan
 
 
 class ObservedModel(te.TopModel):
@@ -952,18 +1033,54 @@ def test_drain_and_flush(sims):
     outcome.sim_seconds = seconds
     outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
     te.note(outcome.summary())
-    ctrl = [entry[2] for entry in outcome.reads(bx.REG_CTRL)][:3]
-    if ctrl != [CTRL_ENABLE | CTRL_FLUSH] * 3:
-        outcome.fail(f"CTRL read {[hex(v) for v in ctrl]} after the flushes, expected "
-                     f"ENABLE and FLUSH without DRAIN each time")
-    finals = [te.header(r.beats) for r in te.records_in(log, te.segments(log)[0])
-              if r.complete and te.header(r.beats)["final"]]
-    if len(finals) != 1:
-        outcome.fail(f"{len(finals)} final window records, expected only that of the last "
-                     f"drain")
+
+    # drains cancelled or without effect
+    probes = plan.extra["probes"]
+    reads = [outcome.reads(addr)[:len(probes)]
+             for addr in (bx.REG_CTRL, bx.REG_STATUS, bx.REG_IRQ_STATUS)]
+    if any(len(found) != len(probes) for found in reads):
+        outcome.fail(f"{[len(found) for found in reads]} reads of CTRL, STATUS and "
+                     f"IRQ_STATUS logged for {len(probes)} probes")
+    for (what, want_ctrl), ctrl, status, irq in zip(probes, *reads):
+        where = f"{what}, reads from cycle {ctrl[0]}"
+        if ctrl[2] != want_ctrl:
+            outcome.fail(f"{where}: CTRL {ctrl[2]:#x}, expected {want_ctrl:#x}")
+        if status[2] & STATUS_DRAIN_PENDING:
+            outcome.fail(f"{where}: STATUS.DRAIN_PENDING set, the drain must not be pending")
+        if irq[2] & DRAIN_BIT:
+            outcome.fail(f"{where}: IRQ bit DRAIN set, but no drain has completed")
+
+    # the completed drain sets DRAIN with its final record's WINDOW bit
+    records = [r for r in te.records_in(log, te.segments(log)[0]) if r.complete]
+    finals = [r for r in records if te.header(r.beats)["final"]]
+    clears = [w[0] for w in log.reg_writes if w[1] == bx.REG_IRQ_STATUS]
+    if len(finals) != 1 or len(clears) != 1:
+        outcome.fail(f"{len(finals)} final window records and {len(clears)} IRQ_STATUS "
+                     f"writes, expected one each")
+    else:
+        last = finals[0].last
+        polled = [r for r in log.reg_reads if r[1] == bx.REG_IRQ_STATUS and r[0] > clears[0]]
+        mismatched = [r[0] for r in polled if bool(r[2] & DRAIN_BIT) != bool(r[2] & WINDOW_BIT)]
+        early = [r[0] for r in polled if r[0] <= last and r[2] & DRAIN_BIT]
+        late = [r[0] for r in polled if r[0] >= last + 2 and not r[2] & DRAIN_BIT]
+        seen = [r[0] for r in polled if r[2] & DRAIN_BIT]
+        te.note(f"final record's last beat in cycle {last}, DRAIN bit first read in cycle "
+                f"{seen[0] if seen else None}")
+        if mismatched:
+            outcome.fail(f"IRQ_STATUS reads in cycles {mismatched[:5]} differ in DRAIN and "
+                         f"WINDOW, which belong to the final record's last beat (cycle {last})")
+        if early or late:
+            outcome.fail(f"IRQ bit DRAIN read set in cycles {early[:5]} and clear in cycles "
+                         f"{late[:5]}, the final record's last beat is in cycle {last} "
+                         f"(section 8.1)")
+        if not seen or seen[0] > last + 3:
+            outcome.fail(f"IRQ bit DRAIN first read in cycle {seen[0] if seen else None}, "
+                         f"the final record's last beat is in cycle {last}")
+        if any(r.first > finals[0].first for r in records):
+            outcome.fail("a record followed the final window's")
     streams = sorted({view.stream for _, _, _, view, _ in outcome.matched})
-    if streams != [0, 1, 2]:
-        outcome.fail(f"records came from streams {streams}, expected 0, 1 and 2")
+    if streams != [0, 1, 2, 3]:
+        outcome.fail(f"records came from streams {streams}, expected 0 to 3")
     check(outcome)
 
 
@@ -1021,26 +1138,39 @@ def test_tables_beside_windows(sims):
 # =============================================================================
 # Flush beside a record at the output (sections 7, 11.2)
 # =============================================================================
-# A first run without the flush gives the cycle in which the first beat of
-# one record is accepted, and runs that differ only in a later flush place it
-# around that beat. The runs agree up to the flush, because the testbench's
-# backpressure does not depend on the host. From the cycle of the first beat
-# the record is being sent and must complete. One cycle earlier the record may
-# already be offered, so it leaves whole or not at all.
+# A first run without the flush gives the cycle O in which the first beat of
+# one record is offered, which with the output always ready is also the cycle
+# in which it is accepted. Runs that differ only in a later flush place it
+# from three cycles before that beat to three after it, first with the
+# output always ready, then with the output stalled from before O up to
+# O + STALL, so that the sweep holds three cycles on each side of both the
+# offer and the first accepted beat. The runs agree up to the flush, because the stall
+# follows the script. Section 11.2 sends the record whole when it is offered
+# no later than two cycles after the FLUSH write, and otherwise sends no
+# record from that window on.
 
-RECORD_BP = 50
 RECORD_INDEX = 2
-RECORD_FLUSH = (-1, 0, 1, 3)
+RECORD_ROUNDS = 8
+RECORD_PERIOD = 320
+RECORD_SETTLE = 1500
+RECORD_STALL = 3
+RECORD_OFFER_AFTER_FLUSH = 2
+RECORD_READY = range(-3, 4)
+RECORD_STALLED = range(-3, RECORD_STALL + 5)
 
 
-def record_plan(flush_at=None, name="collide_record_base"):
+def record_plan(flush_at=None, stall_at=None, name="collide_record_base"):
     img = te.make_image(CODE, CODE_W, CODE_C)
-    source = te.stream(CODE, 10, stim.SEEDS["small"], 0.30)
+    source = te.stream(CODE, RECORD_ROUNDS, stim.SEEDS["small"], 0.30,
+                       round_period=RECORD_PERIOD)
     script = PairScript().start(img)
+    if stall_at is not None:
+        script.backpressure_at(stall_at - 20, 100)
+        script.backpressure_at(stall_at + RECORD_STALL + 1, 0)
     if flush_at is not None:
         script.until(flush_at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
-    script.end_stream().wait(te.BOUND)
-    return te.Plan(name, script, source.beats, bp=RECORD_BP)
+    script.end_stream().wait(RECORD_SETTLE)
+    return te.Plan(name, script, source.beats)
 
 
 @functools.lru_cache(maxsize=None)
@@ -1052,43 +1182,69 @@ def test_flush_beside_record(sims):
     base = sims.run(plan_flush_beside_record())
     log = base.log
     records = te.records_in(log, te.segments(log)[0])
-    if len(records) <= RECORD_INDEX or not all(r.complete for r in records):
-        base.fail(f"the run without a flush left {len(records)} records")
+    if len(records) <= RECORD_INDEX or not all(r.complete for r in records) \
+            or log.offers[:len(records)] != [r.first for r in records]:
+        base.fail(f"the run without a flush left {len(records)} records, offered in cycles "
+                  f"{log.offers}")
         check(base)
     target = records[RECORD_INDEX]
-    first = target.first - log.go
+    offer = target.first - log.go
 
     # one run a flush cycle, all at once
-    plans = {offset: record_plan(first + offset, f"collide_record_flush_{offset + 1}")
-             for offset in RECORD_FLUSH}
+    plans = {}
+    for offset in RECORD_READY:
+        plans[("ready", offset)] = record_plan(offer + offset,
+                                               name=f"collide_record_ready_{offset + 3}")
+    for offset in RECORD_STALLED:
+        plans[("stalled", offset)] = record_plan(offer + offset, offer,
+                                                 f"collide_record_stalled_{offset + 3}")
     for plan in plans.values():
         sims.submit(plan)
     outcome = base
-    for offset, plan in plans.items():
+    from_accept = set()
+    for (output, offset), plan in plans.items():
         run = simulated(sims, plan)
         outcome.failures += run.failures
         flushes = [w for w in run.log.reg_writes if w[1] == bx.REG_CTRL and w[2] & CTRL_FLUSH]
         if not flushes:
             outcome.fail(f"{plan.name}: no flush logged")
             continue
-        seen = flushes[0][0] - target.first
+        flush = flushes[0][0]
         got = te.records_in(run.log, te.segments(run.log)[0])
-        where = (f"{plan.name}: FLUSH written {seen} cycles from the first beat of record "
-                 f"{RECORD_INDEX} (cycle {target.first})")
-        if seen != offset:
+        offers = [cycle for cycle in run.log.offers if cycle > target.first - 200]
+        where = (f"{plan.name}: FLUSH written in cycle {flush}, {flush - target.first} "
+                 f"cycles from the offer of record {RECORD_INDEX} without a flush (cycle "
+                 f"{target.first})")
+        if flush - target.first != offset:
             outcome.fail(f"{where}, planned {offset}")
         if [r.beats for r in got[:RECORD_INDEX]] != [r.beats for r in records[:RECORD_INDEX]]:
             outcome.fail(f"{where}: the records before it differ from the run without a flush")
         if any(not r.complete for r in got):
             outcome.fail(f"{where}: a record left without its last beat")
+        if len(got) > RECORD_INDEX + 1:
+            outcome.fail(f"{where}: {len(got) - RECORD_INDEX - 1} records after it")
         kept = len(got) > RECORD_INDEX
         if kept and got[RECORD_INDEX].beats != target.beats:
             outcome.fail(f"{where}: the record differs from the run without a flush")
-        if seen >= 0 and not kept:
-            outcome.fail(f"{where}: the record being sent was dropped")
-        if len(got) > RECORD_INDEX + 1:
-            outcome.fail(f"{where}: {len(got) - RECORD_INDEX - 1} records after it")
+
+        # the rule, from the offer and the flush of this run
+        if offers and offers[0] != target.first:
+            outcome.fail(f"{where}: the record was offered in cycle {offers[0]}")
+        want = flush >= target.first - RECORD_OFFER_AFTER_FLUSH
+        if kept != want:
+            outcome.fail(f"{where}: record {'sent' if kept else 'dropped'}, but it is "
+                         f"offered {target.first - flush} cycles after the FLUSH write, so "
+                         f"section 11.2 {'sends' if want else 'drops'} it")
+        if kept:
+            from_accept.add((output, flush - got[RECORD_INDEX].first))
+            if output == "stalled" and got[RECORD_INDEX].first <= target.first + RECORD_STALL:
+                outcome.fail(f"{where}: first beat accepted in cycle "
+                             f"{got[RECORD_INDEX].first}, inside the stall")
         te.note(f"{where}: record {'completed' if kept else 'abandoned'}")
+    for offset in range(-3, 4):
+        if ("stalled", offset) not in from_accept:
+            outcome.fail(f"no stalled run with the FLUSH written {offset} cycles from the "
+                         f"first accepted beat, only {sorted(from_accept)}")
     check(outcome)
 
 
