@@ -1043,8 +1043,7 @@ the round that was open at the swap point has closed (section 9.5).
 WINDOWS, the WINDOW interrupt bit, the UNCONVERGED, OSD_CORRECTED and
 OSD_FAILED counts and LATENCY_MAX belong to the cycle in which the last beat of a record is accepted, and a read
 accepted two cycles later or after returns them. For the final window of a
-drain the cleared DRAIN_PENDING and the DRAIN interrupt bit belong to that
-cycle as well. Records completed while FLUSH
+drain the DRAIN interrupt bit belongs to that cycle as well. Records completed while FLUSH
 is 1 are included. The stream counts decided on an input beat, and their IRQ
 bits, are returned by a read accepted four cycles after the beat or later.
 ROUNDS counts every round that enters the ring, erased and overflowed rounds

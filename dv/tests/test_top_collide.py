@@ -241,19 +241,18 @@ def test_register_read_beside_write(sims):
 # =============================================================================
 # Counter clear and W1C beside the event (sections 8.3, 11.3)
 # =============================================================================
-# The port log does not show the cycle in which a dropped beat is counted, so
-# it is measured first: reads swept past one FLUSHED beat give the first read
-# cycle that sees the count. A read returns the value before the events of
-# its own cycle, so the event is counted one cycle earlier. A clear in that
-# cycle must keep the event and a clear one cycle later must remove it. If
-# the design let a read see the events of its own cycle, the event would be
-# one cycle later, and that threshold is accepted as well.
+# Reads swept past one FLUSHED beat must see its count and IRQ bit from
+# exactly four cycles after the beat (section 8.1). A read returns the value
+# before the events of its own cycle, so the event is counted three cycles
+# after the beat, and a clear in that cycle must keep it while a clear one
+# cycle later removes it (section 8.3).
 
 EVENT_SLOT = 160
 EVENT_BEAT = 60
 EVENT_SWEEP = range(-4, 14)
 EVENT_SETTLE = 24
 EVENT_KINDS = ("count_read", "status_read", "count_clear", "status_clear")
+EVENT_READ_DELAY = 4
 
 
 @functools.lru_cache(maxsize=None)
@@ -330,12 +329,15 @@ def test_clear_beside_event(sims):
         if blind != first_seen - 1 or first_removed != last_kept + 1:
             outcome.fail(f"{name}: the sweep steps over a cycle at the edge (reads {blind} "
                          f"and {first_seen}, clears {last_kept} and {first_removed})")
-        elif last_kept not in (first_seen - 1, first_seen):
+        if first_seen != EVENT_READ_DELAY:
+            outcome.fail(f"{name}: reads see the beat from {first_seen} cycles after it, "
+                         f"section 8.1 gives {EVENT_READ_DELAY}")
+        if last_kept != EVENT_READ_DELAY - 1:
             outcome.fail(f"{name}: a clear {last_kept} cycles after the beat is the last "
-                         f"that keeps the event, but the first read that sees it is "
-                         f"{first_seen} cycles after the beat, so the event is counted in "
-                         f"cycle {first_seen - 1} after it and a clear in that cycle must "
-                         f"keep it while one a cycle later removes it (section 8.3)")
+                         f"that keeps the event, but the event is counted "
+                         f"{EVENT_READ_DELAY - 1} cycles after the beat, so a clear in that "
+                         f"cycle must keep it while one a cycle later removes it (section "
+                         f"8.3)")
         if not any(x < last_kept for x, _ in points[clear_kind]):
             outcome.fail(f"{name}: the sweep has no clear before {last_kept} cycles after "
                          f"the beat")
@@ -521,26 +523,22 @@ def test_table_write_beside_swap(sims):
         active_word = reads[0]["data"] if reads else None
         shadow_word = reads[1]["data"] if len(reads) > 1 else None
         response = tested[0].resp
-        if offset < 0 and response != OKAY:
-            outcome.fail(f"{where}: beat before the request answered {response}, "
-                         f"expected OKAY")
+        if offset <= 0 and response != OKAY:
+            outcome.fail(f"{where}: beat up to the cycle of the request answered "
+                         f"{response}, expected OKAY")
         if offset > 0 and response != SLVERR:
             outcome.fail(f"{where}: beat after the request answered {response}, expected "
                          f"SLVERR while the swap is pending")
-        if response == OKAY:
+        if offset <= 0:
             # the beat is in the shadow and the CRC, so the swap is accepted
             want = dict(status=STATUS_TABLES_VALID | STATUS_SWAP_PENDING
                         | STATUS_NOISE_PENDING, table_write=0, crc=0, refuse=0,
                         active=SWAP_DATA, probe=SLVERR)
-        elif offset > 0:
+        else:
             # the beat is in neither, CRC_EXPECT left it out
             want = dict(status=STATUS_TABLES_VALID | STATUS_SWAP_PENDING
                         | STATUS_NOISE_PENDING, table_write=1, crc=0, refuse=0,
                         active=old_word, probe=SLVERR)
-        else:
-            # same cycle answered SLVERR: nothing written, CRC_EXPECT misses
-            want = dict(status=STATUS_TABLES_VALID | STATUS_SWAP_REFUSED | (1 << 3),
-                        table_write=1, crc=1, refuse=1, shadow=old_word, probe=OKAY)
         got = dict(status=status & STATUS_SWAP_FIELDS, table_write=table_write,
                    crc=crc_count, refuse=refuse, active=active_word, shadow=shadow_word,
                    probe=probes[0].resp)
@@ -695,9 +693,9 @@ def test_drain_beside_round(sims, offset):
 # =============================================================================
 # CRC_CLEAR beside a table beat (sections 8.2, 9.4)
 # =============================================================================
-# Section 9.4 counts every OKAY beat since the last CRC_CLEAR, but no section
-# says whether a beat of the clear's own cycle is counted, so that case may
-# give either value, though never one that still holds the earlier beat.
+# Section 9.4 counts every OKAY beat since the last CRC_CLEAR, and a beat in
+# the clear's own cycle is written but is not in the CRC (section 11.3). The
+# word is read back to show the write.
 
 CRC_FIRST = image.table_address(0, image.TAB_ROW, 8)
 CRC_BEAT = image.table_address(0, image.TAB_ROW, 9)
@@ -713,6 +711,7 @@ def plan_crc_clear_beside_table_write():
         script.table_beside_write(table_after, CRC_BEAT, 0x1234_5678_9ABC_DEF0, 0xFF,
                                   write_after, bx.REG_CTRL, te.CTRL_CRC_CLEAR)
         script.wait(8).read(bx.REG_CRC_VALUE)
+        script.table_read(CRC_BEAT)
     return te.Plan("collide_crc_clear", script)
 
 
@@ -739,15 +738,15 @@ def test_crc_clear_beside_table_write(sims):
             outcome.fail(f"{where}, planned {planned}")
         if tested[0].resp != OKAY:
             outcome.fail(f"{where}: answered {tested[0].resp}, expected OKAY")
-        allowed = {-1: [image.crc_of([])], 1: [image.crc_of(beat)]}.get(
-            offset, [image.crc_of([]), image.crc_of(beat)])
-        if value not in allowed:
-            outcome.fail(f"{where}: CRC_VALUE {value:08x}, expected "
-                         + " or ".join(f"{a:08x}" for a in allowed)
-                         + f" (both beats give {image.crc_of(first + beat):08x})")
-        if offset == 0:
-            te.note(f"CRC_CLEAR and a table beat in one cycle: the beat is "
-                    f"{'kept' if value == image.crc_of(beat) else 'cleared'}")
+        want = image.crc_of(beat if offset > 0 else [])
+        if value != want:
+            outcome.fail(f"{where}: CRC_VALUE {value:08x}, expected {want:08x} (the beat "
+                         f"alone gives {image.crc_of(beat):08x}, both beats "
+                         f"{image.crc_of(first + beat):08x})")
+        words = [r["data"] for r in log.table_reads if te.inside(r["cycle"], span)]
+        if words != [beat[0][1]]:
+            outcome.fail(f"{where}: the word reads back as {[hex(w) for w in words]}, "
+                         f"expected {beat[0][1]:#x}")
     for needed in (-1, 0, 1):
         if needed not in met:
             outcome.fail(f"no table beat {needed} cycles from the CRC_CLEAR write")
@@ -1144,10 +1143,11 @@ def test_tables_beside_windows(sims):
 # from three cycles before that beat to three after it, first with the
 # output always ready, then with the output stalled from before O up to
 # O + STALL, so that the sweep holds three cycles on each side of both the
-# offer and the first accepted beat. The runs agree up to the flush, because the stall
-# follows the script. Section 11.2 sends the record whole when it is offered
-# no later than two cycles after the FLUSH write, and otherwise sends no
-# record from that window on.
+# offer and the first accepted beat. The runs agree up to the flush, because
+# the stall follows the script. Section 11.2 sends the record whole when it
+# is offered no later than two cycles after the FLUSH write, and otherwise
+# sends no record from that window on. A last run holds the record before it
+# offered until its own window has finished, and flushes then.
 
 RECORD_INDEX = 2
 RECORD_ROUNDS = 8
@@ -1157,16 +1157,18 @@ RECORD_STALL = 3
 RECORD_OFFER_AFTER_FLUSH = 2
 RECORD_READY = range(-3, 4)
 RECORD_STALLED = range(-3, RECORD_STALL + 5)
+RECORD_WAIT = 50
 
 
-def record_plan(flush_at=None, stall_at=None, name="collide_record_base"):
+def record_plan(flush_at=None, stall_at=None, name="collide_record_base",
+                stall=RECORD_STALL):
     img = te.make_image(CODE, CODE_W, CODE_C)
     source = te.stream(CODE, RECORD_ROUNDS, stim.SEEDS["small"], 0.30,
                        round_period=RECORD_PERIOD)
     script = PairScript().start(img)
     if stall_at is not None:
         script.backpressure_at(stall_at - 20, 100)
-        script.backpressure_at(stall_at + RECORD_STALL + 1, 0)
+        script.backpressure_at(stall_at + stall + 1, 0)
     if flush_at is not None:
         script.until(flush_at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
     script.end_stream().wait(RECORD_SETTLE)
@@ -1198,6 +1200,11 @@ def test_flush_beside_record(sims):
     for offset in RECORD_STALLED:
         plans[("stalled", offset)] = record_plan(offer + offset, offer,
                                                  f"collide_record_stalled_{offset + 3}")
+
+    # the record before it held offered until its window has finished
+    earlier = records[RECORD_INDEX - 1].first - log.go
+    plans[("waiting", 0)] = record_plan(offer + RECORD_WAIT, earlier, "collide_record_waiting",
+                                        offer + RECORD_WAIT + 50 - earlier)
     for plan in plans.values():
         sims.submit(plan)
     outcome = base
@@ -1211,6 +1218,14 @@ def test_flush_beside_record(sims):
             continue
         flush = flushes[0][0]
         got = te.records_in(run.log, te.segments(run.log)[0])
+        if output == "waiting":
+            if [r.beats for r in got] != [r.beats for r in records[:RECORD_INDEX]] \
+                    or not all(r.complete for r in got):
+                outcome.fail(f"{plan.name}: FLUSH written in cycle {flush} while record "
+                             f"{RECORD_INDEX - 1} was held offered and the window of record "
+                             f"{RECORD_INDEX} had finished: {len(got)} records left, expected "
+                             f"the {RECORD_INDEX} before it whole and no other (section 11.2)")
+            continue
         offers = [cycle for cycle in run.log.offers if cycle > target.first - 200]
         where = (f"{plan.name}: FLUSH written in cycle {flush}, {flush - target.first} "
                  f"cycles from the offer of record {RECORD_INDEX} without a flush (cycle "
@@ -1232,9 +1247,9 @@ def test_flush_beside_record(sims):
             outcome.fail(f"{where}: the record was offered in cycle {offers[0]}")
         want = flush >= target.first - RECORD_OFFER_AFTER_FLUSH
         if kept != want:
-            outcome.fail(f"{where}: record {'sent' if kept else 'dropped'}, but it is "
-                         f"offered {target.first - flush} cycles after the FLUSH write, so "
-                         f"section 11.2 {'sends' if want else 'drops'} it")
+            outcome.fail(f"{where}: record {'sent' if kept else 'dropped'}, but section "
+                         f"11.2 {'sends' if want else 'drops'} a record first offered in "
+                         f"cycle {target.first} beside a FLUSH write in cycle {flush}")
         if kept:
             from_accept.add((output, flush - got[RECORD_INDEX].first))
             if output == "stalled" and got[RECORD_INDEX].first <= target.first + RECORD_STALL:
