@@ -124,6 +124,13 @@ endif
 TOL_BLOCK_UNITS = $(sort $(foreach name,$(filter TOL_BLOCKS_%,$(.VARIABLES)),$($(name))))
 TOL_RAM_BLOCKS  = tol_window_store
 
+# A block routes on M2 to M5 only. Its abstract obstructs every layer that
+# its routing uses, and the parent's grid has to cross it on M6 to reach
+# the M5 power pins.
+ifneq ($(filter $(TOL_UNIT),$(TOL_BLOCK_UNITS)),)
+  export MAX_ROUTING_LAYER = M5
+endif
+
 ifneq ($(filter $(TOL_UNIT),$(TOL_RAM_BLOCKS)),)
   export PDN_TCL = $(TOL_ROOT)/syn/pnr/pdn_block_rams.tcl
 else ifneq ($(filter $(TOL_UNIT),$(TOL_BLOCK_UNITS)),)
