@@ -412,3 +412,14 @@ The following table lists every finding.
        ``test_engine.py``, ``test_top_collide.py::test_tables_beside_windows``
        and ``a_one_read_user`` and ``a_merge_shadow`` of
        ``tol_graph_tables``. The engines were not timed again
+   * - C-18
+     - An iteration admitted exactly at D - TAIL - I accepts its last slot at
+       D - TAIL, and the write phase P was measured from the cycle after that
+       acceptance, so its last write could land at D - TAIL + P + 1 and the
+       restart drain and L_osd were one cycle short.
+     - medium
+     - P is measured from the cycle in which the last slot is accepted
+       (section 6.6 of the specification), and the cycle it now holds leaves
+       S of section 6.7, which is 13 cycles.
+     - ``test_budget.py::test_iteration_at_budget_edge``,
+       ``test_budget.py::test_restart_at_budget_edge``

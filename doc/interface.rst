@@ -642,12 +642,15 @@ A restart decided at cycle ``now`` is made only when
                               - BACKLOG * STEP
 
 with the same right side as above. P is the write phase, the longest time
-measured since the last swap from the issue of an iteration's last slot to
-its last write, and I + 44 until one has been measured. SETTLE is 26 cycles
-(``RESTART_SETTLE`` in ``tol_pkg``). The restart first drains the engine: the
-iteration in flight at the decision is finished (at most I), its last layer
-writes back (at most P), then the pipeline settles, the decimated prior is
-fixed and the layer walk restarts (at most SETTLE). The remaining I is the
+measured since the last swap from the cycle in which an iteration's last slot
+is accepted to the cycle of its last write, and I + 44 until one has been
+measured. An iteration that begins at cycle b accepts its last slot by b + I,
+so its last write lands by b + I + P, and an iteration admitted by the rule
+above writes last by D - TAIL + P. SETTLE is 26 cycles (``RESTART_SETTLE`` in
+``tol_pkg``). The restart first drains the engine: the iteration in flight at
+the decision is finished (at most I), its last layer writes back (at most P),
+then the pipeline settles, the decimated prior is fixed and the layer walk
+restarts (at most SETTLE). The remaining I is the
 first iteration of the new run, so that iteration always starts unless the
 right side has fallen during the drain. I and P follow the pipeline because
 they are measured, and ``tol_iterctl`` asserts in simulation that no restart
@@ -689,7 +692,7 @@ of section 6.6. L_osd is
 
     L_osd = I + P + S + C_osd
 
-with I and P as in section 6.6, S = 14 cycles (``OSD_SETTLE`` in
+with I and P as in section 6.6, S = 13 cycles (``OSD_SETTLE`` in
 ``tol_pkg``) and C_osd = 800 cycles (``OSD_COST`` in ``tol_pkg``). The
 sweep takes one iteration and its write phase, I + P. S holds the cycles
 that the run adds around the sweep and ``tol_osd``, and C_osd bounds
@@ -712,8 +715,6 @@ The following table lists the parts of S, in cycles.
      - Cycles
    * - decision to the begin of the sweep
      - 2
-   * - end of the sweep's issue (I from its begin) to the issue that starts P
-     - 1
    * - last write of the sweep, as ``tol_iterctl`` sees it, to the end of
        the sweep at ``tol_osd`` (idle margin of the sequencer and hand-over)
      - 9

@@ -343,6 +343,9 @@ named beside it.
      - ``test_top``, ``test_cover_engine``
    * - window whose budget is limited by a queued window's deadline
      - ``test_top_modes``
+   * - iteration admitted exactly at D - TAIL - I, last write at
+       D - TAIL + P
+     - ``test_budget``
    * - restart whose new run's first iteration is refused because the limit
        fell during the restart's drain
      - ``test_model``, ``test_top_budget``
@@ -681,6 +684,10 @@ pieces.
        allowed iteration, or a restart with its drain and next iteration,
        ends by the deadline less TAIL
      - unbounded, k-induction depth 6
+   * - ``tol_iterctl_measure``
+     - the write phase covers the span from the acceptance of every
+       iteration's last slot to its last write
+     - unbounded, k-induction depth 12
    * - ``tol_ingest``
      - rounds in consecutive ring slots, later beats of a round in its slot
        and on its noise copy, no round into a full ring

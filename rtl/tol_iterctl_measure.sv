@@ -176,10 +176,10 @@ module tol_iterctl_measure #(
   // ===========================================================================
   // Write phase
   // ===========================================================================
-  // Cycles from the issue of an iteration's last slot to its last write,
-  // longest since the last swap. Iterations issue in order within a run, so
-  // a count of issues names the iteration. Until one is measured, the last
-  // layer is taken to be as long as the whole iteration.
+  // Cycles from the acceptance of an iteration's last slot to its last
+  // write, longest since the last swap. Iterations issue in order within a
+  // run, so a count of issues names the iteration. Until one is measured,
+  // the last layer is taken to be as long as the whole iteration.
   localparam int unsigned WRITE_UNMEASURED = tol_pkg::RW_LATENCY + CHANGE_DELAY + 2;
 
   logic [          ITER_W-1:0]                       issue_iter_r;
@@ -204,10 +204,13 @@ module tol_iterctl_measure #(
     end
   end
 
+  // The issued flag follows the acceptance of the last slot by one cycle,
+  // so the span starts one cycle before it. An iteration admitted at
+  // D - TAIL - I then lands its last write by D - TAIL + P.
   always_ff @(posedge i_clk) begin
     if (i_iter_issued) begin
       issue_tag_r[issue_iter_r[0]]   <= issue_iter_r;
-      issue_cycle_r[issue_iter_r[0]] <= i_cycle;
+      issue_cycle_r[issue_iter_r[0]] <= i_cycle - 1'b1;
     end
   end
 

@@ -398,14 +398,14 @@ package tol_pkg;
   // ===========================================================================
   // OSD_SETTLE is the part of L_osd = I + P + OSD_SETTLE + OSD_COST outside
   // the sweep and tol_osd: 2 cycles from the decision to the sweep's begin,
-  // 1 from its last slot to the issue that starts P, 9 from its last write to
-  // the end of the sweep at tol_osd (the sequencer's idle margin) and 2 from
-  // the done of tol_osd to the done of the window.
+  // 9 from its last write to the end of the sweep at tol_osd (the
+  // sequencer's idle margin) and 2 from the done of tol_osd to the done of
+  // the window.
   localparam int unsigned OSD_VARS       = 64;
   localparam int unsigned OSD_CHECKS     = 128;
   localparam int unsigned COL_CHECKS_MAX = 8;
   localparam int unsigned OSD_COST       = 800;  // C_osd
-  localparam int unsigned OSD_SETTLE     = 14;   // S
+  localparam int unsigned OSD_SETTLE     = 13;   // S
   localparam int unsigned TAB_RD_LATENCY = 2;
 
   typedef enum logic [1:0] {

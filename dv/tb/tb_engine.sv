@@ -27,12 +27,14 @@ module tb_engine;
   //   E                                           end
   // log file, one result a line:
   //   Q sel index copy data(hex)
+  //   L write_len                                 write phase P, before D
   //   D start done iterations restarts converged limited stalls iter_len
   //   O satisfied corrected failed reason          after D, with +osd=1 only
   //   B meas round base bits(hex)
   //   F event count first last                    i_run low from first to last
   //   P kind cycle                                R restart, N restart refused,
-  //                                               B iteration begins, I issued,
+  //                                               B iteration begins,
+  //                                               A last slot accepted, I issued,
   //                                               W last write, X fix done,
   //                                               C begin refused,
   //                                               O post-processing starts,
@@ -226,6 +228,9 @@ module tb_engine;
       end
       if (u_dut.iter_issued) begin
         $fwrite(log_file, "P I %0d\n", cycle);
+      end
+      if (u_dut.u_graph.u_seq.iter_end_accept) begin
+        $fwrite(log_file, "P A %0d\n", cycle);
       end
       if (u_dut.u_iterctl.change_done) begin
         $fwrite(log_file, "P W %0d\n", cycle);
@@ -491,6 +496,7 @@ module tb_engine;
       end
       return;
     end
+    $fwrite(log_file, "L %0d\n", u_dut.u_iterctl.write_len_r);
     $fwrite(log_file, "D %0d %0d %0d %0d %0d %0d %0d %0d\n", start_cycle, cycle, iterations,
             restarts, converged, limited, u_dut.dep_stalls, iter_len);
     if (osd_enable) begin

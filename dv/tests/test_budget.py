@@ -1,7 +1,14 @@
 # =============================================================================
 # test_budget.py : restarts at the edge of the cycle budget
 # =============================================================================
-"""Restarts decided as close to the deadline as section 6.6 allows.
+"""Iterations and restarts decided as close to the deadline as section 6.6
+allows.
+
+An iteration is admitted exactly at the edge of the iteration rule, now + I
+= D - TAIL. It must accept its last slot in cycle D - TAIL and land its last
+write in cycle D - TAIL + P, with P the write phase that tol_iterctl has
+measured, from the cycle in which an iteration's last slot is accepted. The
+next iteration must be refused.
 
 A window is decoded once with a far deadline to find the cycle of its first
 restart decision, the iteration length I and the write phase P (from the
@@ -60,15 +67,21 @@ def timelines(lines):
 
 
 def write_phase(events):
-    """Longest issue-to-last-write span, as tol_iterctl measures it."""
+    """Longest span from the acceptance of an iteration's last slot to its
+    last write, the write phase P of section 6.6."""
     longest = 0
-    issued = None
+    accepted = None
     for kind, cycle in events:
-        if kind == "I":
-            issued = cycle
-        elif kind == "W" and issued is not None:
-            longest = max(longest, cycle - issued)
+        if kind == "A":
+            accepted = cycle
+        elif kind == "W" and accepted is not None:
+            longest = max(longest, cycle - accepted)
     return longest
+
+
+def design_phases(lines):
+    """The write phase P that tol_iterctl held at the end of every window."""
+    return [int(line[1]) for line in lines if line[0] == "L"]
 
 
 def design_budget(iterations, restarts):
@@ -131,6 +144,73 @@ def run_window(case, deadlines, post=False):
     log = [line.split() for line in log_path.read_text().splitlines()]
     assert log and log[-1][0] == "END", "log not closed"
     return table, window, log, reads
+
+
+# =============================================================================
+# An iteration at the edge of the budget
+# =============================================================================
+# The third iteration begins exactly at D - TAIL - I. Neither window
+# converges within the cap, so without the budget it would run a fourth.
+EDGE_ITERATION = 2
+EDGE_CASES = {
+    "layered": te.Case("budget_iter_layered", sigma=0.42, cap=4, windows=1, seed=34),
+    "flooding": te.Case("budget_iter_flooding", flooding=True, sigma=0.42, cap=4, windows=1,
+                        seed=35),
+}
+
+
+@pytest.mark.parametrize("name", list(EDGE_CASES))
+def test_iteration_at_budget_edge(name):
+    # The far window ahead of each run measures I and P, so the edge window
+    # runs with the same values as the second far window here.
+    case = EDGE_CASES[name]
+    table, window, log = run_with_deadlines(case, [te.FAR, te.FAR])
+    _, (record, events) = timelines(log)
+    start, iteration = record[0], record[7]
+    begins = [cycle for kind, cycle in events if kind == "B"]
+    assert len(begins) > EDGE_ITERATION + 1, f"far window ran {len(begins)} iterations"
+    deadline = begins[EDGE_ITERATION] - start + iteration + te.TAIL_COST
+
+    table, window, log = run_with_deadlines(case, [te.FAR, deadline])
+    (_, _), (record, events) = timelines(log)
+    phase = design_phases(log)[-1]
+    start, finish, iterations, restarts, converged, limited = record[:6]
+    limit = start + deadline - te.TAIL_COST
+    where = f"{name} iteration {EDGE_ITERATION} at the edge"
+    begins = [cycle for kind, cycle in events if kind == "B"]
+    accepted = [cycle for kind, cycle in events if kind == "A"]
+    writes = [cycle for kind, cycle in events if kind == "W"]
+    errors = []
+
+    # admitted at the edge, the next one refused
+    if len(begins) != EDGE_ITERATION + 1 or begins[-1] + iteration != limit:
+        errors.append(f"{where}: begins {begins}, expected {EDGE_ITERATION + 1} with the "
+                      f"last at D - TAIL - I = {limit - iteration}")
+    if iterations != EDGE_ITERATION + 1 or not limited or converged:
+        errors.append(f"{where}: iterations {iterations} converged {converged} limited "
+                      f"{limited}, expected {EDGE_ITERATION + 1} and budget-limited")
+
+    # last slot at D - TAIL and last write exactly at D - TAIL + P
+    if not accepted or accepted[-1] != limit:
+        errors.append(f"{where}: last slot accepted at {accepted[-1:]}, D - TAIL = {limit}")
+    if phase != write_phase(events):
+        errors.append(f"{where}: tol_iterctl holds P = {phase}, the spans of the log give "
+                      f"{write_phase(events)}")
+    if not writes or writes[-1] != limit + phase:
+        errors.append(f"{where}: last write at {writes[-1:]}, "
+                      f"{writes[-1] - limit - phase if writes else None:+} cycles from "
+                      f"D - TAIL + P = {limit + phase}")
+
+    # same result as the model with the design's count
+    result = te.expected_of(case, table, *window, iterations)
+    got = (min(result.iterations, 255), result.restarts, int(result.converged),
+           int(result.budget_limited))
+    if (iterations, restarts, converged, limited) != got:
+        errors.append(f"{where}: iterations {iterations} restarts {restarts} converged "
+                      f"{converged} limited {limited}, model {got}")
+    print(f"{where}: I {iteration} P {phase} D - TAIL {limit} begins {begins} last slot "
+          f"{accepted[-1:]} last write {writes[-1:]} done {finish}")
+    assert not errors, "\n".join(errors)
 
 
 @pytest.mark.parametrize("name", list(CASES))

@@ -10,6 +10,7 @@ iter_fits      iter_fits      fits
 restart_fits   restart_fits   fits
 osd_flag       osd_flag       flag
 osd_fits       osd_fits       fits
+write_phase    write_phase
 cover          cover
 
 [options]
@@ -17,17 +18,22 @@ flag: mode prove
 flag: depth 6
 fits: mode prove
 fits: depth 6
+write_phase: mode prove
+write_phase: depth 12
 cover: mode cover
 cover: depth 10
 
 [engines]
 flag: smtbmc yices
 fits: smtbmc bitwuzla
+write_phase: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --single-unit --top tol_iterctl_budget_formal check.svh tol_pkg.sv tol_iterctl_budget.sv tol_iterctl_budget_formal.sv
-prep -top tol_iterctl_budget_formal
+~write_phase: read_slang -D SYNTHESIS --single-unit --top tol_iterctl_budget_formal check.svh tol_pkg.sv tol_iterctl_budget.sv tol_iterctl_budget_formal.sv
+~write_phase: prep -top tol_iterctl_budget_formal
+write_phase: read_slang -D SYNTHESIS --single-unit --top tol_iterctl_measure_formal tol_pkg.sv tol_iterctl_measure.sv tol_iterctl_measure_formal.sv
+write_phase: prep -top tol_iterctl_measure_formal
 
 [file check.svh]
 valid:         `define CHECK_VALID
@@ -42,4 +48,6 @@ cover:         `define COVER_BUDGET
 [files]
 ../../rtl/tol_pkg.sv
 ../../rtl/tol_iterctl_budget.sv
+../../rtl/tol_iterctl_measure.sv
 tol_iterctl_budget_formal.sv
+tol_iterctl_measure_formal.sv

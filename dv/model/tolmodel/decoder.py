@@ -328,7 +328,7 @@ RESTART_SETTLE = 26
 
 # fixed parts of the post-processing length L_osd of section 6.7: the
 # settle S around the sweep and tol_osd, and the cost C_osd after the sweep
-OSD_SETTLE = 14
+OSD_SETTLE = 13
 OSD_COST = 800
 
 
@@ -349,8 +349,9 @@ def iteration_room(iteration, write=None, osd=False):
 def restart_room(iteration, write=None, osd=False):
     """Cycles a restart needs before the limit of section 6.6: its drain,
     I + P + SETTLE, and the first iteration of the new run, plus L_osd with
-    OSD enabled. ``write`` is the measured write phase P, I + 44 before one
-    is measured."""
+    OSD enabled. ``write`` is the measured write phase P, from the cycle in
+    which an iteration's last slot is accepted to its last write, I + 44
+    before one is measured."""
     room = osd_length(iteration, write) if osd else 0
     if write is None:
         write = iteration + 44

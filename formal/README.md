@@ -137,6 +137,23 @@ properties are:
    allowed restart ends its drain and the first iteration of the new run by
    D - TAIL less R, and an allowed post-processing run ends by D - TAIL.
 
+The write phase P is an input of these proofs. It is measured in
+`tol_iterctl_measure` from the cycle in which an iteration's last slot is
+accepted, one cycle before the sequencer's issued flag, so an iteration
+allowed by property 3 accepts its last slot by D - TAIL and writes last by
+D - TAIL + P. The task `write_phase` proves that measurement on
+`tol_iterctl_measure` alone. Its harness raises the issued flag in the cycle
+after a free acceptance, as `tol_graph_seq` does, names the iterations as
+`tol_iterctl` does and leaves every other input free. The property
+(`a_write_phase`) is that the write phase covers the span from the
+acceptance of every iteration's last slot to its last write, once the write
+has had five cycles to reach the output and no swap has reset the
+measurement. Strengthening assertions tie the design's issue registers and
+running maximum to the harness's own by hierarchical reference, and with
+them k-induction with yices closes at depth 12 (191 s of wall time, run alone
+with `sby` on a machine with a load average near 20). `abc pdr` without them
+had not decided the task after ten minutes.
+
 The flags are compared with the formula on the inputs the pipeline sampled,
 and property 1 makes these the current inputs in every cycle that the flags
 count. In the reference the BACKLOG x STEP product is taken in the cycle of
@@ -278,6 +295,7 @@ and the cover tasks show what that depth reaches.
 | restart_fits | `tol_iterctl_budget` | design widths | an allowed restart ends its drain and next iteration by D - TAIL | `a_restart_fits` | unbounded, k-induction depth 6 | PASS |
 | osd_flag | `tol_iterctl_budget` | design widths | `o_osd_ok` equals now + L_osd <= limit | `a_osd_flag` | unbounded, k-induction depth 6 | PASS |
 | osd_fits | `tol_iterctl_budget` | design widths | an allowed post-processing run ends by D - TAIL | `a_osd_fits` | unbounded, k-induction depth 6 | PASS |
+| write_phase | `tol_iterctl_measure` | NCP 2, design widths | the write phase covers the span from the acceptance of every iteration's last slot to its last write | | unbounded, k-induction depth 12 | PASS |
 | cover | `tol_iterctl_budget` | design widths | an iteration allowed without a restart, an iteration refused and a restart allowed with a backlog (each at step 5) | | cover, depth 10 | PASS |
 | rounds | `tol_ingest` | small | rounds in consecutive slots, later beats in the round's slot, CLOSE only for an open round, no round into a full ring | | bounded, depth 14 | PASS |
 | noise | `tol_ingest` | small | every later beat of a round reads the noise copy the round opened with | | bounded, depth 16 | PASS |
@@ -444,7 +462,10 @@ grant raised while a window runs fails `a_grant_idle` in its own cycle and
 in repeated runs of `win_swap` on the same files. The wait-bound fault of
 `tol_msgmem_arb` is caught by a strengthening assertion of the same task
 before `a_slot_length`, because the first subset already leaves a loaded
-bank idle.
+bank idle. The write-phase fault of `tol_iterctl_measure` is caught by the
+strengthening assertion on the stored acceptance cycle. In one run with
+`sby` on a copy without the strengthening of the cycles and the running
+maximum, its base case failed `a_write_phase` itself at step 9.
 
 | Fault | Task | Change | Failed assertion |
 |---|---|---|---|
@@ -474,6 +495,7 @@ bank idle.
 | budget_nearest | budget.iter_fits | the later of D - TAIL and Q - TAIL is taken as the nearest limit | `a_iter_fits` |
 | budget_restart_run | budget.restart_fits | a restart's room leaves out the first iteration of the new run | `a_restart_fits` |
 | budget_osd_write | budget.osd_fits | L_osd leaves out the write phase | `a_osd_fits` |
+| budget_write_phase | budget.write_phase | the write phase is measured from the issued flag, one cycle after the last slot | `a_issue_cycle0`, `a_issue_cycle1`, `a_write_phase` (strengthening first) |
 | iterctl_osd_wait | iterctl.settle_osd | the post-processing decision waits for a restart | `a_settle` |
 | osd_rhs_xor | osd.solve_v4c6 | the right-hand side is not xored with the pivot row's | `a_flips_solve` |
 | osd_pivot_reuse | osd.solve_v4c6 | a pivot row stays a candidate for later columns | `a_flips_solve` |
