@@ -337,8 +337,8 @@ Each column takes two cycles: the pivot search over the rows, then the xor
 of the pivot row into every other row with a 1 in that column. The flips
 are written back as best-bit toggles through the posterior port, and
 ``o_done`` waits until every write has landed. The whole run after the
-sweep is bounded by OSD_COST (800 cycles), and an assertion checks that no
-run exceeds L_osd.
+sweep is bounded by OSD_COST (494 cycles at 64 variables and 128 checks),
+and an assertion checks that no run exceeds L_osd.
 
 The following table lists the parameters of ``tol_osd``. ``tol_bp_engine``
 passes its own NCP and limits and leaves VARS and CHECKS at their defaults.

@@ -145,9 +145,9 @@ The following table lists every finding.
        off.
      - high
      - One column-table word holds every check of a column, and the check
-       list takes all of them in one cycle. C_osd (800 cycles) covers seed
-       collection and the check-list build and does not depend on the
-       table. A column weight above 8 is refused only with OSD set
+       list takes all of them in one cycle. C_osd (494 cycles, the step
+       bound of interface section 6.7) covers seed collection and the
+       check-list build and does not depend on the table. A column weight above 8 is refused only with OSD set
        (interface sections 6.7 and 9.5).
      - ``test_osd.py::test_full_size_cost``, ``test_weight8_columns``,
        ``test_limits`` and the tol_osd assertion that no run exceeds

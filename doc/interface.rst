@@ -693,7 +693,7 @@ of section 6.6. L_osd is
     L_osd = I + P + S + C_osd
 
 with I and P as in section 6.6, S = 13 cycles (``OSD_SETTLE`` in
-``tol_pkg``) and C_osd = 800 cycles (``OSD_COST`` in ``tol_pkg``). The
+``tol_pkg``) and C_osd = 494 cycles (``OSD_COST`` in ``tol_pkg``). The
 sweep takes one iteration and its write phase, I + P. S holds the cycles
 that the run adds around the sweep and ``tol_osd``, and C_osd bounds
 ``tol_osd`` from the end of the sweep to its done, which follows its last
@@ -805,13 +805,20 @@ swap request during OSD is performed after the window (section 9.5). The
 final window of a drain runs OSD with R = L, so (j,L) is never a cluster
 check.
 
-C_osd is well above the longest run of ``tol_osd``, which follows from its
-steps. During OSD ``tol_msgmem`` serves no other port, so it takes one
-posterior word a cycle, returns a read 10 cycles after taking it and issues
-a write 3 cycles after taking it. The following table gives the last cycle
-of each step, counted from the end of the sweep at ``tol_osd``, with V =
-OSD_VARS and C = OSD_CHECKS. A run that fails ends after the elimination or
-earlier.
+C_osd is the longest run of ``tol_osd`` that its steps allow, with the wait
+of its posterior words at the bank arbiter of ``tol_msgmem`` included. The
+arbiter issues an operation in exactly as many subsets as the largest number
+of its lanes on one bank (at most NLANE) and takes the next operation in the
+cycle after the last subset. A posterior word has one lane, so it takes one
+subset, and it waits only while an operation of another port still issues
+its subsets. During OSD no other port has work, because the sweep has
+written back and the sequencer is idle, the window is loaded, its readout
+has not begun and no restart fix is pending. The wait is therefore 0, and
+``tol_msgmem`` takes one posterior word a cycle, returns a read 10 cycles
+after taking it and issues a write 3 cycles after taking it. The following
+table gives the last cycle of each step, counted from the end of the sweep
+at ``tol_osd``, with V = OSD_VARS and C = OSD_CHECKS. A run that fails ends
+after the elimination or earlier.
 
 .. list-table::
    :header-rows: 1
@@ -836,6 +843,13 @@ earlier.
    * - best-bit writes landed and done
      - 5V + C + 46
      - 494
+
+C_osd is the last row at the sizes of ``tol_top``. ``tol_bp_engine`` asserts
+in simulation that the posterior port takes every word in the cycle it is
+offered during OSD (``a_osd_no_wait``), and ``tol_osd`` that no run takes
+longer than 5 VARS + CHECKS + 46 cycles at its own sizes, plus the cycles in
+which a word waited at its port (``a_cost_bound``). Only the unit testbench
+of ``tol_osd`` makes words wait.
 
 7 Output record
 ===============

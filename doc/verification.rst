@@ -72,8 +72,10 @@ that runs them.
        kinds of system on a second build at VARS 32 and CHECKS 64, compared
        with the model at those sizes, with every failure for size at the
        reduced limits; every corrected run solves its cluster and its
-       committed checks over GF(2), and no run takes more than OSD_COST
-       cycles after the sweep
+       committed checks over GF(2), no run with a ready port takes more
+       than OSD_COST cycles after the sweep, and no run takes more than
+       5 VARS + CHECKS + 46 cycles plus those in which its posterior port
+       held a word back (``a_cost_bound``)
      - ``make test``
    * - ``test_msgmem``
      - conflict in every slot, odd and even holds, odd slot counts, replay,

@@ -545,6 +545,15 @@ module tol_bp_engine #(
   endproperty
   a_osd_alone :
   assert property (p_osd_alone);
+
+  // C_osd counts on the port taking every posterior word when it is offered
+  property p_osd_no_wait;
+    @(posedge i_clk) disable iff (!i_rst_n || flush)
+      (post_rd_valid || post_wr_valid) |-> (!post_rd_valid || post_rd_ready)
+          && (!post_wr_valid || post_wr_ready);
+  endproperty
+  a_osd_no_wait :
+  assert property (p_osd_no_wait);
 `endif
 
 endmodule

@@ -659,18 +659,34 @@ module tol_osd #(
     end
   end
 
-  // cycles from i_sweep_done to o_done
+  // Cycles from i_sweep_done to o_done, and the cycles of that run in which
+  // a posterior word waited at the port. The steps take at most
+  // 5 VARS + CHECKS + 46 cycles with a port that takes a word every cycle,
+  // which is OSD_COST at the package sizes. The port of tol_msgmem never
+  // waits during OSD, and the unit testbench can stall it.
+  localparam int unsigned COST_STEPS = 5 * VARS + CHECKS + 46;
+
+  logic [31:0] port_wait_r;
+  logic        port_wait;
+
+  assign port_wait = (o_post_rd_valid && !i_post_rd_ready) || (o_post_wr_valid && !i_post_wr_ready);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      timing_r <= 1'b0;
-      cost_r   <= '0;
+      timing_r    <= 1'b0;
+      cost_r      <= '0;
+      port_wait_r <= '0;
     end else if ((state_r == ST_SWEEP) && i_sweep_done) begin
-      timing_r <= 1'b1;
-      cost_r   <= 32'd1;
+      timing_r    <= 1'b1;
+      cost_r      <= 32'd1;
+      port_wait_r <= '0;
     end else if (o_done) begin
       timing_r <= 1'b0;
     end else if (timing_r) begin
       cost_r <= cost_r + 1'b1;
+      if (port_wait) begin
+        port_wait_r <= port_wait_r + 1'b1;
+      end
     end
   end
 
@@ -690,7 +706,8 @@ module tol_osd #(
   end
 
   property p_cost_bound;
-    @(posedge i_clk) disable iff (!i_rst_n || i_flush) timing_r |-> (cost_r <= tol_pkg::OSD_COST);
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+        timing_r |-> (cost_r <= COST_STEPS + port_wait_r);
   endproperty
   property p_start_idle;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) i_start |-> (state_r == ST_IDLE);

@@ -400,11 +400,12 @@ package tol_pkg;
   // the sweep and tol_osd: 2 cycles from the decision to the sweep's begin,
   // 9 from its last write to the end of the sweep at tol_osd (the
   // sequencer's idle margin) and 2 from the done of tol_osd to the done of
-  // the window.
+  // the window. OSD_COST bounds tol_osd from the end of the sweep to its
+  // done by its steps, with the posterior port taking one word a cycle.
   localparam int unsigned OSD_VARS       = 64;
   localparam int unsigned OSD_CHECKS     = 128;
   localparam int unsigned COL_CHECKS_MAX = 8;
-  localparam int unsigned OSD_COST       = 800;  // C_osd
+  localparam int unsigned OSD_COST       = 5 * OSD_VARS + OSD_CHECKS + 46;  // C_osd, 494
   localparam int unsigned OSD_SETTLE     = 13;   // S
   localparam int unsigned TAB_RD_LATENCY = 2;
 

@@ -32,7 +32,7 @@ def sims(request):
 # Post-processing skipped for budget
 # =============================================================================
 # CFG_COST.ITER is 8,000 and no write phase has been measured, so P is
-# 8,044 and L_osd = I + P + C_osd is 16,844 cycles, more than the whole
+# 8,044 and L_osd = I + P + S + C_osd is 16,551 cycles, more than the whole
 # latency bound of 13,800. Neither the first iteration nor OSD fits, so every
 # window commits its priors, and each unconverged type is budget-limited
 # with no OSD bit set.

@@ -39,7 +39,7 @@ REFUSAL_OSD = 4
 COLW_LSB = 12
 
 # Zero-iteration budget. With I = 5,000 and P not yet measured (I + 44, no
-# iteration runs), L_osd is 10,844 cycles and an iteration needs 15,844.
+# iteration runs), L_osd is 10,551 cycles and an iteration needs 15,551.
 # BOUND leaves about 13,300 cycles after a window has loaded, so OSD starts
 # and no iteration does.
 ZERO_ITER = 5000

@@ -327,9 +327,10 @@ RESTART_SETTLE = 26
 
 
 # fixed parts of the post-processing length L_osd of section 6.7: the
-# settle S around the sweep and tol_osd, and the cost C_osd after the sweep
+# settle S around the sweep and tol_osd, and the cost C_osd after the sweep,
+# 5 OSD_VARS + OSD_CHECKS + 46 at 64 variables and 128 checks
 OSD_SETTLE = 13
-OSD_COST = 800
+OSD_COST = 5 * 64 + 128 + 46
 
 
 def osd_length(iteration, write=None):

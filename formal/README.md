@@ -108,7 +108,7 @@ when `CFG_ALGO.OSD` is set: the sweep is an iteration like the others,
 reported with its sweep flag, and `tol_osd` takes 1 to 8 cycles after the
 sweep. The engine is not quiet while `tol_osd` runs, because that run is
 bounded by L_osd in simulation (`a_osd_length`), not here. The controller is
-built with a post-processing cost of 16 cycles in place of `OSD_COST` (800,
+built with a post-processing cost of 16 cycles in place of `OSD_COST` (494,
 parameter `OSD_CYCLES`), because the cost only moves how far ahead a
 deadline must lie for post-processing to fit. The property is proved with
 OSD clear (`settle`) and set (`settle_osd`) as two tasks, because one task
@@ -153,6 +153,14 @@ running maximum to the harness's own by hierarchical reference, and with
 them k-induction with yices closes at depth 12 (191 s of wall time, run alone
 with `sby` on a machine with a load average near 20). `abc pdr` without them
 had not decided the task after ten minutes.
+
+C_osd enters the post-processing properties as the package constant
+`OSD_COST`, so `osd_flag` and `osd_fits` hold at C_osd = 494. That `tol_osd`
+ends within C_osd of the sweep is not proved. The unit at 64 variables and
+128 checks is far beyond these solvers, and only the elimination's bound of
+2 VARS + 2 cycles is proved (section 6). The step bound is checked in
+simulation (`a_cost_bound` of `tol_osd`, `a_osd_no_wait` of `tol_bp_engine`
+and `a_osd_length` of `tol_iterctl`).
 
 The flags are compared with the formula on the inputs the pipeline sampled,
 and property 1 makes these the current inputs in every cycle that the flags
