@@ -423,3 +423,18 @@ The following table lists every finding.
        S of section 6.7, which is 13 cycles.
      - ``test_budget.py::test_iteration_at_budget_edge``,
        ``test_budget.py::test_restart_at_budget_edge``
+   * - C-19
+     - In ``test_top_random.py::test_random_long[1023]`` window 1 decoded at
+       W 4, C 1 while a swap to W 10, C 8 was pending. The design limited it
+       after 4 iterations by the two windows of the active geometry queued
+       behind it (limit 30,055 against now + I + L_osd = 30,147), but the
+       budget check of the records took the queued windows from the windows
+       that followed the swap, found none and reported that a fifth
+       iteration fitted.
+     - low
+     - Section 6.6 states that the queued windows are those of the active W
+       and C, also while a swap is pending, and the budget check of
+       ``topenv`` forms them from the closed rounds with the window's own W
+       and C.
+     - ``test_top_budget.py::test_queue_with_swap_pending``,
+       ``test_top_random.py::test_random_long[1023]`` (``TOL_LONG=1``)

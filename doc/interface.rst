@@ -634,6 +634,14 @@ the hard decisions of its priors and is flagged budget-limited, as is a window
 in which the budget stopped an iteration or restart that would otherwise have
 run.
 
+The queued windows are the ordinary windows that the active W and C form
+behind the decoding window from rounds already closed. Window q starts q C
+rounds after the decoding window, and D_q is the deadline that its last round
+gives it (section 12). A swap that is pending does not change them, because
+whether it is accepted is decided only at the swap point (section 9.5). An
+accepted swap can then give the windows that follow another geometry and
+other deadlines.
+
 A restart decided at cycle ``now`` is made only when
 
 ::

@@ -186,7 +186,8 @@ that runs them.
        (BACKLOG) and from a newly queued window, with the fall placed before,
        during and after the restart's drain: the new run's first iteration
        refused, the restart counted and the best earlier state committed,
-       each against the model
+       each against the model; a window stopped by the queue of its own W
+       and C while a swap to another geometry is pending
      - ``make test``
    * - ``test_top_resync``
      - a counter restart whose resynchronization the round-token bucket
@@ -344,7 +345,7 @@ named beside it.
    * - window stopped by the budget, zero-iteration window
      - ``test_top``, ``test_cover_engine``
    * - window whose budget is limited by a queued window's deadline
-     - ``test_top_modes``
+     - ``test_top_modes``, ``test_top_budget``
    * - iteration admitted exactly at D - TAIL - I, last write at
        D - TAIL + P
      - ``test_budget``

@@ -46,8 +46,6 @@ UNTRACED = "long random seed, not yet traced to the design or the test: "
 KNOWN_ISSUES.update({
     "test_top_random.py::test_random_long[1021]":
         UNTRACED + "an output line cut short by NUL bytes, 10 records against the model's 1",
-    "test_top_random.py::test_random_long[1023]":
-        UNTRACED + "window 1 flagged budget-limited after 4 iterations while one more fits",
     "test_top_random.py::test_random_long[1024]":
         UNTRACED + "an output line cut short by NUL bytes, 7 records against the model's 3",
     "test_top_random.py::test_random_long[1030]":

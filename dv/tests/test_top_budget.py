@@ -1,5 +1,5 @@
 # =============================================================================
-# test_top_budget.py : tol_top restart whose budget limit falls in its drain
+# test_top_budget.py : tol_top budget limits that fall during a window
 # =============================================================================
 """A restart made with room, followed by a fall of the budget's right side.
 
@@ -16,6 +16,14 @@ with STEP equal to BOUND - TAIL, so one closed round leaves no room at all.
 In the queued run a tag jump of six completes window 1 with erased rounds,
 STEP is 0 and ZERO is larger than BOUND, so the queued window leaves no room.
 The first stream of each run has no event and must run the restarted run.
+
+A further run decodes window 0 at W 4, C 1 while a swap to W 12, C 6 is
+pending. The windows that the active geometry queues behind it close and,
+with ZERO above BOUND, refuse its later iterations (section 6.6). The swap is
+accepted after window 0, so the window that follows has the new geometry and
+is not yet complete when window 0 commits, and the budget check of the
+records must take the queue from the active geometry, not from the windows
+that actually followed.
 """
 
 import functools
@@ -23,7 +31,7 @@ import functools
 import pytest
 
 import topenv as te
-from topenv import BOUND, CTRL_ENABLE, CTRL_FLUSH, START
+from topenv import BOUND, CTRL_ENABLE, CTRL_FLUSH, CTRL_SWAP, START
 from tolmodel import bitexact as bx
 from tolmodel import stim
 
@@ -123,10 +131,44 @@ def plan_fall(variant):
     return te.Plan(f"budget_fall_{variant}", script, beats, extra=dict(events=events))
 
 
+# =============================================================================
+# Queued windows while a swap is pending
+# =============================================================================
+PENDING_FIRST = (4, 1)
+PENDING_SECOND = (12, 6)
+PENDING_CAP = 24
+
+# SWAP write after the close of round 3, where window 0 has started and no
+# round closes within 20 cycles
+SWAP_AFTER = 40
+
+
+def pending_registers():
+    return [(bx.REG_CFG_ITER, PENDING_CAP),
+            (bx.REG_CFG_BUDGET, TAIL << 16),
+            (bx.REG_CFG_COST, ITER_COST | (ZERO_LARGE << 16))]
+
+
+@functools.lru_cache(maxsize=None)
+def plan_swap_pending():
+    first = te.make_image("gross", *PENDING_FIRST, SIGMA, pending_registers())
+    second = te.make_image("gross", *PENDING_SECOND, SIGMA, pending_registers())
+    script = te.Script().load(first).stage(second)
+    script.reg(bx.REG_CFG_RATE, RATE)
+    script.reg(bx.REG_CTRL, CTRL_ENABLE).go()
+    source = te.stream("gross", ROUNDS, stim.SEEDS["stats"], SIGMA,
+                       round_period=ROUND_PERIOD)
+    close = max(b.cycle for b, o in zip(source.beats, source.origin) if o["round"] == 3)
+    script.until(close + SWAP_AFTER).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.finish()
+    return te.Plan("budget_swap_pending", script, source.beats, extra=dict(close=close))
+
+
 @pytest.fixture(scope="module")
 def sims():
     binary = te.build_top_shared(BUILD)
-    batch = te.RestartBatch(binary, [plan_fall(name) for name in VARIANTS], jobs=2)
+    plans = [plan_fall(name) for name in VARIANTS] + [plan_swap_pending()]
+    batch = te.RestartBatch(binary, plans, jobs=2)
     yield batch
     batch.close()
 
@@ -237,4 +279,47 @@ def test_restart_after_falling_limit(sims, variant):
     te.note(f"{outcome.name}: {len(reached)} of {len(swept)} falls refused the first "
             f"iteration of a restarted run, offsets {[row['offset'] for row in reached]}")
     te.save_summary(outcome, dict(rows=rows))
+    assert not outcome.failures, outcome.report()
+
+
+def test_queue_with_swap_pending(sims):
+    plan = plan_swap_pending()
+    outcome = sims.run(plan, latency_limit=BOUND)
+    entries = [(te.header(record.beats), record, view, model)
+               for _, _, record, view, model in outcome.matched]
+    if len(entries) < 2:
+        outcome.fail(f"{len(entries)} records, expected window 0 and the windows after the swap")
+        assert not outcome.failures, outcome.report()
+    (h, record, view, model), (h_next, _, view_next, _) = entries[:2]
+    if (view.length, view.commit) != PENDING_FIRST or view_next.length != PENDING_SECOND[0]:
+        outcome.fail(f"windows of L {view.length}, C {view.commit} and then L "
+                     f"{view_next.length}, expected {PENDING_FIRST} and then L "
+                     f"{PENDING_SECOND[0]}")
+
+    # the queue of the active geometry stops window 0, not its first iteration
+    for p in (0, 1):
+        name = "xz"[p]
+        if not h[f"budget_{name}"] or h[f"conv_{name}"] or h[f"iter_{name}"] == 0:
+            outcome.fail(f"window 0 type {name.upper()}: iterations {h[f'iter_{name}']}, "
+                         f"converged {h[f'conv_{name}']}, limited {h[f'budget_{name}']}, "
+                         f"expected a budget stop after its first iterations")
+
+    # At window 0's first record beat the first queued window of the active
+    # geometry has closed while the window that followed the swap has not,
+    # and against D - TAIL alone a further iteration would still fit.
+    stream = model.all_streams[view.stream]
+    t = record.first
+    queued = stream.rounds[view.first + PENDING_FIRST[1] + PENDING_FIRST[0] - 1]
+    following = stream.rounds[view_next.first + view_next.length - 1]
+    start = view.stamp
+    alone = start + BOUND - TAIL
+    if not (queued.closed and queued.stamp <= t < following.stamp):
+        outcome.fail(f"queued round stamped {queued.stamp}, next window's last round "
+                     f"{following.stamp}, record beat {t}: the queue is not the active one")
+    if t + ITER_COST > alone:
+        outcome.fail(f"record beat {t}: no iteration fits before D - TAIL = {alone}, "
+                     f"the queue is not what stops the window")
+    te.note(f"{outcome.name}: window 0 ran {h['iter_x']} and {h['iter_z']} iterations, "
+            f"queued round closed at {queued.stamp}, window after the swap complete at "
+            f"{following.stamp}, first record beat {t}")
     assert not outcome.failures, outcome.report()

@@ -1200,6 +1200,11 @@ def check_budget_stops(outcome):
     of the rule only falls with time and the left side only grows, so if an
     iteration fits at that beat, it fitted at the decision too. BACKLOG
     counts every round stamped by then, which can only excuse a stop.
+
+    The queued windows are those that the window's own W and C form from the
+    rounds closed by then, as the design sees them while the window decodes.
+    A swap still pending may give the windows that actually follow another
+    geometry, so the model's later windows cannot stand for them.
     """
     starts = {id(record): start for record, _, start in deadline_starts(outcome)}
     for segment, i, record, view, model in outcome.matched:
@@ -1212,11 +1217,20 @@ def check_budget_stops(outcome):
         t = record.first
         deadline = starts[id(record)] + cfg.latency_bound
         limit = deadline - cfg.budget_tail
-        later = [v for v in model.windows if v.stream == view.stream
-                 and v.number > view.number and not v.final and v.stamp <= t]
-        for q, queued in enumerate(later, 1):
-            limit = min(limit, queued.stamp + cfg.latency_bound - cfg.budget_tail
-                        - q * cfg.cost_zero)
+        later = []
+        drained = stream.drain_point is not None and stream.drain_cycle <= t
+        while True:
+            q = len(later) + 1
+            base = view.first + q * cfg.c
+            last = base + cfg.w - 1
+            if last >= len(stream.rounds) or not stream.rounds[last].closed \
+                    or stream.rounds[last].stamp > t:
+                break
+            if drained and stream.drain_point + 1 - base <= cfg.w:
+                break
+            later.append(stream.rounds[last].stamp)
+        for q, stamp in enumerate(later, 1):
+            limit = min(limit, stamp + cfg.latency_bound - cfg.budget_tail - q * cfg.cost_zero)
         backlog = sum(1 for r in stream.rounds[view.last_round + 1:] if r.stamp <= t)
         limit -= backlog * cfg.budget_step
         for p in (0, 1):
