@@ -367,6 +367,12 @@ units in section 9 each ended in FAIL on the listed assertion in that run.
 | budget.osd_fits | PASS | k-induction, bitwuzla | 6 | 164 s |
 | budget.cover | PASS | cover, smtbmc | 10 | 3 s |
 
+The task `budget.write_phase` was added later and ran in `FORMAL_JOBS=1
+FORMAL_UNITS=budget bash formal/run.sh` on a machine with a load average
+near 20, where it passed by k-induction with yices at depth 12 in 184 s, and
+its fault `budget_write_phase` ended in FAIL within 1 s. Every other task and
+fault of the unit ended as expected in the same run (13 of 13).
+
 The reference of the budget harness writes L_osd and the restart drain in
 the widths and the form of the design (19-bit sums, the drain as a choice
 between two sums). With L_osd in 32 bits and the drain plus a separate
