@@ -1,5 +1,5 @@
 # =============================================================================
-# test_budget.py : restarts at the edge of the cycle budget
+# test_budget.py : iterations and restarts at the edge of the cycle budget
 # =============================================================================
 """Iterations and restarts decided as close to the deadline as section 6.6
 allows.
