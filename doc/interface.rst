@@ -636,6 +636,14 @@ the hard decisions of its priors and is flagged budget-limited, as is a window
 in which the budget stopped an iteration or restart that would otherwise have
 run.
 
+The queued windows are the ordinary windows that the active W and C form
+behind the decoding window from rounds already closed. Window q starts q C
+rounds after the decoding window, and D_q is the deadline that its last round
+gives it (section 12). A swap that is pending does not change them, because
+whether it is accepted is decided only at the swap point (section 9.5). An
+accepted swap can then give the windows that follow another geometry and
+other deadlines.
+
 A restart decided at cycle ``now`` is made only when
 
 ::
@@ -644,12 +652,15 @@ A restart decided at cycle ``now`` is made only when
                               - BACKLOG * STEP
 
 with the same right side as above. P is the write phase, the longest time
-measured since the last swap from the issue of an iteration's last slot to
-its last write, and I + 44 until one has been measured. SETTLE is 26 cycles
-(``RESTART_SETTLE`` in ``tol_pkg``). The restart first drains the engine: the
-iteration in flight at the decision is finished (at most I), its last layer
-writes back (at most P), then the pipeline settles, the decimated prior is
-fixed and the layer walk restarts (at most SETTLE). The remaining I is the
+measured since the last swap from the cycle in which an iteration's last slot
+is accepted to the cycle of its last write, and I + 44 until one has been
+measured. An iteration that begins at cycle b accepts its last slot by b + I,
+so its last write lands by b + I + P, and an iteration admitted by the rule
+above writes last by D - TAIL + P. SETTLE is 26 cycles (``RESTART_SETTLE`` in
+``tol_pkg``). The restart first drains the engine: the iteration in flight at
+the decision is finished (at most I), its last layer writes back (at most P),
+then the pipeline settles, the decimated prior is fixed and the layer walk
+restarts (at most SETTLE). The remaining I is the
 first iteration of the new run, so that iteration always starts unless the
 right side has fallen during the drain. I and P follow the pipeline because
 they are measured, and ``tol_iterctl`` asserts in simulation that no restart
@@ -691,8 +702,8 @@ of section 6.6. L_osd is
 
     L_osd = I + P + S + C_osd
 
-with I and P as in section 6.6, S = 14 cycles (``OSD_SETTLE`` in
-``tol_pkg``) and C_osd = 800 cycles (``OSD_COST`` in ``tol_pkg``). The
+with I and P as in section 6.6, S = 13 cycles (``OSD_SETTLE`` in
+``tol_pkg``) and C_osd = 494 cycles (``OSD_COST`` in ``tol_pkg``). The
 sweep takes one iteration and its write phase, I + P. S holds the cycles
 that the run adds around the sweep and ``tol_osd``, and C_osd bounds
 ``tol_osd`` from the end of the sweep to its done, which follows its last
@@ -714,8 +725,6 @@ The following table lists the parts of S, in cycles.
      - Cycles
    * - decision to the begin of the sweep
      - 2
-   * - end of the sweep's issue (I from its begin) to the issue that starts P
-     - 1
    * - last write of the sweep, as ``tol_iterctl`` sees it, to the end of
        the sweep at ``tol_osd`` (idle margin of the sequencer and hand-over)
      - 9
@@ -806,13 +815,20 @@ swap request during OSD is performed after the window (section 9.5). The
 final window of a drain runs OSD with R = L, so (j,L) is never a cluster
 check.
 
-C_osd is well above the longest run of ``tol_osd``, which follows from its
-steps. During OSD ``tol_msgmem`` serves no other port, so it takes one
-posterior word a cycle, returns a read 10 cycles after taking it and issues
-a write 3 cycles after taking it. The following table gives the last cycle
-of each step, counted from the end of the sweep at ``tol_osd``, with V =
-OSD_VARS and C = OSD_CHECKS. A run that fails ends after the elimination or
-earlier.
+C_osd is the longest run of ``tol_osd`` that its steps allow, with the wait
+of its posterior words at the bank arbiter of ``tol_msgmem`` included. The
+arbiter issues an operation in exactly as many subsets as the largest number
+of its lanes on one bank (at most NLANE) and takes the next operation in the
+cycle after the last subset. A posterior word has one lane, so it takes one
+subset, and it waits only while an operation of another port still issues
+its subsets. During OSD no other port has work, because the sweep has
+written back and the sequencer is idle, the window is loaded, its readout
+has not begun and no restart fix is pending. The wait is therefore 0, and
+``tol_msgmem`` takes one posterior word a cycle, returns a read 10 cycles
+after taking it and issues a write 3 cycles after taking it. The following
+table gives the last cycle of each step, counted from the end of the sweep
+at ``tol_osd``, with V = OSD_VARS and C = OSD_CHECKS. A run that fails ends
+after the elimination or earlier.
 
 .. list-table::
    :header-rows: 1
@@ -837,6 +853,13 @@ earlier.
    * - best-bit writes landed and done
      - 5V + C + 46
      - 494
+
+C_osd is the last row at the sizes of ``tol_top``. ``tol_bp_engine`` asserts
+in simulation that the posterior port takes every word in the cycle it is
+offered during OSD (``a_osd_no_wait``), and ``tol_osd`` that no run takes
+longer than 5 VARS + CHECKS + 46 cycles at its own sizes, plus the cycles in
+which a word waited at its port (``a_cost_bound``). Only the unit testbench
+of ``tol_osd`` makes words wait.
 
 7 Output record
 ===============

@@ -72,8 +72,10 @@ that runs them.
        kinds of system on a second build at VARS 32 and CHECKS 64, compared
        with the model at those sizes, with every failure for size at the
        reduced limits; every corrected run solves its cluster and its
-       committed checks over GF(2), and no run takes more than OSD_COST
-       cycles after the sweep
+       committed checks over GF(2), no run with a ready port takes more
+       than OSD_COST cycles after the sweep, and no run takes more than
+       5 VARS + CHECKS + 46 cycles plus those in which its posterior port
+       held a word back (``a_cost_bound``)
      - ``make test``
    * - ``test_msgmem``
      - conflict in every slot, odd and even holds, odd slot counts, replay,
@@ -184,7 +186,8 @@ that runs them.
        (BACKLOG) and from a newly queued window, with the fall placed before,
        during and after the restart's drain: the new run's first iteration
        refused, the restart counted and the best earlier state committed,
-       each against the model
+       each against the model; a window stopped by the queue of its own W
+       and C while a swap to another geometry is pending
      - ``make test``
    * - ``test_top_resync``
      - a counter restart whose resynchronization the round-token bucket
@@ -345,7 +348,10 @@ named beside it.
    * - window stopped by the budget, zero-iteration window
      - ``test_top``, ``test_cover_engine``
    * - window whose budget is limited by a queued window's deadline
-     - ``test_top_modes``
+     - ``test_top_modes``, ``test_top_budget``
+   * - iteration admitted exactly at D - TAIL - I, last write at
+       D - TAIL + P
+     - ``test_budget``
    * - restart whose new run's first iteration is refused because the limit
        fell during the restart's drain
      - ``test_model``, ``test_top_budget``
@@ -684,6 +690,10 @@ pieces.
        allowed iteration, or a restart with its drain and next iteration,
        ends by the deadline less TAIL
      - unbounded, k-induction depth 6
+   * - ``tol_iterctl_measure``
+     - the write phase covers the span from the acceptance of every
+       iteration's last slot to its last write
+     - unbounded, k-induction depth 12
    * - ``tol_ingest``
      - rounds in consecutive ring slots, later beats of a round in its slot
        and on its noise copy, no round into a full ring
