@@ -337,8 +337,8 @@ Each column takes two cycles: the pivot search over the rows, then the xor
 of the pivot row into every other row with a 1 in that column. The flips
 are written back as best-bit toggles through the posterior port, and
 ``o_done`` waits until every write has landed. The whole run after the
-sweep is bounded by OSD_COST (800 cycles), and an assertion checks that no
-run exceeds L_osd.
+sweep is bounded by OSD_COST (494 cycles at 64 variables and 128 checks),
+and an assertion checks that no run exceeds L_osd.
 
 The following table lists the parameters of ``tol_osd``. ``tol_bp_engine``
 passes its own NCP and limits and leaves VARS and CHECKS at their defaults.
@@ -375,6 +375,12 @@ o_col_rd_*, i_col_*             -       column table, count and 8 checks
 o_post_rd_*, i_post_ret_*       -       posterior reads, returned in order
 o_post_wr_*, i_post_wr_idle     -       best-bit writes
 ==============================  ======  ===================================
+
+``i_flush`` takes effect from the cycle after the one in which it is high. A
+run whose ``o_done`` falls in the cycle of ``i_flush`` is complete, so
+``o_done`` is raised with the run's result after its last best-bit write has
+landed. A flush in an earlier cycle abandons the run, and neither ``o_done``
+nor a posterior read or write of that run follows it.
 
 When a window stops unconverged and CFG_ALGO.OSD is set, ``tol_iterctl``
 tests ``now + L_osd`` against the budget limit, with L_osd = I + P +

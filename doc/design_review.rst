@@ -145,9 +145,9 @@ The following table lists every finding.
        off.
      - high
      - One column-table word holds every check of a column, and the check
-       list takes all of them in one cycle. C_osd (800 cycles) covers seed
-       collection and the check-list build and does not depend on the
-       table. A column weight above 8 is refused only with OSD set
+       list takes all of them in one cycle. C_osd (494 cycles, the step
+       bound of interface section 6.7) covers seed collection and the
+       check-list build and does not depend on the table. A column weight above 8 is refused only with OSD set
        (interface sections 6.7 and 9.5).
      - ``test_osd.py::test_full_size_cost``, ``test_weight8_columns``,
        ``test_limits`` and the tol_osd assertion that no run exceeds
@@ -413,6 +413,31 @@ The following table lists every finding.
        and ``a_one_read_user`` and ``a_merge_shadow`` of
        ``tol_graph_tables``. The engines were not timed again
    * - C-18
+     - An iteration admitted exactly at D - TAIL - I accepts its last slot at
+       D - TAIL, and the write phase P was measured from the cycle after that
+       acceptance, so its last write could land at D - TAIL + P + 1 and the
+       restart drain and L_osd were one cycle short.
+     - medium
+     - P is measured from the cycle in which the last slot is accepted
+       (section 6.6 of the specification), and the cycle it now holds leaves
+       S of section 6.7, which is 13 cycles.
+     - ``test_budget.py::test_iteration_at_budget_edge``,
+       ``test_budget.py::test_restart_at_budget_edge``
+   * - C-19
+     - In ``test_top_random.py::test_random_long[1023]`` window 1 decoded at
+       W 4, C 1 while a swap to W 10, C 8 was pending. The design limited it
+       after 4 iterations by the two windows of the active geometry queued
+       behind it (limit 30,055 against now + I + L_osd = 30,147), but the
+       budget check of the records took the queued windows from the windows
+       that followed the swap, found none and reported that a fifth
+       iteration fitted.
+     - low
+     - Section 6.6 states that the queued windows are those of the active W
+       and C, also while a swap is pending, and the budget check of
+       ``topenv`` forms them from the closed rounds with the window's own W
+       and C.
+     - ``test_top_budget.py::test_queue_with_swap_pending``
+   * - C-20
      - Two runs of one plan name, from two pytest workers of one clone or
        two sessions, wrote the same output file of ``tb_top`` at once. The
        second run truncated the file under the first simulator, which went
@@ -423,7 +448,7 @@ The following table lists every finding.
      - A run holds its run folder (``topenv.run_folder``) from writing its
        script to parsing its log, so a second run of the name waits.
      - ``test_top_random.py::test_one_plan_twice_at_once``
-   * - C-19
+   * - C-21
      - The parser of the ``tb_top`` log went on past a line it could not
        read and took lines with extra fields, so a damaged log was compared
        in part, and a NUL run after the last field passed unseen.
@@ -433,7 +458,7 @@ The following table lists every finding.
        after DONE or a missing last newline, and the run then fails on that
        line with nothing compared.
      - ``test_top_random.py::test_parser_stops_at_bad_line``
-   * - C-20
+   * - C-22
      - ``tb_top`` wrote DONE and closed its log in the edge after the
        stream's end at which its port monitors still ran, so a record beat or
        interrupt change of that cycle was lost from the log.

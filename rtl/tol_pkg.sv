@@ -398,14 +398,15 @@ package tol_pkg;
   // ===========================================================================
   // OSD_SETTLE is the part of L_osd = I + P + OSD_SETTLE + OSD_COST outside
   // the sweep and tol_osd: 2 cycles from the decision to the sweep's begin,
-  // 1 from its last slot to the issue that starts P, 9 from its last write to
-  // the end of the sweep at tol_osd (the sequencer's idle margin) and 2 from
-  // the done of tol_osd to the done of the window.
+  // 9 from its last write to the end of the sweep at tol_osd (the
+  // sequencer's idle margin) and 2 from the done of tol_osd to the done of
+  // the window. OSD_COST bounds tol_osd from the end of the sweep to its
+  // done by its steps, with the posterior port taking one word a cycle.
   localparam int unsigned OSD_VARS       = 64;
   localparam int unsigned OSD_CHECKS     = 128;
   localparam int unsigned COL_CHECKS_MAX = 8;
-  localparam int unsigned OSD_COST       = 800;  // C_osd
-  localparam int unsigned OSD_SETTLE     = 14;   // S
+  localparam int unsigned OSD_COST       = 5 * OSD_VARS + OSD_CHECKS + 46;  // C_osd, 494
+  localparam int unsigned OSD_SETTLE     = 13;   // S
   localparam int unsigned TAB_RD_LATENCY = 2;
 
   typedef enum logic [1:0] {
@@ -429,6 +430,14 @@ package tol_pkg;
     logic [QUBIT_W-1:0] index;
     logic [POS_W-1:0]   pos;
   } osd_var_t;
+
+  // ===========================================================================
+  // Window load
+  // ===========================================================================
+  // A beat read from the ring takes LOAD_STAGES cycles to its FIFO, and the
+  // FIFO holds every beat in flight plus two.
+  localparam int unsigned LOAD_STAGES     = 3;
+  localparam int unsigned LOAD_FIFO_DEPTH = LOAD_STAGES + 2;
 
   // ===========================================================================
   // Window to commit

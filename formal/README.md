@@ -64,7 +64,8 @@ final window of a drain and a flush (which clears every piece at once).
 Erased rounds enter the chain as `ITEM_ERASED` items or as slots skipped by
 an opening beat, and are numbered and committed like any other round.
 
-The window harness replaces `tol_window_ring`, `tol_window_readout` and
+The window harness replaces `tol_window_store`, `tol_window_load`,
+`tol_window_fifo`, `tol_window_readout` and
 `tol_window_queue` with stand-ins whose outputs are free
 (`tol_window_stubs.sv`), and the commit harness does the same for the mask
 RAM (`tol_commit_stubs.sv`). Any behaviour of those blocks is allowed, so the
@@ -108,7 +109,7 @@ when `CFG_ALGO.OSD` is set: the sweep is an iteration like the others,
 reported with its sweep flag, and `tol_osd` takes 1 to 8 cycles after the
 sweep. The engine is not quiet while `tol_osd` runs, because that run is
 bounded by L_osd in simulation (`a_osd_length`), not here. The controller is
-built with a post-processing cost of 16 cycles in place of `OSD_COST` (800,
+built with a post-processing cost of 16 cycles in place of `OSD_COST` (494,
 parameter `OSD_CYCLES`), because the cost only moves how far ahead a
 deadline must lie for post-processing to fit. The property is proved with
 OSD clear (`settle`) and set (`settle_osd`) as two tasks, because one task
@@ -136,6 +137,31 @@ properties are:
 3. while `o_valid` is high, an allowed iteration ends by D - TAIL less R, an
    allowed restart ends its drain and the first iteration of the new run by
    D - TAIL less R, and an allowed post-processing run ends by D - TAIL.
+
+The write phase P is an input of these proofs. It is measured in
+`tol_iterctl_measure` from the cycle in which an iteration's last slot is
+accepted, one cycle before the sequencer's issued flag, so an iteration
+allowed by property 3 accepts its last slot by D - TAIL and writes last by
+D - TAIL + P. The task `write_phase` proves that measurement on
+`tol_iterctl_measure` alone. Its harness raises the issued flag in the cycle
+after a free acceptance, as `tol_graph_seq` does, names the iterations as
+`tol_iterctl` does and leaves every other input free. The property
+(`a_write_phase`) is that the write phase covers the span from the
+acceptance of every iteration's last slot to its last write, once the write
+has had five cycles to reach the output and no swap has reset the
+measurement. Strengthening assertions tie the design's issue registers and
+running maximum to the harness's own by hierarchical reference, and with
+them k-induction with yices closes at depth 12 (191 s of wall time, run alone
+with `sby` on a machine with a load average near 20). `abc pdr` without them
+had not decided the task after ten minutes.
+
+C_osd enters the post-processing properties as the package constant
+`OSD_COST`, so `osd_flag` and `osd_fits` hold at C_osd = 494. That `tol_osd`
+ends within C_osd of the sweep is not proved. The unit at 64 variables and
+128 checks is far beyond these solvers, and only the elimination's bound of
+2 VARS + 2 cycles is proved (section 6). The step bound is checked in
+simulation (`a_cost_bound` of `tol_osd`, `a_osd_no_wait` of `tol_bp_engine`
+and `a_osd_length` of `tol_iterctl`).
 
 The flags are compared with the formula on the inputs the pipeline sampled,
 and property 1 makes these the current inputs in every cycle that the flags
@@ -278,6 +304,7 @@ and the cover tasks show what that depth reaches.
 | restart_fits | `tol_iterctl_budget` | design widths | an allowed restart ends its drain and next iteration by D - TAIL | `a_restart_fits` | unbounded, k-induction depth 6 | PASS |
 | osd_flag | `tol_iterctl_budget` | design widths | `o_osd_ok` equals now + L_osd <= limit | `a_osd_flag` | unbounded, k-induction depth 6 | PASS |
 | osd_fits | `tol_iterctl_budget` | design widths | an allowed post-processing run ends by D - TAIL | `a_osd_fits` | unbounded, k-induction depth 6 | PASS |
+| write_phase | `tol_iterctl_measure` | NCP 2, design widths | the write phase covers the span from the acceptance of every iteration's last slot to its last write | | unbounded, k-induction depth 12 | PASS |
 | cover | `tol_iterctl_budget` | design widths | an iteration allowed without a restart, an iteration refused and a restart allowed with a backlog (each at step 5) | | cover, depth 10 | PASS |
 | rounds | `tol_ingest` | small | rounds in consecutive slots, later beats in the round's slot, CLOSE only for an open round, no round into a full ring | | bounded, depth 14 | PASS |
 | noise | `tol_ingest` | small | every later beat of a round reads the noise copy the round opened with | | bounded, depth 16 | PASS |
@@ -340,6 +367,12 @@ units in section 9 each ended in FAIL on the listed assertion in that run.
 | budget.restart_fits | PASS | k-induction, bitwuzla | 6 | 363 s |
 | budget.osd_fits | PASS | k-induction, bitwuzla | 6 | 164 s |
 | budget.cover | PASS | cover, smtbmc | 10 | 3 s |
+
+The task `budget.write_phase` was added later and ran in `FORMAL_JOBS=1
+FORMAL_UNITS=budget bash formal/run.sh` on a machine with a load average
+near 20, where it passed by k-induction with yices at depth 12 in 184 s, and
+its fault `budget_write_phase` ended in FAIL within 1 s. Every other task and
+fault of the unit ended as expected in the same run (13 of 13).
 
 The reference of the budget harness writes L_osd and the restart drain in
 the widths and the form of the design (19-bit sums, the drain as a choice
@@ -444,7 +477,10 @@ grant raised while a window runs fails `a_grant_idle` in its own cycle and
 in repeated runs of `win_swap` on the same files. The wait-bound fault of
 `tol_msgmem_arb` is caught by a strengthening assertion of the same task
 before `a_slot_length`, because the first subset already leaves a loaded
-bank idle.
+bank idle. The write-phase fault of `tol_iterctl_measure` is caught by the
+strengthening assertion on the stored acceptance cycle. In one run with
+`sby` on a copy without the strengthening of the cycles and the running
+maximum, its base case failed `a_write_phase` itself at step 9.
 
 | Fault | Task | Change | Failed assertion |
 |---|---|---|---|
@@ -474,6 +510,7 @@ bank idle.
 | budget_nearest | budget.iter_fits | the later of D - TAIL and Q - TAIL is taken as the nearest limit | `a_iter_fits` |
 | budget_restart_run | budget.restart_fits | a restart's room leaves out the first iteration of the new run | `a_restart_fits` |
 | budget_osd_write | budget.osd_fits | L_osd leaves out the write phase | `a_osd_fits` |
+| budget_write_phase | budget.write_phase | the write phase is measured from the issued flag, one cycle after the last slot | `a_issue_cycle0`, `a_issue_cycle1`, `a_write_phase` (strengthening first) |
 | iterctl_osd_wait | iterctl.settle_osd | the post-processing decision waits for a restart | `a_settle` |
 | osd_rhs_xor | osd.solve_v4c6 | the right-hand side is not xored with the pivot row's | `a_flips_solve` |
 | osd_pivot_reuse | osd.solve_v4c6 | a pivot row stays a candidate for later columns | `a_flips_solve` |
