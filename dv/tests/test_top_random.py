@@ -728,18 +728,22 @@ def ctrl_writes(log):
 
 
 def check_collisions(outcome, plan):
-    """Fail a draw whose SWAP or FLUSH write fell where the outcome is open."""
+    """Fail a draw whose SWAP or FLUSH write fell where the outcome is open.
+
+    The model holds a window until its record's first accepted beat, while
+    a swap (section 9.5) and a flush (section 11.2) act on the cycle in
+    which that record's first beat is offered. Under backpressure the two
+    can lie far apart, and between them the model and the specification can
+    differ, so a SWAP or FLUSH write there is a draw collision as well.
+    """
     log = outcome.log
     if not outcome.models:
         return
     model = outcome.models[0]
     closes = [r.closed_at for s in model.all_streams for r in s.rounds
               if getattr(r, "closed_at", None) is not None]
-    records = te.records_in(log, (0, None))
-    firsts = [r.first for r in records]
-    backpressure = plan.extra["summary"]["bp_changes"]
-    margin = HANDOVER_MARGIN_BP if backpressure else HANDOVER_MARGIN
-    waiting = waiting_spans(records, margin) if backpressure else []
+    spans = record_spans(log, te.records_in(log, (0, None)))
+    margin = HANDOVER_MARGIN_BP if plan.extra["summary"]["bp_changes"] else HANDOVER_MARGIN
     stopped = True
     for cycle, value in ctrl_writes(log):
         was_stopped, stopped = stopped, bool(value & CTRL_FLUSH or not value & CTRL_ENABLE)
@@ -747,32 +751,23 @@ def check_collisions(outcome, plan):
             continue
         if value & CTRL_SWAP:
             near = [c for c in closes if -4 <= cycle - c <= SWAP_AFTER_CLOSE]
-            near += [f for f in firsts if -16 <= cycle - f <= margin]
+            near += [offer for offer, first in spans if offer - 16 <= cycle <= first + margin]
         elif stopped:
-            near = [f for f in firsts if 0 <= f - cycle <= margin]
-            near += [f for first, f in waiting if first <= cycle <= f]
+            near = [offer for offer, first in spans if offer - margin <= cycle <= first]
         else:
             continue
         if near:
             outcome.fail(f"{outcome.name}: the draw placed CTRL {value:02x} in cycle {cycle}, "
-                         f"beside a round close or a record start in cycle {near[0]}, where "
+                         f"beside a round close or a record offered in cycle {near[0]}, where "
                          f"the outcome is open (draw collision)")
 
 
-def waiting_spans(records, margin):
-    """(first beat of a record, first beat of the next) where the next record
-    starts within margin of the end of the one before it.
-
-    Under backpressure such a record may have been finished and waiting for
-    the output from any cycle of the record before it, and whether a flush
-    then abandons it is open, because section 11.2 abandons a window in
-    decode and completes only a record already being sent.
-    """
-    spans = []
-    for before, after in zip(records, records[1:]):
-        if before.last is not None and after.first - before.last <= margin:
-            spans.append((before.first, after.first))
-    return spans
+def record_spans(log, records):
+    """(cycle of the first offer, cycle of the first accepted beat) of every
+    record, the first beat for both in a log without offers."""
+    if len(log.offers) < len(records):
+        return [(r.first, r.first) for r in records]
+    return [(min(offer, r.first), r.first) for offer, r in zip(log.offers, records)]
 
 
 def check_plan(outcome, plan):
@@ -1089,26 +1084,22 @@ def test_checker_catches_each_fault():
         outcome, _, _, _ = outcome_of(change)
         assert outcome.failures, f"planted fault {change.__name__} was not caught"
 
-    # a flush while a finished record waits behind a slow one
-    def flush_behind_record(log):
+    # a flush after a record was offered but before its first beat was taken
+    def flush_before_taken(log):
         records = te.records_in(log, (0, None))
-        slow, waiting = records[0], records[1]
-        moved = []
-        for cycle, data, last in log.outputs:
-            if slow.first <= cycle <= slow.last:
-                cycle = slow.first + 20 * (cycle - slow.first)
-            elif waiting.first <= cycle <= waiting.last:
-                cycle = slow.first + 20 * (slow.last - slow.first) + 5 + cycle - waiting.first
-            moved.append((cycle, data, last))
-        log.outputs = moved
-        flush = slow.first + 10
+        log.offers = [r.first for r in records]
+        log.offers[1] -= 300
+        flush = records[1].first - 150
         log.reg_writes += [(flush, bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH, 0xF, te.OKAY),
                            (flush + 40, bx.REG_CTRL, CTRL_ENABLE, 0xF, te.OKAY)]
 
+    def offers_at_firsts(log):
+        log.offers = [r.first for r in te.records_in(log, (0, None))]
+
     pressed = plan_of(backpressure=True)
-    outcome, _, _, _ = outcome_of(plan=pressed)
+    outcome, _, _, _ = outcome_of(offers_at_firsts, pressed)
     assert not outcome.failures, outcome.report()
-    outcome, _, _, _ = outcome_of(flush_behind_record, pressed)
+    outcome, _, _, _ = outcome_of(flush_before_taken, pressed)
     assert any("draw collision" in text for text in outcome.failures), outcome.report()
 
     # code changes at the end of the run, with and without FLUSH
