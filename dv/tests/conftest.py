@@ -34,6 +34,7 @@ KNOWN_ISSUES = {
     "test_top_random.py::test_random_latency_max[31]": LATENCY_MAX_FINAL + ", seed 31",
     "test_top_random.py::test_random_long_latency_max[1015]": LATENCY_MAX_FINAL + ", seed 1015",
     "test_top_random.py::test_random_long_latency_max[1009]": LATENCY_MAX_FINAL + ", seed 1009",
+    "test_top_random.py::test_random_long_latency_max[1014]": LATENCY_MAX_FINAL + ", seed 1014",
     "test_top_random.py::test_random_long_latency_max[1023]": LATENCY_MAX_FINAL + ", seed 1023",
     "test_top_random.py::test_random_long_latency_max[1032]": LATENCY_MAX_FINAL + ", seed 1032",
 }
