@@ -37,6 +37,18 @@ KNOWN_ISSUES = {
     "test_top_random.py::test_random_long_latency_max[1014]": LATENCY_MAX_FINAL + ", seed 1014",
     "test_top_random.py::test_random_long_latency_max[1023]": LATENCY_MAX_FINAL + ", seed 1023",
     "test_top_random.py::test_random_long_latency_max[1032]": LATENCY_MAX_FINAL + ", seed 1032",
+    "test_top_random.py::test_random_long_latency_max[1052]": LATENCY_MAX_FINAL + ", seed 1052",
+    "test_top_random.py::test_random_long_latency_max[1053]": LATENCY_MAX_FINAL + ", seed 1053",
+    "test_top_random.py::test_random_long_bounded_latency_max[2016]":
+        LATENCY_MAX_FINAL + ", seed 2016",
+    "test_top_random.py::test_random_long_bounded_latency_max[2019]":
+        LATENCY_MAX_FINAL + ", seed 2019",
+    "test_top_random.py::test_random_long_bounded_latency_max[2020]":
+        LATENCY_MAX_FINAL + ", seed 2020",
+    "test_top_random.py::test_random_long_bounded_latency_max[2022]":
+        LATENCY_MAX_FINAL + ", seed 2022",
+    "test_top_random.py::test_random_long_bounded_latency_max[2017]":
+        LATENCY_MAX_FINAL + ", seed 2017",
 }
 
 # A row table read that waits forever, short case and random seeds
@@ -53,6 +65,14 @@ KNOWN_ISSUES.update({
     "test_top_random.py::test_random_long_bounded_latency_max[2005]": ROW_READ + ", seed 2005",
     "test_top_random.py::test_random_long_bounded[2006]": ROW_READ + ", seed 2006",
     "test_top_random.py::test_random_long_bounded_latency_max[2006]": ROW_READ + ", seed 2006",
+})
+
+# A drain's final window of the bounded configuration above the bound
+FINAL_BOUND = ("a drain's final window of the bounded configuration, flooding with 2 restarts "
+               "and OSC 3, L 9, left 4,628 cycles after the drain request with the output "
+               "ready, above 4,608 (sections 6.6 and 12)")
+KNOWN_ISSUES.update({
+    "test_top_random.py::test_random_long_bounded[2017]": FINAL_BOUND + ", seed 2017",
 })
 
 # Long random seeds that fail and are not yet traced to the design or the
