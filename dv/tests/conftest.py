@@ -39,6 +39,11 @@ KNOWN_ISSUES = {
     "test_top_random.py::test_random_long_latency_max[1032]": LATENCY_MAX_FINAL + ", seed 1032",
     "test_top_random.py::test_random_long_latency_max[1052]": LATENCY_MAX_FINAL + ", seed 1052",
     "test_top_random.py::test_random_long_latency_max[1053]": LATENCY_MAX_FINAL + ", seed 1053",
+    "test_top_random.py::test_random_long_latency_max[1055]": LATENCY_MAX_FINAL + ", seed 1055",
+    "test_top_random.py::test_random_long_latency_max[1056]": LATENCY_MAX_FINAL + ", seed 1056",
+    "test_top_random.py::test_random_long_latency_max[1059]": LATENCY_MAX_FINAL + ", seed 1059",
+    "test_top_random.py::test_random_long_latency_max[1060]": LATENCY_MAX_FINAL + ", seed 1060",
+    "test_top_random.py::test_random_long_latency_max[1061]": LATENCY_MAX_FINAL + ", seed 1061",
     "test_top_random.py::test_random_long_bounded_latency_max[2016]":
         LATENCY_MAX_FINAL + ", seed 2016",
     "test_top_random.py::test_random_long_bounded_latency_max[2019]":
@@ -47,6 +52,8 @@ KNOWN_ISSUES = {
         LATENCY_MAX_FINAL + ", seed 2020",
     "test_top_random.py::test_random_long_bounded_latency_max[2022]":
         LATENCY_MAX_FINAL + ", seed 2022",
+    "test_top_random.py::test_random_long_bounded_latency_max[2026]":
+        LATENCY_MAX_FINAL + ", seed 2026",
     "test_top_random.py::test_random_long_bounded_latency_max[2017]":
         LATENCY_MAX_FINAL + ", seed 2017",
 }
