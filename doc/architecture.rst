@@ -402,6 +402,9 @@ word each. ``tol_osd`` reads the active copies of the row table, the check
 map and the column table only while the sequencer and the message memory
 leave them alone, which ``tol_bp_engine`` and ``tol_graph_tables`` assert.
 Host reads and partial writes of these tables wait while ``tol_osd`` reads.
+A host read of the row table also waits while the sequencer holds a row word
+that it has read ahead, so ``tol_graph`` stops the sequencer at the engine's
+done, and such a read then waits only while the engine decodes.
 
 A posterior read or write of ``tol_osd`` enters ``tol_msgmem_port`` after the
 readout and load beats, as an operation of one lane: data variable (q,t) at

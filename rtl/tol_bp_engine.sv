@@ -205,6 +205,7 @@ module tol_bp_engine #(
       .o_cmap_pos         (cmap_pos),
       .i_start            (i_start),
       .i_length           (i_length),
+      .i_done             (o_done),
       .o_slot_valid       (slot_valid),
       .i_slot_ready       (slot_ready),
       .o_slot_lane        (slot_lane),

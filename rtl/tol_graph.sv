@@ -36,6 +36,7 @@ module tol_graph #(
     output logic                [              NLANE-1:0][  tol_pkg::POS_W-1:0] o_cmap_pos,
     input  logic                                                                i_start,
     input  logic                [   tol_pkg::ROUND_W-1:0]                       i_length,
+    input  logic                                                                i_done,
     output logic                                                                o_slot_valid,
     input  logic                                                                i_slot_ready,
     output tol_pkg::lane_req_t  [              NLANE-1:0]                       o_slot_lane,
@@ -183,6 +184,10 @@ module tol_graph #(
   // ===========================================================================
   // Sequencer
   // ===========================================================================
+  // The sequencer is stopped once the engine has finished its window. Left
+  // running, it holds a prefetched row word for an iteration that never
+  // begins, and a host read of the active row table waits on that word until
+  // the next window starts, or forever at the end of a stream.
   tol_graph_seq #(
       .NCP         (NCP),
       .N_MAX       (N_MAX),
@@ -196,7 +201,7 @@ module tol_graph #(
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_start        (i_start),
-      .i_abort        (!i_run),
+      .i_abort        (!i_run || i_done),
       .i_length       (i_length),
       .i_n            (i_cfg.n),
       .i_m            (checks),
@@ -232,5 +237,27 @@ module tol_graph #(
       .o_pipe_idle    (o_pipe_idle),
       .o_dep_stalls   (o_dep_stalls)
   );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // from the done of a window to the start of the next
+  logic sva_ended_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      sva_ended_r <= 1'b0;
+    end else if (i_done) begin
+      sva_ended_r <= 1'b1;
+    end
+  end
+
+  property p_rows_free_after_done;
+    @(posedge i_clk) disable iff (!i_rst_n) sva_ended_r |-> !row_rd_en && !row_hold && !layer_rd_en;
+  endproperty
+  a_rows_free_after_done :
+  assert property (p_rows_free_after_done);
+`endif
 
 endmodule
