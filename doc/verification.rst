@@ -129,8 +129,9 @@ that runs them.
      - end-to-end records against the model with backpressure, faults,
        swaps, drain, flush and reset in mid-traffic, latency on every window,
        ring overflow, a beat and a register or table access in the first
-       cycle after each reset, the drain split checked against the port
-       figures of section 5.3, with drains at the edges of those figures
+       cycle after each reset, reads of the active graph tables with no
+       window in decode, the drain split checked against the port figures of
+       section 5.3, with drains at the edges of those figures
      - ``make test``
    * - ``test_top_modes``
      - sum-product in both schedules, restarts with decimation, two

@@ -681,6 +681,46 @@ def test_flush_and_size_change(sims):
     check(outcome)
 
 
+# Graph table words read from the active copy once the first record has left.
+# No window is in decode then, because the stream stops before the last round
+# of the second window, and none starts until the drain that follows.
+IDLE_READS = [(ptype, select, word) for ptype in (0, 1)
+              for select, word in ((image.TAB_ROW, 25), (image.TAB_CMAP, 3),
+                                   (image.TAB_LAYER, 2))]
+
+
+@functools.lru_cache(maxsize=None)
+def plan_tables_after_window():
+    img = te.make_image("gross", 12, 6, 0.30)
+    source = te.stream("gross", 12, stim.SEEDS["nominal"], 0.30)
+    script = te.Script().start(img)
+    script.end_stream().records(1).wait(200)
+    for ptype, select, word in IDLE_READS:
+        script.table_read(image.table_address(ptype, select, word, copy=1))
+    script.finish()
+    return te.Plan("tables_after_window", script, source.beats, extra=dict(img=img))
+
+
+def test_tables_after_window(sims):
+    plan = plan_tables_after_window()
+    outcome = sims.run(plan)
+    words = {image.TAB_ROW: image.row_words, image.TAB_CMAP: image.cmap_words,
+             image.TAB_LAYER: image.layer_words}
+    reads = outcome.log.table_reads
+    if len(reads) != len(IDLE_READS):
+        outcome.fail(f"{len(reads)} of {len(IDLE_READS)} active table reads answered "
+                     f"with no window in decode")
+    for read, (ptype, select, word) in zip(reads, IDLE_READS):
+        want = words[select](plan.extra["img"].tables[ptype])[word]
+        if read["resp"] != te.OKAY or read["data"] != want:
+            outcome.fail(f"active word {word} of table {select}, type {ptype}, read "
+                         f"{read['data']:016x} ({read['resp']}), expected {want:016x}")
+    if len(outcome.matched) != 2:
+        outcome.fail(f"{len(outcome.matched)} records, expected window 0 and the final "
+                     f"window")
+    check(outcome)
+
+
 # =============================================================================
 # 5 Reset
 # =============================================================================
