@@ -412,3 +412,16 @@ The following table lists every finding.
        ``test_engine.py``, ``test_top_collide.py::test_tables_beside_windows``
        and ``a_one_read_user`` and ``a_merge_shadow`` of
        ``tol_graph_tables``. The engines were not timed again
+   * - C-18
+     - A host read of the active row table made after an engine had finished
+       its window waited for the next window to start, because the layer
+       sequencer kept running after the engine's done and held a row word it
+       had read ahead for an iteration that never began. At the end of a
+       stream no window follows, so the read and the AXI4 read channel hung
+       and the random run of seed 1032 stopped on the cycle watchdog.
+     - high
+     - ``tol_graph`` stops its sequencer at the engine's done, and
+       ``a_rows_free_after_done`` asserts that no row or layer read and no
+       held row word follow it until the next window starts.
+     - ``test_top.py::test_tables_after_window``,
+       ``test_top_random.py::test_random_long[1032]`` (``TOL_LONG=1``)
