@@ -412,3 +412,20 @@ The following table lists every finding.
        ``test_engine.py``, ``test_top_collide.py::test_tables_beside_windows``
        and ``a_one_read_user`` and ``a_merge_shadow`` of
        ``tol_graph_tables``. The engines were not timed again
+   * - C-18
+     - A round sent a few cycles after the last round of the window that
+       follows a drain's final window of W rounds overflows the ring, as
+       section 4.6 of the specification requires, because the W rounds of
+       the final window stay until that window has loaded beside its own W.
+       The model of the random top-level runs assumed no overflow, so a
+       long random seed gave two records with 2 erased rounds against the
+       model's 1, and OSD corrected a window whose system without that
+       erased round was inconsistent.
+     - low
+     - ``tb_top`` logs the ring head, and the random runs overflow rounds by
+       the ring rule at its cycles. Each head change must fall between the
+       close of its window's last round and the window's record, and a
+       round decided within four cycles of a change fails as an open
+       outcome. The design was not changed.
+     - ``test_top_random.py::test_overflow_after_final``, and
+       ``test_random_long[1030]`` with ``TOL_LONG=1``

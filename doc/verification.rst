@@ -174,7 +174,13 @@ that runs them.
        record counts and stream counters read mid-run, the latency bound on
        the windows of the bounded configuration with the output ready, the
        final LATENCY_MAX, and GF(2) on every converged and OSD-corrected
-       window type. Four seeds in CI, and with ``TOL_LONG=1``
+       window type. Rounds overflow the ring by the rule of section 4.6 of
+       the specification at the cycles of the ring head that ``tb_top``
+       logs, each of which must fall between the close of its window's last
+       round and the window's record. A directed run sends a round right
+       after the last round of the window that follows a final window of W
+       rounds, which must overflow. Four
+       seeds in CI, and with ``TOL_LONG=1``
        ``TOL_RANDOM_SEEDS`` longer ones (48 by default) and
        ``TOL_RANDOM_BOUNDED_SEEDS`` longer ones of the bounded configuration
        with the output ready (8 by default)

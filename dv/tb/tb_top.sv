@@ -473,6 +473,15 @@ module tb_top #(
     if (cycle == 0 || irq !== irq_q) $fwrite(out_fd, "IRQ %0d %0d\n", cycle, irq);
   end
 
+  // Ring head changes. The random runs take the cycles in which the ring
+  // freed slots from here, because a load's end is not seen at the ports.
+  logic [tol_pkg::SEQ_W-1:0] head_q = '0;
+
+  always @(posedge clk) begin
+    head_q <= dut.ring_head;
+    if (dut.ring_head !== head_q) $fwrite(out_fd, "H %0d %0d\n", cycle, dut.ring_head);
+  end
+
   // ===========================================================================
   // Host timing
   // ===========================================================================

@@ -50,8 +50,6 @@ KNOWN_ISSUES.update({
         UNTRACED + "window 1 flagged budget-limited after 4 iterations while one more fits",
     "test_top_random.py::test_random_long[1024]":
         UNTRACED + "an output line cut short by NUL bytes, 7 records against the model's 3",
-    "test_top_random.py::test_random_long[1030]":
-        UNTRACED + "records 5 and 6 count 2 erased rounds and OSD corrects where the model fails",
     "test_top_random.py::test_random_long[1032]":
         UNTRACED + "the cycle watchdog stops the run",
     "test_top_random.py::test_random_long[1035]":

@@ -10,7 +10,9 @@ design's record of it offers its first beat, so a flush or a swap request
 falls on the same side of every window as in the design. Windows of the
 configuration that section 6.6 bounds are held to 4,608 cycles when the
 output is ready throughout, and every converged or OSD-corrected window
-type is checked over GF(2). CI runs the seeds of SEEDS, and TOL_LONG=1 adds
+type is checked over GF(2). Ring overflow follows section 4.6 with the
+cycles in which the design's ring freed slots, which tb_top logs because a
+window's load is not seen at the ports. CI runs the seeds of SEEDS, and TOL_LONG=1 adds
 TOL_RANDOM_SEEDS longer runs and TOL_RANDOM_BOUNDED_SEEDS longer runs of the
 bounded configuration with the output ready.
 """
@@ -417,6 +419,115 @@ def draw(seed, long_runs=False, bounded_only=False):
 
 
 # =============================================================================
+# Ring overflow
+# =============================================================================
+
+# Cycles on either side of a head change in which tol_ingest may decide a
+# round with the head before or after it
+HEAD_MARGIN = 4
+# Cycles per waiting overflowed round to enter once slots are free
+ENTRY_CYCLES = 3
+
+
+class RingRule:
+    """Overflow of interface section 4.6, as the model's overflow hook.
+
+    A round overflows while earlier overflowed rounds still wait, or when the
+    ring already holds RING_ROUNDS rounds from its head on. The head moves
+    to a window's first round when that window has loaded, and its cycles
+    come from the H lines of tb_top. A round decided within the margins of a
+    head change is an open outcome and is listed in ``open``.
+    """
+
+    def __init__(self, log, span):
+        self.heads = [(cycle, head) for cycle, head in log.heads if te.inside(cycle, span)]
+        self.model = None
+        self.stream = None
+        self.waiting = []
+        self.since = None
+        self.open = []
+
+    def head(self, cycle):
+        value = 0
+        for at, head in self.heads:
+            if at > cycle:
+                break
+            value = head
+        return value
+
+    def full(self, number, cycle):
+        return number - self.head(cycle) >= te.RING_ROUNDS
+
+    def __call__(self, stream, number):
+        cycle = self.model.now
+        if stream != self.stream:
+            self.stream, self.waiting = stream, []
+
+        # waiting rounds enter once a head change leaves room for all of them
+        if self.waiting:
+            moves = [(at, head) for at, head in self.heads
+                     if self.since < at <= cycle + HEAD_MARGIN
+                     and self.waiting[-1] - head < te.RING_ROUNDS]
+            if moves:
+                entered = moves[0][0] + ENTRY_CYCLES * len(self.waiting) + HEAD_MARGIN
+                if cycle < entered:
+                    self.open.append((stream, number, cycle, moves[0][0]))
+                else:
+                    self.waiting = []
+
+        if self.waiting:
+            overflow = True
+        else:
+            overflow = self.full(number, cycle)
+            if overflow != self.full(number, cycle - HEAD_MARGIN) \
+                    or overflow != self.full(number, cycle + HEAD_MARGIN):
+                near = [at for at, _ in self.heads if abs(at - cycle) <= HEAD_MARGIN]
+                self.open.append((stream, number, cycle, near[0] if near else None))
+        if overflow:
+            self.waiting.append(number)
+            self.since = cycle
+        return overflow
+
+
+def check_ring(outcome):
+    """Open overflow outcomes, and head changes that section 4.6 forbids.
+
+    The head may move to a window's first round only after the close of the
+    window's last round and before its record's first beat.
+    """
+    log = outcome.log
+    firsts = {}
+    for _, _, record, view, _ in outcome.matched:
+        firsts[(view.stream, view.number)] = record.first
+    for model, span in zip(outcome.models, te.segments(log)):
+        rule = getattr(model, "ring_rule", None)
+        if rule is None:
+            continue
+        for stream, number, cycle, near in rule.open:
+            outcome.fail(f"{outcome.name}: round {number} of stream {stream} was created in "
+                         f"cycle {cycle} beside a ring head change in cycle {near}, where "
+                         f"its overflow is open (draw collision)")
+        starts = [s.start for s in model.all_streams]
+        for at, head in rule.heads:
+            if head == 0:
+                continue
+            stream = max((i for i, start in enumerate(starts) if start <= at), default=None)
+            views = [v for v in model.started if v.stream == stream and v.first == head]
+            if not views:
+                outcome.fail(f"{outcome.name}: ring head moved to round {head} in cycle {at}, "
+                             f"where no window of stream {stream} starts")
+                continue
+            view = views[0]
+            rounds = model.all_streams[stream].rounds
+            closed = getattr(rounds[view.first + view.length - 1], "closed_at", None)
+            first = firsts.get((view.stream, view.number))
+            if closed is None or at <= closed or (first is not None and at >= first):
+                outcome.fail(f"{outcome.name}: ring head moved to round {head} in cycle {at}, "
+                             f"outside the close of window {view.number}'s last round "
+                             f"({closed}) and its record's first beat ({first})")
+
+
+# =============================================================================
 # Replay
 # =============================================================================
 
@@ -425,7 +536,8 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
 
     Budget-limited windows take their iteration and restart counts from the
     design (topenv.design_budget) and their OSD starts (topenv.osd_starts),
-    repeated until both settle.
+    repeated until both settle. Without an overflow hook, rounds overflow by
+    RingRule.
     """
     records = te.records_in(log, span)
     starts = {te.header(r.beats)["tag"]: r.first for r in records}
@@ -438,6 +550,10 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
                   for key, pair in wanted_last.items()}
         model = top_osd.ObservedModel(starts, budget=budget or None, osd_fits=fits or None,
                                       **hooks)
+        if "overflow" not in hooks:
+            model.ring_rule = RingRule(log, span)
+            model.ring_rule.model = model
+            model.overflow = model.ring_rule
         model.run(te.transactions(log, span))
         end = span[1] if span[1] is not None else log.done["cycle"]
         model.finish(max(model.now, end - 1))
@@ -639,6 +755,7 @@ def outcome_of(sims, plan):
     outcome.sim_seconds = seconds
     outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
     check_collisions(outcome, plan)
+    check_ring(outcome)
     bounded = check_bound(outcome, plan, summary["code"])
     reads = check_timed_reads(outcome, plan)
     code = plan.extra["code"]
@@ -646,10 +763,6 @@ def outcome_of(sims, plan):
     corrected = te.osd_windows_reproduce(outcome, code)
     if not outcome.matched:
         outcome.fail(f"{plan.name}: no record was compared")
-    if outcome.log.done and outcome.reads(COUNTER["OVERFLOW"]) \
-            and outcome.last_read(COUNTER["OVERFLOW"]):
-        outcome.fail(f"{plan.name}: OVERFLOW reads {outcome.last_read(COUNTER['OVERFLOW'])}, "
-                     f"the model assumes no ring overflow")
     te.note(f"{outcome.summary()}; {bounded} windows held to the bound, {reads} timed reads "
             f"checked, {converged} converged and {corrected} OSD-corrected window types "
             f"checked over GF(2)")
@@ -706,6 +819,52 @@ def test_random_long_bounded(sims, seed):
 @pytest.mark.parametrize("seed", BOUNDED_RANGE)
 def test_random_long_bounded_latency_max(sims, seed):
     check_latency_register(sims, draw(seed, True, True))
+
+
+# A drain during round 11 makes rounds 0 to 11 a final window, whose rounds
+# the ring holds until window 1 (rounds 12 to 23) has loaded. Round 24 comes
+# a few cycles after round 23, so it finds the ring full and overflows.
+AFTER_FINAL = dict(rounds=28, drain_round=11, drain_beat=20, burst_round=24, burst_gap=6)
+
+
+@functools.lru_cache(maxsize=None)
+def plan_overflow_after_final():
+    w = AFTER_FINAL
+    img = te.make_image("gross", 12, 6, 0.30)
+    source = te.stream("gross", w["rounds"], stim.SEEDS["nominal"], 0.30)
+    per_round = len(source.beats) // w["rounds"]
+    first = source.beats[w["burst_round"] * per_round].cycle
+    last = source.beats[w["burst_round"] * per_round - 1].cycle
+    shift = first - last - w["burst_gap"]
+    beats = [b if i < w["burst_round"] * per_round
+             else stim.Beat(b.cycle - shift, b.tdata, b.tuser, b.tlast)
+             for i, b in enumerate(source.beats)]
+    script = te.Script().start(img)
+    script.drain(beats[w["drain_round"] * per_round + w["drain_beat"]].cycle + 1)
+    script.peek(bx.REG_CTRL)
+    script.finish()
+    summary = dict(code="gross", bp_changes=False)
+    return te.Plan("random_overflow_after_final", script, beats,
+                   max_cycles=script.go_at + beats[-1].cycle + 3 * BOUND + 20000,
+                   extra=dict(summary=summary, code=te.code_of("gross"), idle=256))
+
+
+def test_overflow_after_final(sims):
+    """A round right after the window that follows a full final window overflows."""
+    plan = plan_overflow_after_final()
+    outcome = outcome_of(sims, plan)
+    model = outcome.models[0] if outcome.models else None
+    overflowed = [r.number for s in model.all_streams for r in s.rounds
+                  if r.overflow] if model else []
+    if overflowed != [AFTER_FINAL["burst_round"]]:
+        outcome.fail(f"model overflowed rounds {overflowed}, expected "
+                     f"[{AFTER_FINAL['burst_round']}]")
+    finals = [v for v in (model.windows if model else []) if v.final]
+    if not finals or (finals[0].first, finals[0].length) != (0, 12):
+        outcome.fail("the drain did not give a final window of rounds 0 to 11")
+    if outcome.log.done and outcome.last_read(COUNTER["OVERFLOW"]) != 1:
+        outcome.fail(f"OVERFLOW reads {outcome.last_read(COUNTER['OVERFLOW'])}, expected 1")
+    assert not outcome.failures, outcome.report()
 
 
 def test_checker_catches_each_fault():

@@ -334,6 +334,7 @@ class Log:
     resets: list = field(default_factory=list)
     runs: list = field(default_factory=list)
     irq: list = field(default_factory=list)
+    heads: list = field(default_factory=list)
     done: dict = None
     watchdog: bool = False
     unparsed: list = field(default_factory=list)
@@ -378,6 +379,8 @@ def parse_log(path):
                 log.runs.append(int(f[1]))
             elif tag == "IRQ":
                 log.irq.append((int(f[1]), int(f[2])))
+            elif tag == "H":
+                log.heads.append((int(f[1]), int(f[2])))
             elif tag == "G":
                 log.go = int(f[1])
             elif tag in ("X", "Y", "I"):
@@ -422,6 +425,7 @@ class TopModel(bx.BlockModel):
         self.read_known = []
         self.last_iterations = 0
         self.drains = []
+        self.started = []
 
     def _request_drain(self):
         stream = self.stream
@@ -451,6 +455,7 @@ class TopModel(bx.BlockModel):
         view.drain_cycle = drain if final else None
         view.last_round = first + length - 1
         view.config = self.config
+        self.started.append(view)
 
     def _record(self, stream, view, results):
         self.last_iterations = max(t["result"].iterations for t in results)
@@ -1411,6 +1416,8 @@ def synthetic_log(img, beats, delay=3000, drain_start=None, drain_after=2 * PERI
         for i, data in enumerate(beats_out):
             log.outputs.append((first + i, data, int(i == len(beats_out) - 1)))
         previous = first + len(beats_out) - 1
+    # the ring frees the rounds before a window when that window starts
+    log.heads = [(view.start + 1, view.first) for view in model.windows if view.first]
     log.irq.append((0, 0))
     for address in FINAL_READS:
         end += 2
