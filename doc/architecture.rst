@@ -213,7 +213,8 @@ lives in bank (tN + q) mod NBANK at word (tN + q) / NBANK. Measurement variable
 f(j,t) of group g, position k lives in bank 2k + (t mod 2) at word
 DATA_WORDS + g ceil(W_MAX/2) + t/2, with DATA_WORDS = N_MAX W_MAX / NBANK.
 
-The load writes the prior into both copies and epoch ``EPOCH_LOADED``.
+The load writes the prior into both copies, its sign into the best-decision
+bit and epoch ``EPOCH_LOADED``.
 Iteration g of the window writes copy g mod 2 and epoch g mod 4; a restart
 advances g by two so that every word reads as stale. A word read in iteration
 g is
@@ -231,7 +232,9 @@ of the copy that holds it (or of the prior) into the best-decision bit. In
 the flooding schedule a run that ends at the decision of its first iteration
 is followed by a restart fix before that copy. The fix then writes the old
 prior sign of the fixed word into its best-decision bit, and the next
-iteration leaves that word's bit as it is. The readout takes the sign of the prior, of a copy, or the best-decision bit, as
+iteration leaves that word's bit as it is. A variable without an edge is
+never written after the load, so its best-decision bit keeps the prior sign.
+The readout takes the sign of the prior, of a copy, or the best-decision bit, as
 ``tol_iterctl`` selects (``state_src_e``).
 
 3.3 Message memory

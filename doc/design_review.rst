@@ -429,3 +429,15 @@ The following table lists every finding.
        outcome. The design was not changed.
      - ``test_top_random.py::test_overflow_after_final``, and
        ``test_random_long[1030]`` with ``TOL_LONG=1``
+   * - C-19
+     - A data variable in no check (a column of H with no 1) is never
+       written after its load, and the load wrote 0 into its best-decision
+       bit. Every readout from the best bit, after the OSD sweep or when
+       the best state is older than the newest posterior (restarts), then
+       committed 0 for it where its prior gives 1.
+     - high
+     - The load writes the prior's sign into the best-decision bit, which
+       is the variable's hard decision in every state (sections 6.5 and 6.7
+       of the specification). The model already committed the prior's sign.
+     - ``test_top_osd.py::test_empty_columns[osd]`` and ``[restarts]``,
+       ``test_msgmem.py``

@@ -592,7 +592,9 @@ iteration i.
 6.5 Runs, restarts and the best state
 -------------------------------------
 
-The state of the window is the vector of hard decisions (L < 0). A run starts
+The state of the window is the vector of hard decisions (L < 0). A variable
+in no check (a data column of H with no 1) keeps its prior as L, so every
+state and every readout holds the sign of its prior. A run starts
 from the priors with every message 0 and ends at convergence, after
 CFG_ITER.CAP iterations, or on oscillation. Oscillation is declared when
 CFG_ITER.OSC is not 0 and the run's smallest count has not decreased for OSC
@@ -732,7 +734,9 @@ The steps are the following.
    readout of section 6.5 would take (best state, posterior copy or prior)
    is the hard decision of the check, and the same sign is written into the
    word's best-decision bit. Nothing else in the word changes, and from then
-   on the readout takes the best-decision bit. The sweep is not counted as
+   on the readout takes the best-decision bit. A variable in no check is not
+   read by the sweep, and its best-decision bit holds the sign of its prior
+   from the load on. The sweep is not counted as
    an iteration, so the iteration and restart counts of the record do not
    change.
 2. Seeds. The seeds are the checks (j,t) with t < R that are unsatisfied in

@@ -146,8 +146,10 @@ that runs them.
        the newest posterior, a committed residual beside uncommitted ones,
        errors in erased rounds, a drain's final window with a seed in its
        last round, a flush and a swap request during OSD, a swap with column
-       weight 9, the worst-case latency run, the OSD counters and interrupt
-       bits; every OSD-corrected window type is checked over GF(2) against
+       weight 9, the worst-case latency run, a code with columns in no check
+       read out from the best bit after OSD and after restarts, each such
+       committed decision against its prior's sign, the OSD counters and
+       interrupt bits; every OSD-corrected window type is checked over GF(2) against
        its committed detectors
      - ``make test``
    * - ``test_top_osd_edges``

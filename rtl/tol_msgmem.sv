@@ -436,7 +436,9 @@ module tol_msgmem #(
         wr_addr[l].addr  = iss_lane[l].addr;
         wr_word[l].det   = iss_data[l].det;
         wr_word[l].epoch = tol_pkg::EPOCH_LOADED;
-        wr_word[l].best  = 1'b0;
+        // A variable in no check is never written again, so its best bit
+        // keeps the prior sign, its hard decision in every iteration.
+        wr_word[l].best  = iss_data[l].prior[tol_pkg::LLR_W-1];
         wr_word[l].copy1 = iss_data[l].prior;
         wr_word[l].copy0 = iss_data[l].prior;
         wr_word[l].prior = iss_data[l].prior;

@@ -391,7 +391,8 @@ class Builder:
         for l in range(geo.nlane):
             if lanes[l]:
                 key = ("m" if meas else "d", base + l, t)
-                writes[key] = make_word(prior[l], prior[l], prior[l], 0, EPOCH_LOADED, det[l])
+                writes[key] = make_word(prior[l], prior[l], prior[l], int(prior[l] < 0),
+                                        EPOCH_LOADED, det[l])
         case.ops.append(("load", writes))
 
     def emit_iterations(self, count, sequence, stall=0.0, hold_extra=(0, 0),

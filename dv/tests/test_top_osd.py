@@ -851,7 +851,94 @@ def test_worst_case(sims):
 
 
 # =============================================================================
-# 10 The GF(2) check itself
+# 10 Columns in no check
+# =============================================================================
+
+# Qubits 144 to 151 are in no check of either type, and their data samples
+# are set to a flip in the three rounds from each round of FLIPPED, so their
+# priors are negative there. The sweep never reads them, and each mode reads them out
+# from the best bit: after OSD, or after restarts that leave the best state
+# older than the newest posterior.
+EMPTY = dict(extra=8, rounds=30, sigma=0.30, flipped=(3, 10, 17))
+EMPTY_MODES = {"osd": [(bx.REG_CFG_ALGO, ALGO_OSD)],
+               "restarts": [(bx.REG_CFG_ALGO, ALPHA), (bx.REG_CFG_ITER, iter_config(24, 3, 3))]}
+
+
+@functools.lru_cache(maxsize=None)
+def empty_code():
+    gross = codes.get("gross")
+    pad = np.zeros((gross.hx.shape[0], EMPTY["extra"]), np.uint8)
+    return codes.Code("gross-empty", np.hstack([gross.hx, pad]), np.hstack([gross.hz, pad]),
+                      "columns in no check")
+
+
+@functools.lru_cache(maxsize=None)
+def empty_tables():
+    return compiler.compile_pair(empty_code())
+
+
+@functools.lru_cache(maxsize=None)
+def plan_empty_columns(mode):
+    code = empty_code()
+    img = te.image_of(code, empty_tables(), 12, 6, EMPTY["sigma"], EMPTY_MODES[mode])
+    source = stim.generate(code, EMPTY["rounds"], stim.SEEDS["stats"], sigma_x=EMPTY["sigma"],
+                           sigma_z=EMPTY["sigma"], start_cycle=te.START)
+    flipped = {q: ONE for q in range(code.n - EMPTY["extra"], code.n)}
+    rounds = {r for first in EMPTY["flipped"] for r in range(first, first + 3)}
+    beats = source.beats
+    for ptype in (0, 1):
+        beats = te.patch_samples(beats, source.origin, ptype, rounds, flipped)
+    script = osd_start(te.Script(), img)
+    osd_finish(script)
+    return [te.Plan(f"osd_empty_{mode}", script, beats)]
+
+
+def empty_readouts(outcome):
+    """Committed e(q,t) of the columns in no check against their prior signs.
+
+    Returns the committed decisions checked, the negative ones among them,
+    and the windows whose readout of such a column came from the best bit.
+    """
+    code = empty_code()
+    first = code.n - EMPTY["extra"]
+    checked, negative, from_best = 0, 0, 0
+    for _, _, _, view, _ in outcome.matched:
+        for p in (0, 1):
+            types = view.types[p]
+            result = types["result"]
+            e = np.asarray(types["e"], dtype=np.uint8)
+            prior = np.asarray(types["prior"])
+            for t in range(view.commit):
+                for q in range(first, code.n):
+                    want = int(prior[t * code.n + q] < 0)
+                    checked += 1
+                    negative += want
+                    if e[t][q] != want:
+                        outcome.fail(f"{outcome.name}: window {view.number} type {'XZ'[p]} "
+                                     f"commits e({q},{t}) = {e[t][q]} in the model, its prior "
+                                     f"gives {want}")
+            if (result.osd is not None and result.osd.ran) or result.source is None:
+                from_best += 1
+    return checked, negative, from_best
+
+
+@pytest.mark.parametrize("mode", list(EMPTY_MODES))
+def test_empty_columns(sims, mode):
+    (plan,) = plan_empty_columns(mode)
+    outcome = sims.run(plan)
+    checked, negative, from_best = empty_readouts(outcome)
+    te.note(f"{outcome.name}: {checked} committed decisions of columns in no check, "
+            f"{negative} from negative priors, {from_best} window types read from the best bit")
+    if not negative or not from_best:
+        outcome.fail(f"{outcome.name}: {negative} negative priors of columns in no check and "
+                     f"{from_best} window types read from the best bit, so the readout of "
+                     f"such a column was not tested")
+    te.osd_windows_reproduce(outcome, empty_code())
+    check(outcome, dict(checked=checked, negative=negative, from_best=from_best))
+
+
+# =============================================================================
+# 11 The GF(2) check itself
 # =============================================================================
 
 def test_checker_catches_osd_faults():
