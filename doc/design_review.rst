@@ -145,9 +145,9 @@ The following table lists every finding.
        off.
      - high
      - One column-table word holds every check of a column, and the check
-       list takes all of them in one cycle. C_osd (800 cycles) covers seed
-       collection and the check-list build and does not depend on the
-       table. A column weight above 8 is refused only with OSD set
+       list takes all of them in one cycle. C_osd (494 cycles, the step
+       bound of interface section 6.7) covers seed collection and the
+       check-list build and does not depend on the table. A column weight above 8 is refused only with OSD set
        (interface sections 6.7 and 9.5).
      - ``test_osd.py::test_full_size_cost``, ``test_weight8_columns``,
        ``test_limits`` and the tol_osd assertion that no run exceeds
@@ -413,6 +413,32 @@ The following table lists every finding.
        and ``a_one_read_user`` and ``a_merge_shadow`` of
        ``tol_graph_tables``. The engines were not timed again
    * - C-18
+     - An iteration admitted exactly at D - TAIL - I accepts its last slot at
+       D - TAIL, and the write phase P was measured from the cycle after that
+       acceptance, so its last write could land at D - TAIL + P + 1 and the
+       restart drain and L_osd were one cycle short.
+     - medium
+     - P is measured from the cycle in which the last slot is accepted
+       (section 6.6 of the specification), and the cycle it now holds leaves
+       S of section 6.7, which is 13 cycles.
+     - ``test_budget.py::test_iteration_at_budget_edge``,
+       ``test_budget.py::test_restart_at_budget_edge``
+   * - C-19
+     - In ``test_top_random.py::test_random_long[1023]`` window 1 decoded at
+       W 4, C 1 while a swap to W 10, C 8 was pending. The design limited it
+       after 4 iterations by the two windows of the active geometry queued
+       behind it (limit 30,055 against now + I + L_osd = 30,147), but the
+       budget check of the records took the queued windows from the windows
+       that followed the swap, found none and reported that a fifth
+       iteration fitted.
+     - low
+     - Section 6.6 states that the queued windows are those of the active W
+       and C, also while a swap is pending, and the budget check of
+       ``topenv`` forms them from the closed rounds with the window's own W
+       and C.
+     - ``test_top_budget.py::test_queue_with_swap_pending``,
+       ``test_top_random.py::test_random_long[1023]`` (``TOL_LONG=1``)
+   * - C-20
      - A round sent a few cycles after the last round of the window that
        follows a drain's final window of W rounds overflows the ring, as
        section 4.6 of the specification requires, because the W rounds of
@@ -429,7 +455,7 @@ The following table lists every finding.
        outcome. The design was not changed.
      - ``test_top_random.py::test_overflow_after_final``, and
        ``test_random_long[1030]`` with ``TOL_LONG=1``
-   * - C-19
+   * - C-21
      - A data variable in no check (a column of H with no 1) is never
        written after its load, and the load wrote 0 into its best-decision
        bit. Every readout from the best bit, after the OSD sweep or when

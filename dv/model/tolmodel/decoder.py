@@ -327,9 +327,10 @@ RESTART_SETTLE = 26
 
 
 # fixed parts of the post-processing length L_osd of section 6.7: the
-# settle S around the sweep and tol_osd, and the cost C_osd after the sweep
-OSD_SETTLE = 14
-OSD_COST = 800
+# settle S around the sweep and tol_osd, and the cost C_osd after the sweep,
+# 5 OSD_VARS + OSD_CHECKS + 46 at 64 variables and 128 checks
+OSD_SETTLE = 13
+OSD_COST = 5 * 64 + 128 + 46
 
 
 def osd_length(iteration, write=None):
@@ -349,8 +350,9 @@ def iteration_room(iteration, write=None, osd=False):
 def restart_room(iteration, write=None, osd=False):
     """Cycles a restart needs before the limit of section 6.6: its drain,
     I + P + SETTLE, and the first iteration of the new run, plus L_osd with
-    OSD enabled. ``write`` is the measured write phase P, I + 44 before one
-    is measured."""
+    OSD enabled. ``write`` is the measured write phase P, from the cycle in
+    which an iteration's last slot is accepted to its last write, I + 44
+    before one is measured."""
     room = osd_length(iteration, write) if osd else 0
     if write is None:
         write = iteration + 44
