@@ -451,3 +451,32 @@ The following table lists every finding.
        held row word follow it until the next window starts.
      - ``test_top.py::test_tables_after_window``,
        ``test_top_random.py::test_random_long[1032]`` (``TOL_LONG=1``)
+   * - C-21
+     - A round sent a few cycles after the last round of the window that
+       follows a drain's final window of W rounds overflows the ring, as
+       section 4.6 of the specification requires, because the W rounds of
+       the final window stay until that window has loaded beside its own W.
+       The model of the random top-level runs assumed no overflow, so a
+       long random seed gave two records with 2 erased rounds against the
+       model's 1, and OSD corrected a window whose system without that
+       erased round was inconsistent.
+     - low
+     - ``tb_top`` logs the ring head, and the random runs overflow rounds by
+       the ring rule at its cycles. Each head change must fall between the
+       close of its window's last round and the window's record, and a
+       round decided within four cycles of a change fails as an open
+       outcome. The design was not changed.
+     - ``test_top_random.py::test_overflow_after_final``, and
+       ``test_random_long[1030]`` with ``TOL_LONG=1``
+   * - C-22
+     - A data variable in no check (a column of H with no 1) is never
+       written after its load, and the load wrote 0 into its best-decision
+       bit. Every readout from the best bit, after the OSD sweep or when
+       the best state is older than the newest posterior (restarts), then
+       committed 0 for it where its prior gives 1.
+     - high
+     - The load writes the prior's sign into the best-decision bit, which
+       is the variable's hard decision in every state (sections 6.5 and 6.7
+       of the specification). The model already committed the prior's sign.
+     - ``test_top_osd.py::test_empty_columns[osd]`` and ``[restarts]``,
+       ``test_msgmem.py``
