@@ -438,6 +438,47 @@ The following table lists every finding.
        and C.
      - ``test_top_budget.py::test_queue_with_swap_pending``
    * - C-20
+     - A host read of the active row table made after an engine had finished
+       its window waited for the next window to start, because the layer
+       sequencer kept running after the engine's done and held a row word it
+       had read ahead for an iteration that never began. At the end of a
+       stream no window follows, so the read and the AXI4 read channel hung
+       and the random run of seed 1032 stopped on the cycle watchdog.
+     - high
+     - ``tol_graph`` stops its sequencer at the engine's done, and
+       ``a_rows_free_after_done`` asserts that no row or layer read and no
+       held row word follow it until the next window starts.
+     - ``test_top.py::test_tables_after_window``,
+       ``test_top_random.py::test_row_read_with_rounds_waiting``
+   * - C-21
+     - A round sent a few cycles after the last round of the window that
+       follows a drain's final window of W rounds overflows the ring, as
+       section 4.6 of the specification requires, because the W rounds of
+       the final window stay until that window has loaded beside its own W.
+       The model of the random top-level runs assumed no overflow, so a
+       long random seed gave two records with 2 erased rounds against the
+       model's 1, and OSD corrected a window whose system without that
+       erased round was inconsistent.
+     - low
+     - ``tb_top`` logs the ring head, and the random runs overflow rounds by
+       the ring rule at its cycles. Each head change must fall between the
+       close of its window's last round and the window's record, and a
+       round decided within four cycles of a change fails as an open
+       outcome. The design was not changed.
+     - ``test_top_random.py::test_overflow_after_final``
+   * - C-22
+     - A data variable in no check (a column of H with no 1) is never
+       written after its load, and the load wrote 0 into its best-decision
+       bit. Every readout from the best bit, after the OSD sweep or when
+       the best state is older than the newest posterior (restarts), then
+       committed 0 for it where its prior gives 1.
+     - high
+     - The load writes the prior's sign into the best-decision bit, which
+       is the variable's hard decision in every state (sections 6.5 and 6.7
+       of the specification). The model already committed the prior's sign.
+     - ``test_top_osd.py::test_empty_columns[osd]`` and ``[restarts]``,
+       ``test_msgmem.py``
+   * - C-23
      - Two runs of one plan name, from two pytest workers of one clone or
        two sessions, wrote the same output file of ``tb_top`` at once. The
        second run truncated the file under the first simulator, which went
@@ -448,7 +489,7 @@ The following table lists every finding.
      - A run holds its run folder (``topenv.run_folder``) from writing its
        script to parsing its log, so a second run of the name waits.
      - ``test_top_random.py::test_one_plan_twice_at_once``
-   * - C-21
+   * - C-24
      - The parser of the ``tb_top`` log went on past a line it could not
        read and took lines with extra fields, so a damaged log was compared
        in part, and a NUL run after the last field passed unseen.
@@ -458,7 +499,7 @@ The following table lists every finding.
        after DONE or a missing last newline, and the run then fails on that
        line with nothing compared.
      - ``test_top_random.py::test_parser_stops_at_bad_line``
-   * - C-22
+   * - C-25
      - ``tb_top`` wrote DONE and closed its log in the edge after the
        stream's end at which its port monitors still ran, so a record beat or
        interrupt change of that cycle was lost from the log.

@@ -131,8 +131,9 @@ that runs them.
      - end-to-end records against the model with backpressure, faults,
        swaps, drain, flush and reset in mid-traffic, latency on every window,
        ring overflow, a beat and a register or table access in the first
-       cycle after each reset, the drain split checked against the port
-       figures of section 5.3, with drains at the edges of those figures
+       cycle after each reset, reads of the active graph tables with no
+       window in decode, the drain split checked against the port figures of
+       section 5.3, with drains at the edges of those figures
      - ``make test``
    * - ``test_top_modes``
      - sum-product in both schedules, restarts with decimation, two
@@ -148,8 +149,10 @@ that runs them.
        the newest posterior, a committed residual beside uncommitted ones,
        errors in erased rounds, a drain's final window with a seed in its
        last round, a flush and a swap request during OSD, a swap with column
-       weight 9, the worst-case latency run, the OSD counters and interrupt
-       bits; every OSD-corrected window type is checked over GF(2) against
+       weight 9, the worst-case latency run, a code with columns in no check
+       read out from the best bit after OSD and after restarts, each such
+       committed decision against its prior's sign, the OSD counters and
+       interrupt bits; every OSD-corrected window type is checked over GF(2) against
        its committed detectors
      - ``make test``
    * - ``test_top_osd_edges``
@@ -184,7 +187,13 @@ that runs them.
        stream counters read mid-run, the latency bound on the windows of
        the bounded configuration with the output ready, the final
        LATENCY_MAX, and GF(2) on every converged and OSD-corrected window
-       type are checked. Four seeds in CI, and with ``TOL_LONG=1``
+       type are checked. Rounds overflow the ring by the rule of section
+       4.6 of the specification at the cycles of the ring head that
+       ``tb_top`` logs, each of which must fall between the close of its
+       window's last round and the window's record. A directed run sends a
+       round right after the last round of the window that follows a final
+       window of W rounds, which must overflow. Four seeds in CI, and with
+       ``TOL_LONG=1``
        ``TOL_RANDOM_SEEDS`` longer ones (48 by default) and
        ``TOL_RANDOM_BOUNDED_SEEDS`` longer ones of the bounded configuration
        with the output ready (8 by default). The log path of ``tb_top`` is

@@ -342,6 +342,7 @@ class Log:
     resets: list = field(default_factory=list)
     runs: list = field(default_factory=list)
     irq: list = field(default_factory=list)
+    heads: list = field(default_factory=list)
     done: dict = None
     watchdog: bool = False
     unparsed: list = field(default_factory=list)
@@ -350,7 +351,7 @@ class Log:
 # Tokens of every line tb_top writes, tag included
 LINE_FIELDS = {"B": 5, "O": 4, "OF": 2, "RW": 6, "RR": 5, "L": 5, "Q": 5, "TW": 8, "TB": 4,
                "TR": 11, "RST": 2, "RUN": 2, "IRQ": 3, "G": 2, "X": 3, "Y": 4, "I": 3,
-               "DONE": 8, "WATCHDOG": 2}
+               "DONE": 8, "WATCHDOG": 2, "H": 3}
 HEX_FIELD = re.compile(r"[0-9a-f]+")
 
 
@@ -415,6 +416,8 @@ def parse_log(path):
                 log.runs.append(int(f[1]))
             elif tag == "IRQ":
                 log.irq.append((int(f[1]), int(f[2])))
+            elif tag == "H":
+                log.heads.append((int(f[1]), int(f[2])))
             elif tag == "G":
                 log.go = int(f[1])
             elif tag in ("X", "Y", "I"):
@@ -461,6 +464,7 @@ class TopModel(bx.BlockModel):
         self.read_known = []
         self.last_iterations = 0
         self.drains = []
+        self.started = []
 
     def _request_drain(self):
         stream = self.stream
@@ -490,6 +494,7 @@ class TopModel(bx.BlockModel):
         view.drain_cycle = drain if final else None
         view.last_round = first + length - 1
         view.config = self.config
+        self.started.append(view)
 
     def _record(self, stream, view, results):
         self.last_iterations = max(t["result"].iterations for t in results)
@@ -1496,6 +1501,8 @@ def synthetic_log(img, beats, delay=3000, drain_start=None, drain_after=2 * PERI
         for i, data in enumerate(beats_out):
             log.outputs.append((first + i, data, int(i == len(beats_out) - 1)))
         previous = first + len(beats_out) - 1
+    # the ring frees the rounds before a window when that window starts
+    log.heads = [(view.start + 1, view.first) for view in model.windows if view.first]
     log.irq.append((0, 0))
     for address in FINAL_READS:
         end += 2
