@@ -63,7 +63,6 @@ ROW_READ = ("a read of the row table of either copy is never answered while roun
             "the next window after a record has left, and the host stalls until the cycle "
             "watchdog")
 KNOWN_ISSUES.update({
-    "test_top_random.py::test_row_read_with_rounds_waiting": ROW_READ,
     "test_top_random.py::test_random_long[1000]": ROW_READ + ", seed 1000",
     "test_top_random.py::test_random_long_latency_max[1000]": ROW_READ + ", seed 1000",
     "test_top_random.py::test_random_long[1010]": ROW_READ + ", seed 1010",

@@ -1078,10 +1078,10 @@ def outcome_of(sims, plan):
     bounded = check_bound(outcome, plan)
     reads = check_timed_reads(outcome, plan)
     swaps = check_plan(outcome, plan)
-    codes = plan.extra["codes"]
+    codes = plan.extra.get("codes")
 
     def code(cfg):
-        return codes[(cfg.n,) + tuple(cfg.m)]
+        return codes[(cfg.n,) + tuple(cfg.m)] if codes else plan.extra["code"]
 
     converged = te.converged_windows_reproduce(outcome, code)
     corrected = te.osd_windows_reproduce(outcome, code)
