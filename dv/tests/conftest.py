@@ -58,19 +58,11 @@ KNOWN_ISSUES = {
         LATENCY_MAX_FINAL + ", seed 2017",
 }
 
-# A row table read that waits forever, short case and random seeds
-ROW_READ = ("a read of the row table of either copy is never answered while rounds wait for "
-            "the next window after a record has left, and the host stalls until the cycle "
-            "watchdog")
+# A draw that placed a host write where the outcome is open, a fault of the test
+COLLISION = ("the draw placed a SWAP write 40 cycles after a record's first offer, inside the "
+             "span in which a swap's outcome is open for the model (draw collision)")
 KNOWN_ISSUES.update({
-    "test_top_random.py::test_random_long[1000]": ROW_READ + ", seed 1000",
-    "test_top_random.py::test_random_long_latency_max[1000]": ROW_READ + ", seed 1000",
-    "test_top_random.py::test_random_long[1010]": ROW_READ + ", seed 1010",
-    "test_top_random.py::test_random_long_latency_max[1010]": ROW_READ + ", seed 1010",
-    "test_top_random.py::test_random_long_bounded[2005]": ROW_READ + ", seed 2005",
-    "test_top_random.py::test_random_long_bounded_latency_max[2005]": ROW_READ + ", seed 2005",
-    "test_top_random.py::test_random_long_bounded[2006]": ROW_READ + ", seed 2006",
-    "test_top_random.py::test_random_long_bounded_latency_max[2006]": ROW_READ + ", seed 2006",
+    "test_top_random.py::test_random_long[1000]": COLLISION + ", seed 1000",
 })
 
 # A drain's final window of the bounded configuration above the bound
