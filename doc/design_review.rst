@@ -412,3 +412,16 @@ The following table lists every finding.
        ``test_engine.py``, ``test_top_collide.py::test_tables_beside_windows``
        and ``a_one_read_user`` and ``a_merge_shadow`` of
        ``tol_graph_tables``. The engines were not timed again
+   * - C-18
+     - A drain's final window whose deadline starts at the DRAIN write was
+       stamped with the cycle after that write, so LATENCY_MAX read one
+       cycle below its latency at the ports and its deadline came one cycle
+       late.
+     - low
+     - The drain point is stamped with the cycle in which the CTRL write is
+       accepted (interface section 12).
+     - ``test_top_random.py::test_random_latency_max[4]``, ``[5]``, ``[7]``,
+       with ``TOL_LONG=1`` ``test_random_long_latency_max[1010]``,
+       ``[1015]``, ``test_random_long_bounded_latency_max[2001]`` and
+       ``[2005]``, and the drain stamps of
+       ``test_frontend_unit.py::test_ingest_overflow_and_drain``

@@ -1470,7 +1470,9 @@ register write is accepted in the cycle of its later half.
 The latency of a window is measured from its deadline start (the close stamp
 of its last round, or for the final window of a drain the later of the drain
 request and the end of the previous window's readout) to the cycle in which the last
-beat of its record is accepted. LATENCY_MAX holds the largest latency seen.
+beat of its record is accepted. The drain request is the cycle in which the
+CTRL write with DRAIN set is accepted, because a register write takes effect
+in its accept cycle. LATENCY_MAX holds the largest latency seen.
 With the output ready, every window meets CFG_LATENCY.BOUND under the
 conditions of section 6.6. The same holds with CFG_ALGO.OSD set, because every
 iteration and restart leaves L_osd before the limit and OSD starts only when

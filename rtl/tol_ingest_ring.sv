@@ -180,6 +180,12 @@ module tol_ingest_ring (
   logic [PENDING_W-1:0] pending_nxt;
   logic                 pending_clear;
   logic                 drain_now;
+  logic [  CYCLE_W-1:0] request_stamp;
+
+  // The drain request arrives one cycle after the CTRL write that made it,
+  // and the drain point is stamped with the cycle of that write, so
+  // LATENCY_MAX of the final window equals its latency at the ports.
+  assign request_stamp = rg_cycle_r - 1'b1;
 
   // An overflowed round enters with at most one item queued. The queue takes
   // two cycles from push to item, and an empty queue would let only one round
@@ -285,7 +291,7 @@ module tol_ingest_ring (
       drain_wait_r <= drain_wait_nxt;
       if (rg_drain_take_r && !drain_now) begin
         drain_left_r  <= pending_nxt;
-        drain_stamp_r <= rg_cycle_r;
+        drain_stamp_r <= request_stamp;
       end else if (drain_wait_r && entry) begin
         drain_left_r <= drain_left_r - 1'b1;
       end
@@ -353,7 +359,7 @@ module tol_ingest_ring (
       .i_beat_x     (rg_beat_x_r),
       .i_beat_erase (rg_beat_erase_r),
       .i_drain      (drain_now),
-      .i_drain_stamp(rg_drain_take_r ? rg_cycle_r : drain_stamp_r),
+      .i_drain_stamp(rg_drain_take_r ? request_stamp : drain_stamp_r),
       .o_level      (level),
       .o_item_valid (o_item_valid),
       .o_item       (o_item),

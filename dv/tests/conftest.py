@@ -24,26 +24,10 @@ import pytest
 
 import vsim
 
-# seeds whose largest latency is a drain's final window that starts at the
-# DRAIN write (interface section 12)
-LATENCY_MAX_FINAL = ("LATENCY_MAX of a drain's final window is measured from the cycle after "
-                     "the DRAIN write, one cycle below its latency at the ports")
-KNOWN_ISSUES = {
-    "test_top_random.py::test_random_latency_max[4]": LATENCY_MAX_FINAL + ", seed 4",
-    "test_top_random.py::test_random_latency_max[5]": LATENCY_MAX_FINAL + ", seed 5",
-    "test_top_random.py::test_random_latency_max[7]": LATENCY_MAX_FINAL + ", seed 7",
-    "test_top_random.py::test_random_long_latency_max[1010]": LATENCY_MAX_FINAL + ", seed 1010",
-    "test_top_random.py::test_random_long_latency_max[1015]": LATENCY_MAX_FINAL + ", seed 1015",
-    "test_top_random.py::test_random_long_bounded_latency_max[2001]":
-        LATENCY_MAX_FINAL + ", seed 2001",
-    "test_top_random.py::test_random_long_bounded_latency_max[2005]":
-        LATENCY_MAX_FINAL + ", seed 2005",
-}
-
 # Long random seeds that fail and are not yet traced to the design or the
 # test, with the first failure each run reported
 UNTRACED = "long random seed, not yet traced to the design or the test: "
-KNOWN_ISSUES.update({
+KNOWN_ISSUES = {
     "test_top_random.py::test_random_long[1021]":
         UNTRACED + "an output line cut short by NUL bytes, 10 records against the model's 1",
     "test_top_random.py::test_random_long[1023]":
@@ -58,7 +42,7 @@ KNOWN_ISSUES.update({
         UNTRACED + "windows of L 6, C 1 where the model has L 9, C 3 after a swap",
     "test_top_random.py::test_random_long[1036]":
         UNTRACED + "a drain's split where section 5.3 gives an ordinary window",
-})
+}
 
 
 # Files with the longest build and run first, so xdist starts them first. The

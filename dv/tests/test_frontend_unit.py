@@ -934,7 +934,8 @@ class IngestModel:
             return
         self._close()
         count = len(self.pending)
-        self.drain_wait = [count, cycle]
+        # stamped with the CTRL write, accepted one cycle before the request
+        self.drain_wait = [count, cycle - 1]
         self._drain_emit()
 
     def swap(self):
