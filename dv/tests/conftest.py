@@ -38,10 +38,6 @@ KNOWN_ISSUES = {
         UNTRACED + "records 5 and 6 count 2 erased rounds and OSD corrects where the model fails",
     "test_top_random.py::test_random_long[1032]":
         UNTRACED + "the cycle watchdog stops the run",
-    "test_top_random.py::test_random_long[1035]":
-        UNTRACED + "windows of L 6, C 1 where the model has L 9, C 3 after a swap",
-    "test_top_random.py::test_random_long[1036]":
-        UNTRACED + "a drain's split where section 5.3 gives an ordinary window",
 }
 
 

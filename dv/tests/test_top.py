@@ -18,6 +18,7 @@ import sys
 import numpy as np
 import pytest
 
+import test_top_random as top_random
 import topenv as te
 from topenv import BOUND, CTRL_ENABLE, CTRL_FLUSH, CTRL_SWAP, PERIOD, START
 from tolmodel import bitexact as bx
@@ -454,6 +455,32 @@ def test_drain_split_edges(sims):
     check(outcome)
 
 
+# A drain after round 5 at W 12 leaves six rounds for one final window,
+# whatever the split figures give, and a later swap sets W to that length.
+@functools.lru_cache(maxsize=None)
+def plan_drain_before_window_change():
+    base = te.make_image("gross", 12, 6, 0.30)
+    short = te.make_image("gross", 6, 3, 0.30)
+    source = te.stream("gross", 18, stim.SEEDS["nominal"], 0.30)
+    script = te.Script().start(base)
+    script.drain(close_of(source, 5) + 200)
+    script.poll(bx.REG_CTRL, te.CTRL_DRAIN, 0)
+    script.stage(short)
+    script.until(close_of(source, 8) + 300).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.poll(bx.REG_CTRL, CTRL_SWAP, 0).read(bx.REG_STATUS)
+    script.finish()
+    return te.Plan("drain_before_window_change", script, source.beats)
+
+
+def test_drain_before_window_change(sims):
+    outcome = sims.run(plan_drain_before_window_change(), latency_limit=BOUND)
+    shapes = [(h["length"], h["commit"], h["final"]) for h in headers(outcome)]
+    if shapes[:2] != [(6, 6, 1), (6, 3, 0)]:
+        outcome.fail(f"windows of (L, C, final) {shapes}, expected the final window of "
+                     f"rounds 0 to 5 and then windows of W 6, C 3")
+    check(outcome)
+
+
 # =============================================================================
 # Ring overflow
 # =============================================================================
@@ -646,6 +673,52 @@ def test_swap_refusals(sims):
     if reasons != [0, 1, 2, 3, 3, 3] or refused != [0, 1, 1, 1, 0, 0]:
         outcome.fail(f"STATUS REFUSAL sequence {reasons}, SWAP_REFUSED {refused}; "
                      f"expected [0, 1, 2, 3, 3, 3] and [0, 1, 1, 1, 0, 0]")
+    check(outcome)
+
+
+# A refused swap ends at the end of window 0's readout, before its record
+# offers its first beat. The host polls SWAP and writes the next image at
+# once, so its first beats reach the shadow before that record leaves.
+@functools.lru_cache(maxsize=None)
+def plan_tables_after_refused_swap():
+    base = te.make_image("gross", 12, 6, 0.30)
+    wrong_crc = te.make_image("gross", 12, 6, 0.30)
+    wrong_crc.registers = [(a, v ^ 1 if a == bx.REG_CRC_EXPECT else v)
+                           for a, v in wrong_crc.registers]
+    narrow = te.make_image("gross", 8, 4, 0.30)
+    source = te.stream("gross", 22, stim.SEEDS["nominal"], 0.30)
+    script = te.Script().start(base)
+    script.stage(wrong_crc)
+    script.until(close_of(source, 11) + 100).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.poll(bx.REG_CTRL, CTRL_SWAP, 0)
+    script.stage(narrow)
+    script.until(close_of(source, 17) + 300).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.poll(bx.REG_CTRL, CTRL_SWAP, 0).read(bx.REG_STATUS)
+    script.finish()
+    return te.Plan("tables_after_refused_swap", script, source.beats)
+
+
+def test_tables_after_refused_swap(sims):
+    plan = plan_tables_after_refused_swap()
+    log, seconds, problems = sims.submit(plan).result()
+    outcome = te.evaluate(plan.name, log, latency_limit=BOUND,
+                          replay=top_random.observed_replay)
+    outcome.sim_seconds = seconds
+    outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
+    te.note(outcome.summary())
+    swaps = [w[0] for w in log.reg_writes if w[1] == bx.REG_CTRL and w[2] & CTRL_SWAP]
+    records = [r for r in te.records_in(log, te.segments(log)[0]) if r.complete]
+    if len(swaps) < 3 or len(records) < 4:
+        outcome.fail(f"{len(swaps)} SWAP writes and {len(records)} records")
+    else:
+        written = [b.cycle for b in log.table_writes if swaps[1] < b.cycle < swaps[2]]
+        if not written or written[0] >= records[0].first:
+            outcome.fail(f"the first table burst after the refused swap came in cycle "
+                         f"{written[:1]}, not before window 0's record at {records[0].first}")
+        shapes = [(h["length"], h["commit"]) for h in headers(outcome)]
+        if shapes[:3] != [(12, 6), (12, 6), (8, 4)]:
+            outcome.fail(f"windows of (L, C) {shapes}, expected two of (12, 6) and then "
+                         f"(8, 4) after the second swap")
     check(outcome)
 
 

@@ -425,10 +425,13 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
 
     Budget-limited windows take their iteration and restart counts from the
     design (topenv.design_budget) and their OSD starts (topenv.osd_starts),
-    repeated until both settle.
+    repeated until both settle. A pending swap ends no later than the CTRL
+    read that shows it ended (topenv.swap_ends), because the design
+    performs it before the record's first beat.
     """
     records = te.records_in(log, span)
     starts = {te.header(r.beats)["tag"]: r.first for r in records}
+    ends = te.swap_ends(log, span)
     dut = [r for r in records if r.complete]
     wanted_last, fits = {}, {}
     model = None
@@ -437,7 +440,7 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
                              for value in pair)
                   for key, pair in wanted_last.items()}
         model = top_osd.ObservedModel(starts, budget=budget or None, osd_fits=fits or None,
-                                      **hooks)
+                                      swap_ends=ends, **hooks)
         model.run(te.transactions(log, span))
         end = span[1] if span[1] is not None else log.done["cycle"]
         model.finish(max(model.now, end - 1))

@@ -407,13 +407,34 @@ class TopModel(bx.BlockModel):
     pending swap or a flush on the same side of a window as in the design.
     Table words written since reset are tracked per physical copy, because
     the design's RAM holds unknown values where the model reads 0.
+
+    ``swap_ends`` lists cycles by which the design had ended a pending swap
+    (swap_ends()). The design performs a swap at the end of a window's
+    readout, before its record offers its first beat (interface section
+    9.5), so a model that holds its window longer performs the swap at the
+    first of these cycles instead.
     """
 
     def __init__(self, params=None, budget=None, timed=False, overflow=None,
-                 drain_start=None, osd_fits=None):
+                 drain_start=None, osd_fits=None, swap_ends=()):
         self.timed = timed
+        self.swap_ends = sorted(swap_ends)
+        self.swap_end_index = 0
         super().__init__(params, budget=budget, overflow=overflow,
                          drain_start=drain_start, osd_fits=osd_fits)
+
+    def apply(self, txn):
+        while self.swap_end_index < len(self.swap_ends) \
+                and self.swap_ends[self.swap_end_index] <= txn.cycle:
+            cycle = self.swap_ends[self.swap_end_index]
+            self.swap_end_index += 1
+            if cycle < self.now:
+                continue
+            self._advance(cycle)
+            self.now = cycle
+            if self.swap_pending and not self.swap_performed and self.busy_until is not None:
+                self._perform_swap()
+        super().apply(txn)
 
     def reset(self):
         super().reset()
@@ -477,6 +498,22 @@ class TopModel(bx.BlockModel):
             physical = self.active if copy else 1 - self.active
             known = (physical, ptype, select, index) in self.written
         self.read_known.append(known)
+
+
+def swap_ends(log, span):
+    """Cycles of CTRL reads that show a pending swap ended.
+
+    Each is a read with SWAP clear whose previous CTRL read in the span had
+    it set, so the design's swap point came before it.
+    """
+    ends, pending = [], False
+    for cycle, addr, data, resp in log.reg_reads:
+        if addr != bx.REG_CTRL or resp != OKAY or not inside(cycle, span):
+            continue
+        if pending and not data & CTRL_SWAP:
+            ends.append(cycle)
+        pending = bool(data & CTRL_SWAP)
+    return ends
 
 
 def segments(log):
@@ -928,19 +965,21 @@ def drain_splits(outcome, model, log, span, segment):
     dut = [r for r in records_in(log, span) if r.complete]
     by_window = {(view.stream, view.number): record
                  for record, view in pair_windows(dut, model.windows)}
-    width = model.config.w if model.config else 0
     swaps = [w[0] for w in log.reg_writes
              if inside(w[0], span) and w[1] == bx.REG_CTRL and w[2] & CTRL_SWAP
              and w[3] & 1 and w[4] == OKAY]
     choices, events = {}, []
     for stream_number, request, point, closed_by_drain in model.drains:
         stream = model.all_streams[stream_number]
+        # W of the configuration the window started with, since a later swap
+        # may have changed it
         views = [v for v in model.windows if v.stream == stream_number
                  and v.first + v.length - 1 == point
-                 and (not v.final or v.length == width)]
+                 and (not v.final or v.length == v.config.w)]
         if not views:
             continue
         view = views[0]
+        width = view.config.w
         last_round = stream.rounds[point]
         previous = by_window.get((stream_number, view.number - 1))
         before = by_window.get((stream_number, view.number - 2))
