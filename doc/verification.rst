@@ -130,7 +130,9 @@ that runs them.
        swaps, drain, flush and reset in mid-traffic, latency on every window,
        ring overflow, a beat and a register or table access in the first
        cycle after each reset, the drain split checked against the port
-       figures of section 5.3, with drains at the edges of those figures
+       figures of section 5.3, with drains at the edges of those figures and
+       before a swap that changes W, and table writes right after a refused
+       swap
      - ``make test``
    * - ``test_top_modes``
      - sum-product in both schedules, restarts with decimation, two

@@ -457,16 +457,18 @@ def test_drain_split_edges(sims):
 
 # A drain after round 5 at W 12 leaves six rounds for one final window,
 # whatever the split figures give, and a later swap sets W to that length.
+# A cap of 8 keeps the windows short.
 @functools.lru_cache(maxsize=None)
 def plan_drain_before_window_change():
-    base = te.make_image("gross", 12, 6, 0.30)
-    short = te.make_image("gross", 6, 3, 0.30)
-    source = te.stream("gross", 18, stim.SEEDS["nominal"], 0.30)
+    capped = [(bx.REG_CFG_ITER, 8)]
+    base = te.make_image("gross", 12, 6, 0.30, capped)
+    short = te.make_image("gross", 6, 3, 0.30, capped)
+    source = te.stream("gross", 12, stim.SEEDS["nominal"], 0.30)
     script = te.Script().start(base)
     script.drain(close_of(source, 5) + 200)
     script.poll(bx.REG_CTRL, te.CTRL_DRAIN, 0)
     script.stage(short)
-    script.until(close_of(source, 8) + 300).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
     script.poll(bx.REG_CTRL, CTRL_SWAP, 0).read(bx.REG_STATUS)
     script.finish()
     return te.Plan("drain_before_window_change", script, source.beats)
@@ -678,21 +680,23 @@ def test_swap_refusals(sims):
 
 # A refused swap ends at the end of window 0's readout, before its record
 # offers its first beat. The host polls SWAP and writes the next image at
-# once, so its first beats reach the shadow before that record leaves.
+# once, so its first beats reach the shadow before that record leaves. The
+# accepted swap is requested in window 2, so window 3 takes W 4, C 2.
 @functools.lru_cache(maxsize=None)
 def plan_tables_after_refused_swap():
-    base = te.make_image("gross", 12, 6, 0.30)
-    wrong_crc = te.make_image("gross", 12, 6, 0.30)
+    capped = [(bx.REG_CFG_ITER, 8)]
+    base = te.make_image("gross", 6, 3, 0.30, capped)
+    wrong_crc = te.make_image("gross", 6, 3, 0.30, capped)
     wrong_crc.registers = [(a, v ^ 1 if a == bx.REG_CRC_EXPECT else v)
                            for a, v in wrong_crc.registers]
-    narrow = te.make_image("gross", 8, 4, 0.30)
-    source = te.stream("gross", 22, stim.SEEDS["nominal"], 0.30)
+    narrow = te.make_image("gross", 4, 2, 0.30, capped)
+    source = te.stream("gross", 14, stim.SEEDS["nominal"], 0.30)
     script = te.Script().start(base)
     script.stage(wrong_crc)
-    script.until(close_of(source, 11) + 100).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.until(close_of(source, 5) + 100).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
     script.poll(bx.REG_CTRL, CTRL_SWAP, 0)
     script.stage(narrow)
-    script.until(close_of(source, 17) + 300).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.until(close_of(source, 11) + 300).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
     script.poll(bx.REG_CTRL, CTRL_SWAP, 0).read(bx.REG_STATUS)
     script.finish()
     return te.Plan("tables_after_refused_swap", script, source.beats)
@@ -708,7 +712,7 @@ def test_tables_after_refused_swap(sims):
     te.note(outcome.summary())
     swaps = [w[0] for w in log.reg_writes if w[1] == bx.REG_CTRL and w[2] & CTRL_SWAP]
     records = [r for r in te.records_in(log, te.segments(log)[0]) if r.complete]
-    if len(swaps) < 3 or len(records) < 4:
+    if len(swaps) < 3 or len(records) < 5:
         outcome.fail(f"{len(swaps)} SWAP writes and {len(records)} records")
     else:
         written = [b.cycle for b in log.table_writes if swaps[1] < b.cycle < swaps[2]]
@@ -716,9 +720,9 @@ def test_tables_after_refused_swap(sims):
             outcome.fail(f"the first table burst after the refused swap came in cycle "
                          f"{written[:1]}, not before window 0's record at {records[0].first}")
         shapes = [(h["length"], h["commit"]) for h in headers(outcome)]
-        if shapes[:3] != [(12, 6), (12, 6), (8, 4)]:
-            outcome.fail(f"windows of (L, C) {shapes}, expected two of (12, 6) and then "
-                         f"(8, 4) after the second swap")
+        if shapes[:4] != [(6, 3)] * 3 + [(4, 2)]:
+            outcome.fail(f"windows of (L, C) {shapes}, expected three of (6, 3) and then "
+                         f"(4, 2) after the second swap")
     check(outcome)
 
 
