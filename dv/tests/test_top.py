@@ -678,7 +678,7 @@ def test_swap_refusals(sims):
     check(outcome)
 
 
-# A refused swap ends at the end of window 0's readout, before its record
+# A refused swap ends once window 0's readout has ended, before its record
 # offers its first beat. The host polls SWAP and writes the next image at
 # once, so its first beats reach the shadow before that record leaves. The
 # accepted swap is requested in window 2, so window 3 takes W 4, C 2.

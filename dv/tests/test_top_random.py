@@ -426,8 +426,8 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
     Budget-limited windows take their iteration and restart counts from the
     design (topenv.design_budget) and their OSD starts (topenv.osd_starts),
     repeated until both settle. A pending swap ends no later than the CTRL
-    read that shows it ended (topenv.swap_ends), because the design
-    performs it before the record's first beat.
+    read that shows it ended (topenv.swap_ends), because the design can
+    perform it before the record's first beat.
     """
     records = te.records_in(log, span)
     starts = {te.header(r.beats)["tag"]: r.first for r in records}

@@ -409,10 +409,10 @@ class TopModel(bx.BlockModel):
     the design's RAM holds unknown values where the model reads 0.
 
     ``swap_ends`` lists cycles by which the design had ended a pending swap
-    (swap_ends()). The design performs a swap at the end of a window's
-    readout, before its record offers its first beat (interface section
-    9.5), so a model that holds its window longer performs the swap at the
-    first of these cycles instead.
+    (swap_ends()). The design performs a swap once a window's readout has
+    ended, which can be before its record offers its first beat, so a model
+    that holds its window until that beat performs the swap at the first of
+    these cycles instead.
     """
 
     def __init__(self, params=None, budget=None, timed=False, overflow=None,
