@@ -476,7 +476,9 @@ record offers its first beat. Beats accepted after the request
 belong to rounds after the drain point, and the window after the final window
 starts at the next round with the final window's carry-in. The drain completes
 when the final window's record has left (or at once when R = 0), which clears
-STATUS.DRAIN_PENDING and sets IRQ bit DRAIN.
+STATUS.DRAIN_PENDING and sets IRQ bit DRAIN. No other event sets IRQ bit
+DRAIN. A drain cancelled by a flush clears DRAIN_PENDING without setting it,
+and a DRAIN write without effect (section 8.2) changes neither.
 
 The rule is applied when a window starts, so a window whose last round closed
 before the request but which had not started (because windows were queued
@@ -634,6 +636,14 @@ the hard decisions of its priors and is flagged budget-limited, as is a window
 in which the budget stopped an iteration or restart that would otherwise have
 run.
 
+The queued windows are the ordinary windows that the active W and C form
+behind the decoding window from rounds already closed. Window q starts q C
+rounds after the decoding window, and D_q is the deadline that its last round
+gives it (section 12). A swap that is pending does not change them, because
+whether it is accepted is decided only at the swap point (section 9.5). An
+accepted swap can then give the windows that follow another geometry and
+other deadlines.
+
 A restart decided at cycle ``now`` is made only when
 
 ::
@@ -642,12 +652,15 @@ A restart decided at cycle ``now`` is made only when
                               - BACKLOG * STEP
 
 with the same right side as above. P is the write phase, the longest time
-measured since the last swap from the issue of an iteration's last slot to
-its last write, and I + 44 until one has been measured. SETTLE is 26 cycles
-(``RESTART_SETTLE`` in ``tol_pkg``). The restart first drains the engine: the
-iteration in flight at the decision is finished (at most I), its last layer
-writes back (at most P), then the pipeline settles, the decimated prior is
-fixed and the layer walk restarts (at most SETTLE). The remaining I is the
+measured since the last swap from the cycle in which an iteration's last slot
+is accepted to the cycle of its last write, and I + 44 until one has been
+measured. An iteration that begins at cycle b accepts its last slot by b + I,
+so its last write lands by b + I + P, and an iteration admitted by the rule
+above writes last by D - TAIL + P. SETTLE is 26 cycles (``RESTART_SETTLE`` in
+``tol_pkg``). The restart first drains the engine: the iteration in flight at
+the decision is finished (at most I), its last layer writes back (at most P),
+then the pipeline settles, the decimated prior is fixed and the layer walk
+restarts (at most SETTLE). The remaining I is the
 first iteration of the new run, so that iteration always starts unless the
 right side has fallen during the drain. I and P follow the pipeline because
 they are measured, and ``tol_iterctl`` asserts in simulation that no restart
@@ -689,8 +702,8 @@ of section 6.6. L_osd is
 
     L_osd = I + P + S + C_osd
 
-with I and P as in section 6.6, S = 14 cycles (``OSD_SETTLE`` in
-``tol_pkg``) and C_osd = 800 cycles (``OSD_COST`` in ``tol_pkg``). The
+with I and P as in section 6.6, S = 13 cycles (``OSD_SETTLE`` in
+``tol_pkg``) and C_osd = 494 cycles (``OSD_COST`` in ``tol_pkg``). The
 sweep takes one iteration and its write phase, I + P. S holds the cycles
 that the run adds around the sweep and ``tol_osd``, and C_osd bounds
 ``tol_osd`` from the end of the sweep to its done, which follows its last
@@ -712,8 +725,6 @@ The following table lists the parts of S, in cycles.
      - Cycles
    * - decision to the begin of the sweep
      - 2
-   * - end of the sweep's issue (I from its begin) to the issue that starts P
-     - 1
    * - last write of the sweep, as ``tol_iterctl`` sees it, to the end of
        the sweep at ``tol_osd`` (idle margin of the sequencer and hand-over)
      - 9
@@ -804,13 +815,20 @@ swap request during OSD is performed after the window (section 9.5). The
 final window of a drain runs OSD with R = L, so (j,L) is never a cluster
 check.
 
-C_osd is well above the longest run of ``tol_osd``, which follows from its
-steps. During OSD ``tol_msgmem`` serves no other port, so it takes one
-posterior word a cycle, returns a read 10 cycles after taking it and issues
-a write 3 cycles after taking it. The following table gives the last cycle
-of each step, counted from the end of the sweep at ``tol_osd``, with V =
-OSD_VARS and C = OSD_CHECKS. A run that fails ends after the elimination or
-earlier.
+C_osd is the longest run of ``tol_osd`` that its steps allow, with the wait
+of its posterior words at the bank arbiter of ``tol_msgmem`` included. The
+arbiter issues an operation in exactly as many subsets as the largest number
+of its lanes on one bank (at most NLANE) and takes the next operation in the
+cycle after the last subset. A posterior word has one lane, so it takes one
+subset, and it waits only while an operation of another port still issues
+its subsets. During OSD no other port has work, because the sweep has
+written back and the sequencer is idle, the window is loaded, its readout
+has not begun and no restart fix is pending. The wait is therefore 0, and
+``tol_msgmem`` takes one posterior word a cycle, returns a read 10 cycles
+after taking it and issues a write 3 cycles after taking it. The following
+table gives the last cycle of each step, counted from the end of the sweep
+at ``tol_osd``, with V = OSD_VARS and C = OSD_CHECKS. A run that fails ends
+after the elimination or earlier.
 
 .. list-table::
    :header-rows: 1
@@ -835,6 +853,13 @@ earlier.
    * - best-bit writes landed and done
      - 5V + C + 46
      - 494
+
+C_osd is the last row at the sizes of ``tol_top``. ``tol_bp_engine`` asserts
+in simulation that the posterior port takes every word in the cycle it is
+offered during OSD (``a_osd_no_wait``), and ``tol_osd`` that no run takes
+longer than 5 VARS + CHECKS + 46 cycles at its own sizes, plus the cycles in
+which a word waited at its port (``a_cost_bound``). Only the unit testbench
+of ``tol_osd`` makes words wait.
 
 7 Output record
 ===============
@@ -1040,7 +1065,8 @@ the round that was open at the swap point has closed (section 9.5).
 
 WINDOWS, the WINDOW interrupt bit, the UNCONVERGED, OSD_CORRECTED and
 OSD_FAILED counts and LATENCY_MAX belong to the cycle in which the last beat of a record is accepted, and a read
-accepted two cycles later or after returns them. Records completed while FLUSH
+accepted two cycles later or after returns them. For the final window of a
+drain the DRAIN interrupt bit belongs to that cycle as well. Records completed while FLUSH
 is 1 are included. The stream counts decided on an input beat, and their IRQ
 bits, are returned by a read accepted four cycles after the beat or later.
 ROUNDS counts every round that enters the ring, erased and overflowed rounds
@@ -1295,6 +1321,23 @@ last round that reads the old noise copy has closed, and only then does the
 shadow accept writes again. A swap requested in the middle of a window waits
 for the end of that window.
 
+The first window that a swap reaches is fixed at the ports. For an ordinary
+window k whose last round is closed by a beat (section 4.4), let C_k be the
+cycle in which that beat is accepted and O_(k-1) the first cycle in which
+``o_m_tvalid`` is high for the first beat of the record of window k-1. A
+SWAP write accepted in cycle Q, and not ignored as in section 8.2, is
+performed before window k when Q <= C_k + 20 or Q <= O_(k-1) - 7, and after
+it otherwise. For the first window of a stream only the first condition
+applies. The swap is performed before the first window in order that meets
+the condition, and that window is the first one decoded with the new
+configuration. A read of the noise copy in use can start a window up to two
+cycles later (section 9.3), and a SWAP write accepted in cycle C_k + 21 or
+C_k + 22 can then be performed before window k or after it. When the last
+round of an ordinary window is closed other than by a beat, only the second
+condition is given, and a SWAP write accepted after that close that does not
+meet it can be performed before that window or after it. The final window of
+a drain starts as given in section 5.3.
+
 9.6 Compiled tables
 -------------------
 
@@ -1396,7 +1439,11 @@ from the cycle after the burst's address was accepted.
 While FLUSH is 1 (or ENABLE is 0) every beat is dropped and counted as
 FLUSHED, a window in decode is abandoned without a record, the ring empties, a
 pending drain is cancelled and the frame and window number are cleared. A
-record already being sent completes. Tables, registers and counters are kept.
+record whose first beat is offered (``o_m_tvalid`` high) no later than two
+cycles after the cycle of the FLUSH write is sent whole, whatever the
+backpressure. No record is offered later, so a window whose record had not
+been offered by then, finished or not, is abandoned. Tables, registers and
+counters are kept.
 A swap that changes N, M or K is accepted only while FLUSH is 1. Releasing
 FLUSH starts a new stream (section 4.2).
 
@@ -1432,6 +1479,10 @@ register write is accepted in the cycle of its later half.
      - no effect
    * - swap request in the middle of a window
      - performed after that window, the next window uses the new tables
+   * - swap request between the close of a window's last round and the
+       window's start
+     - performed before that window up to C_k + 20, or up to O_(k-1) - 7
+       while the window waits for the window before it (section 9.5)
    * - swap request while a window runs OSD
      - performed after that window, like any swap during a window
    * - flush while a window runs OSD
@@ -1444,9 +1495,13 @@ register write is accepted in the cycle of its later half.
    * - beat and a CTRL write that changes ENABLE or FLUSH in one cycle
      - the beat is handled with the old values (section 8.2)
    * - drain and flush
-     - the flush cancels the drain, a drain during a flush has no effect
+     - the flush cancels the drain without setting IRQ bit DRAIN, a drain
+       during a flush has no effect
    * - DRAIN in a write that also clears ENABLE or sets FLUSH
-     - no drain
+     - no drain, DRAIN_PENDING and IRQ bit DRAIN stay clear (section 5.3)
+   * - flush and a record at the output
+     - the record is sent whole when its first beat is offered no later
+       than two cycles after the FLUSH write (section 11.2)
    * - drain request and a window start
      - section 5.3
    * - swap while a drain is pending
@@ -1471,8 +1526,8 @@ The latency of a window is measured from its deadline start (the close stamp
 of its last round, or for the final window of a drain the later of the drain
 request and the end of the previous window's readout) to the cycle in which the last
 beat of its record is accepted. The drain request is the cycle in which the
-CTRL write with DRAIN set is accepted, because a register write takes effect
-in its accept cycle. LATENCY_MAX holds the largest latency seen.
+CTRL write with DRAIN set takes effect (section 8.1). LATENCY_MAX holds the
+largest latency seen.
 With the output ready, every window meets CFG_LATENCY.BOUND under the
 conditions of section 6.6. The same holds with CFG_ALGO.OSD set, because every
 iteration and restart leaves L_osd before the limit and OSD starts only when

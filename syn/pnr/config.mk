@@ -92,11 +92,11 @@ export MACRO_PLACE_HALO = 2 2
 # =============================================================================
 # Blocks
 # =============================================================================
-# tol_cnp's own logic is laid out with its rows as blocks, and
-# tol_gkp_llr's own logic with its eight lanes. A block is the
-# abstract of its own layout in the same build folder, written by the
-# flow's generate_abstract after that layout: a LEF and one Liberty model
-# per corner. Synthesis reads a block as a black box, and blocks.tcl then
+# tol_cnp's own logic is laid out with its rows as blocks, tol_gkp_llr's
+# with its eight lanes, and tol_window's with the store, load stages and
+# load FIFO of both types. A block is the abstract of its own layout in the
+# same build folder, written by the flow's generate_abstract after that
+# layout: a LEF and one Liberty model per corner. Synthesis reads a block as a black box, and blocks.tcl then
 # requires every block instance to carry the parameters that the block was
 # laid out with and removes them, because the flow's timer refuses
 # parameters on an instance of a Liberty cell. The Liberty models are kept
@@ -104,6 +104,7 @@ export MACRO_PLACE_HALO = 2 2
 # them before that step.
 TOL_BLOCKS_tol_cnp     = tol_cnp_row
 TOL_BLOCKS_tol_gkp_llr = tol_gkp_llr_lane
+TOL_BLOCKS_tol_window  = tol_window_store tol_window_load tol_window_fifo
 
 export TOL_BLOCKS = $(TOL_BLOCKS_$(TOL_UNIT))
 TOL_BLOCK_RESULTS = $(abspath $(WORK_HOME)/../$(1)/results/$(PLATFORM)/$(1)/base)
@@ -117,10 +118,22 @@ ifneq ($(TOL_BLOCKS),)
 endif
 
 # A block takes the platform's block grid, with its power pins on M5, so
-# that the parent's grid (pdn_blocks.tcl) can reach them from M6.
+# that the parent's grid (pdn_blocks.tcl) can reach them from M6. That grid
+# connects no macro, so a block with RAM macros takes pdn_block_rams.tcl,
+# the same grid with the RAM macros connected from M4 to M5.
 TOL_BLOCK_UNITS = $(sort $(foreach name,$(filter TOL_BLOCKS_%,$(.VARIABLES)),$($(name))))
+TOL_RAM_BLOCKS  = tol_window_store
 
+# A block routes on M2 to M5 only. Its abstract obstructs every layer that
+# its routing uses, and the parent's grid has to cross it on M6 to reach
+# the M5 power pins.
 ifneq ($(filter $(TOL_UNIT),$(TOL_BLOCK_UNITS)),)
+  export MAX_ROUTING_LAYER = M5
+endif
+
+ifneq ($(filter $(TOL_UNIT),$(TOL_RAM_BLOCKS)),)
+  export PDN_TCL = $(TOL_ROOT)/syn/pnr/pdn_block_rams.tcl
+else ifneq ($(filter $(TOL_UNIT),$(TOL_BLOCK_UNITS)),)
   export PDN_TCL = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
 else ifneq ($(TOL_BLOCKS),)
   export PDN_TCL = $(TOL_ROOT)/syn/pnr/pdn_blocks.tcl
