@@ -439,6 +439,48 @@ The following table lists every finding.
      - ``test_top_budget.py::test_queue_with_swap_pending``,
        ``test_top_random.py::test_random_long[1023]`` (``TOL_LONG=1``)
    * - C-20
+     - A host read of the active row table made after an engine had finished
+       its window waited for the next window to start, because the layer
+       sequencer kept running after the engine's done and held a row word it
+       had read ahead for an iteration that never began. At the end of a
+       stream no window follows, so the read and the AXI4 read channel hung
+       and the random run of seed 1032 stopped on the cycle watchdog.
+     - high
+     - ``tol_graph`` stops its sequencer at the engine's done, and
+       ``a_rows_free_after_done`` asserts that no row or layer read and no
+       held row word follow it until the next window starts.
+     - ``test_top.py::test_tables_after_window``,
+       ``test_top_random.py::test_random_long[1032]`` (``TOL_LONG=1``)
+   * - C-21
+     - A round sent a few cycles after the last round of the window that
+       follows a drain's final window of W rounds overflows the ring, as
+       section 4.6 of the specification requires, because the W rounds of
+       the final window stay until that window has loaded beside its own W.
+       The model of the random top-level runs assumed no overflow, so a
+       long random seed gave two records with 2 erased rounds against the
+       model's 1, and OSD corrected a window whose system without that
+       erased round was inconsistent.
+     - low
+     - ``tb_top`` logs the ring head, and the random runs overflow rounds by
+       the ring rule at its cycles. Each head change must fall between the
+       close of its window's last round and the window's record, and a
+       round decided within four cycles of a change fails as an open
+       outcome. The design was not changed.
+     - ``test_top_random.py::test_overflow_after_final``, and
+       ``test_random_long[1030]`` with ``TOL_LONG=1``
+   * - C-22
+     - A data variable in no check (a column of H with no 1) is never
+       written after its load, and the load wrote 0 into its best-decision
+       bit. Every readout from the best bit, after the OSD sweep or when
+       the best state is older than the newest posterior (restarts), then
+       committed 0 for it where its prior gives 1.
+     - high
+     - The load writes the prior's sign into the best-decision bit, which
+       is the variable's hard decision in every state (sections 6.5 and 6.7
+       of the specification). The model already committed the prior's sign.
+     - ``test_top_osd.py::test_empty_columns[osd]`` and ``[restarts]``,
+       ``test_msgmem.py``
+   * - C-23
      - A drain's final window whose deadline starts at the DRAIN write was
        stamped with the cycle after that write, so LATENCY_MAX read one
        cycle below its latency at the ports and its deadline came one cycle
@@ -451,7 +493,7 @@ The following table lists every finding.
        ``[1015]``, ``test_random_long_bounded_latency_max[2001]`` and
        ``[2005]``, and the drain stamps of
        ``test_frontend_unit.py::test_ingest_overflow_and_drain``
-   * - C-21
+   * - C-24
      - The model of the random runs held a refused swap until the record of
        the window before it offered its first beat, but the design ends it
        at the end of that window's readout, about 40 cycles earlier in seed
@@ -464,7 +506,7 @@ The following table lists every finding.
        CTRL read that shows it ended.
      - ``test_top.py::test_tables_after_refused_swap``, with ``TOL_LONG=1``
        ``test_top_random.py::test_random_long[1035]``
-   * - C-22
+   * - C-25
      - The drain split check took W from the configuration at the end of
        the run. In seed 1036 a drain at W 12 left six rounds for one final
        window and a later swap set W to 6, so the check took that final
