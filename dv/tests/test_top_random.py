@@ -537,10 +537,13 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
     Budget-limited windows take their iteration and restart counts from the
     design (topenv.design_budget) and their OSD starts (topenv.osd_starts),
     repeated until both settle. Without an overflow hook, rounds overflow by
-    RingRule.
+    RingRule. A pending swap ends no later than the CTRL read that shows it
+    ended (topenv.swap_ends), because the design can perform it before the
+    record's first beat.
     """
     records = te.records_in(log, span)
     starts = {te.header(r.beats)["tag"]: r.first for r in records}
+    ends = te.swap_ends(log, span)
     dut = [r for r in records if r.complete]
     wanted_last, fits = {}, {}
     model = None
@@ -549,7 +552,7 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
                              for value in pair)
                   for key, pair in wanted_last.items()}
         model = top_osd.ObservedModel(starts, budget=budget or None, osd_fits=fits or None,
-                                      **hooks)
+                                      swap_ends=ends, **hooks)
         if "overflow" not in hooks:
             model.ring_rule = RingRule(log, span)
             model.ring_rule.model = model
