@@ -479,6 +479,43 @@ The following table lists every finding.
      - ``test_top_osd.py::test_empty_columns[osd]`` and ``[restarts]``,
        ``test_msgmem.py``
    * - C-23
+     - A drain's final window whose deadline starts at the DRAIN write was
+       stamped with the cycle after that write, so LATENCY_MAX read one
+       cycle below its latency at the ports and its deadline came one cycle
+       late.
+     - low
+     - The drain point is stamped with the cycle in which the CTRL write is
+       accepted (interface section 12).
+     - ``test_top_random.py::test_random_latency_max[4]``, ``[5]``, ``[7]``,
+       with ``TOL_LONG=1`` ``test_random_long_latency_max[1010]``,
+       ``[1015]``, ``test_random_long_bounded_latency_max[2001]`` and
+       ``[2005]``, and the drain stamps of
+       ``test_frontend_unit.py::test_ingest_overflow_and_drain``
+   * - C-24
+     - The model of the random runs held a refused swap until the record of
+       the window before it offered its first beat, but the design ends it
+       at the end of that window's readout, about 40 cycles earlier in seed
+       1035. The model answered SLVERR to the table beats that the host wrote
+       once SWAP read clear, then refused the next swap, which the design
+       accepted, and kept windows of L 9, C 3 where the design had L 6, C 1.
+     - low
+     - The design follows section 9.5, whose swap point is not visible at
+       the ports. The model performs a pending swap no later than the first
+       CTRL read that shows it ended.
+     - ``test_top.py::test_tables_after_refused_swap``, with ``TOL_LONG=1``
+       ``test_top_random.py::test_random_long[1035]``
+   * - C-25
+     - The drain split check took W from the configuration at the end of
+       the run. In seed 1036 a drain at W 12 left six rounds for one final
+       window and a later swap set W to 6, so the check took that final
+       window for a full one and applied the split figures of section 5.3
+       to it.
+     - low
+     - The check takes W from the configuration that each window started
+       with. The design was right.
+     - ``test_top.py::test_drain_before_window_change``, with ``TOL_LONG=1``
+       ``test_top_random.py::test_random_long[1036]``
+   * - C-26
      - Two runs of one plan name, from two pytest workers of one clone or
        two sessions, wrote the same output file of ``tb_top`` at once. The
        second run truncated the file under the first simulator, which went
@@ -489,7 +526,7 @@ The following table lists every finding.
      - A run holds its run folder (``topenv.run_folder``) from writing its
        script to parsing its log, so a second run of the name waits.
      - ``test_top_random.py::test_one_plan_twice_at_once``
-   * - C-24
+   * - C-27
      - The parser of the ``tb_top`` log went on past a line it could not
        read and took lines with extra fields, so a damaged log was compared
        in part, and a NUL run after the last field passed unseen.
@@ -499,7 +536,7 @@ The following table lists every finding.
        after DONE or a missing last newline, and the run then fails on that
        line with nothing compared.
      - ``test_top_random.py::test_parser_stops_at_bad_line``
-   * - C-25
+   * - C-28
      - ``tb_top`` wrote DONE and closed its log in the edge after the
        stream's end at which its port monitors still ran, so a record beat or
        interrupt change of that cycle was lost from the log.

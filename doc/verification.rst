@@ -133,7 +133,8 @@ that runs them.
        ring overflow, a beat and a register or table access in the first
        cycle after each reset, reads of the active graph tables with no
        window in decode, the drain split checked against the port figures of
-       section 5.3, with drains at the edges of those figures
+       section 5.3, with drains at the edges of those figures and before a
+       swap that changes W, and table writes right after a refused swap
      - ``make test``
    * - ``test_top_modes``
      - sum-product in both schedules, restarts with decimation, two

@@ -24,39 +24,7 @@ import pytest
 
 import vsim
 
-# seeds whose largest latency is a drain's final window that starts at the
-# DRAIN write (interface section 12)
-LATENCY_MAX_FINAL = ("LATENCY_MAX of a drain's final window is measured from the cycle after "
-                     "the DRAIN write, one cycle below its latency at the ports")
-KNOWN_ISSUES = {
-    "test_top_random.py::test_random_latency_max[4]": LATENCY_MAX_FINAL + ", seed 4",
-    "test_top_random.py::test_random_latency_max[7]": LATENCY_MAX_FINAL + ", seed 7",
-    "test_top_random.py::test_random_latency_max[31]": LATENCY_MAX_FINAL + ", seed 31",
-    "test_top_random.py::test_random_long_latency_max[1015]": LATENCY_MAX_FINAL + ", seed 1015",
-    "test_top_random.py::test_random_long_latency_max[1009]": LATENCY_MAX_FINAL + ", seed 1009",
-    "test_top_random.py::test_random_long_latency_max[1014]": LATENCY_MAX_FINAL + ", seed 1014",
-    "test_top_random.py::test_random_long_latency_max[1023]": LATENCY_MAX_FINAL + ", seed 1023",
-    "test_top_random.py::test_random_long_latency_max[1032]": LATENCY_MAX_FINAL + ", seed 1032",
-    "test_top_random.py::test_random_long_latency_max[1052]": LATENCY_MAX_FINAL + ", seed 1052",
-    "test_top_random.py::test_random_long_latency_max[1053]": LATENCY_MAX_FINAL + ", seed 1053",
-    "test_top_random.py::test_random_long_latency_max[1055]": LATENCY_MAX_FINAL + ", seed 1055",
-    "test_top_random.py::test_random_long_latency_max[1056]": LATENCY_MAX_FINAL + ", seed 1056",
-    "test_top_random.py::test_random_long_latency_max[1059]": LATENCY_MAX_FINAL + ", seed 1059",
-    "test_top_random.py::test_random_long_latency_max[1060]": LATENCY_MAX_FINAL + ", seed 1060",
-    "test_top_random.py::test_random_long_latency_max[1061]": LATENCY_MAX_FINAL + ", seed 1061",
-    "test_top_random.py::test_random_long_bounded_latency_max[2016]":
-        LATENCY_MAX_FINAL + ", seed 2016",
-    "test_top_random.py::test_random_long_bounded_latency_max[2019]":
-        LATENCY_MAX_FINAL + ", seed 2019",
-    "test_top_random.py::test_random_long_bounded_latency_max[2020]":
-        LATENCY_MAX_FINAL + ", seed 2020",
-    "test_top_random.py::test_random_long_bounded_latency_max[2022]":
-        LATENCY_MAX_FINAL + ", seed 2022",
-    "test_top_random.py::test_random_long_bounded_latency_max[2026]":
-        LATENCY_MAX_FINAL + ", seed 2026",
-    "test_top_random.py::test_random_long_bounded_latency_max[2017]":
-        LATENCY_MAX_FINAL + ", seed 2017",
-}
+KNOWN_ISSUES = {}
 
 # A draw that placed a host write where the outcome is open, a fault of the test
 COLLISION = ("the draw placed a SWAP write 40 cycles after a record's first offer, inside the "

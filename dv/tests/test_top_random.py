@@ -799,12 +799,15 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
     Budget-limited windows take their iteration and restart counts from the
     design (topenv.design_budget) and their OSD starts (topenv.osd_starts),
     repeated until both settle. Without an overflow hook, rounds overflow by
-    RingRule.
+    RingRule. A pending swap ends no later than the CTRL read that shows it
+    ended (topenv.swap_ends), because the design can perform it before the
+    record's first beat.
     """
     records = te.records_in(log, span)
     starts = {}
     for record in records:
         starts.setdefault(te.header(record.beats)["tag"], []).append(record.first)
+    ends = te.swap_ends(log, span)
     dut = [r for r in records if r.complete]
     wanted_last, fits = {}, {}
     model = None
@@ -812,7 +815,8 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
         budget = {key: tuple(None if value is None else te.design_budget(*value)
                              for value in pair)
                   for key, pair in wanted_last.items()}
-        model = RandomModel(starts, budget=budget or None, osd_fits=fits or None, **hooks)
+        model = RandomModel(starts, budget=budget or None, osd_fits=fits or None,
+                            swap_ends=ends, **hooks)
         if "overflow" not in hooks:
             model.ring_rule = RingRule(log, span)
             model.ring_rule.model = model
