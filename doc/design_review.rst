@@ -436,8 +436,7 @@ The following table lists every finding.
        and C, also while a swap is pending, and the budget check of
        ``topenv`` forms them from the closed rounds with the window's own W
        and C.
-     - ``test_top_budget.py::test_queue_with_swap_pending``,
-       ``test_top_random.py::test_random_long[1023]`` (``TOL_LONG=1``)
+     - ``test_top_budget.py::test_queue_with_swap_pending``
    * - C-20
      - A host read of the active row table made after an engine had finished
        its window waited for the next window to start, because the layer
@@ -450,7 +449,7 @@ The following table lists every finding.
        ``a_rows_free_after_done`` asserts that no row or layer read and no
        held row word follow it until the next window starts.
      - ``test_top.py::test_tables_after_window``,
-       ``test_top_random.py::test_random_long[1032]`` (``TOL_LONG=1``)
+       ``test_top_random.py::test_row_read_with_rounds_waiting``
    * - C-21
      - A round sent a few cycles after the last round of the window that
        follows a drain's final window of W rounds overflows the ring, as
@@ -466,8 +465,7 @@ The following table lists every finding.
        close of its window's last round and the window's record, and a
        round decided within four cycles of a change fails as an open
        outcome. The design was not changed.
-     - ``test_top_random.py::test_overflow_after_final``, and
-       ``test_random_long[1030]`` with ``TOL_LONG=1``
+     - ``test_top_random.py::test_overflow_after_final``
    * - C-22
      - A data variable in no check (a column of H with no 1) is never
        written after its load, and the load wrote 0 into its best-decision
@@ -517,3 +515,32 @@ The following table lists every finding.
        with. The design was right.
      - ``test_top.py::test_drain_before_window_change``, with ``TOL_LONG=1``
        ``test_top_random.py::test_random_long[1036]``
+   * - C-26
+     - Two runs of one plan name, from two pytest workers of one clone or
+       two sessions, wrote the same output file of ``tb_top`` at once. The
+       second run truncated the file under the first simulator, which went
+       on writing at its own offset, so the first log held NUL bytes where
+       the second had not yet written. Long random seeds then reported a line
+       cut short and more records than the model.
+     - medium
+     - A run holds its run folder (``topenv.run_folder``) from writing its
+       script to parsing its log, so a second run of the name waits.
+     - ``test_top_random.py::test_one_plan_twice_at_once``
+   * - C-27
+     - The parser of the ``tb_top`` log went on past a line it could not
+       read and took lines with extra fields, so a damaged log was compared
+       in part, and a NUL run after the last field passed unseen.
+     - medium
+     - The parser stops at the first line with a byte outside printable
+       ASCII, an unknown tag, a wrong field count, a bad number, a line
+       after DONE or a missing last newline, and the run then fails on that
+       line with nothing compared.
+     - ``test_top_random.py::test_parser_stops_at_bad_line``
+   * - C-28
+     - ``tb_top`` wrote DONE and closed its log in the edge after the
+       stream's end at which its port monitors still ran, so a record beat or
+       interrupt change of that cycle was lost from the log.
+     - low
+     - The log is closed on the falling edge after that cycle, with DONE
+       still giving the cycle of the edge.
+     - ``test_top_random.py::test_last_edge_logged``

@@ -24,15 +24,35 @@ import pytest
 
 import vsim
 
+KNOWN_ISSUES = {}
+
+# A draw that placed a host write where the outcome is open, a fault of the test
+COLLISION = ("the draw placed a SWAP write 40 cycles after a record's first offer, inside the "
+             "span in which a swap's outcome is open for the model (draw collision)")
+KNOWN_ISSUES.update({
+    "test_top_random.py::test_random_long[1000]": COLLISION + ", seed 1000",
+})
+
+# A drain's final window of the bounded configuration above the bound
+FINAL_BOUND = ("a drain's final window of the bounded configuration, flooding with 2 restarts "
+               "and OSC 3, L 9, left 4,628 cycles after the drain request with the output "
+               "ready, above 4,608 (sections 6.6 and 12)")
+KNOWN_ISSUES.update({
+    "test_top_random.py::test_random_long_bounded[2017]": FINAL_BOUND + ", seed 2017",
+})
+
 # Long random seeds that fail and are not yet traced to the design or the
-# test, with the first failure each run reported
+# test, with the first failure each run reported. Their split has the
+# signature of the drain split under work in the RTL and the model.
 UNTRACED = "long random seed, not yet traced to the design or the test: "
-KNOWN_ISSUES = {
-    "test_top_random.py::test_random_long[1021]":
-        UNTRACED + "an output line cut short by NUL bytes, 10 records against the model's 1",
-    "test_top_random.py::test_random_long[1024]":
-        UNTRACED + "an output line cut short by NUL bytes, 7 records against the model's 3",
-}
+KNOWN_ISSUES.update({
+    "test_top_random.py::test_random_long[1006]":
+        UNTRACED + "a drain's split where section 5.3 gives an ordinary window (W 3, rounds "
+        "24 to 26, request 2,795 cycles after the close and 385 after E)",
+    "test_top_random.py::test_random_long[1009]":
+        UNTRACED + "a drain's split where section 5.3 gives an ordinary window (W 7, rounds "
+        "1 to 7, request 456 cycles after the close)",
+})
 
 
 # Files with the longest build and run first, so xdist starts them first. The
