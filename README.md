@@ -26,15 +26,16 @@ table and the verification plan are in `doc/`. The register header for
 software is `sw/tol_regs.h`.
 
 The VERSION register reads 0x0001_0000 (1.0), but the release criteria of
-1.0 are not yet all met. `make synth` synthesizes every unit at full size and
-times the whole design over the unit models with no negative slack (+344.4
-ps at SS, +67.0 ps at FF), `make gate` passes, and CI passes on two cores in
-67 minutes. Several units have not been laid out on the current design, and
-`tol_gkp_llr` and `tol_window` cannot be laid out unit by unit as written
-(known issues). Post-processing on small clusters, the first item of the
-later work, is built and tested at the top level against the model with its
-quality, proof, coverage, mutant, synthesis and layout figures, and its
-release (1.1) waits only on release 1.0.
+1.0 are not yet all met. `make synth` times the whole design over the unit
+models with no negative slack (+344.4 ps at SS, +67.0 ps at FF), and `make
+gate` passes, both on an earlier commit. Neither has run since the lane
+module of `tol_gkp_llr`, the split of `tol_window` into blocks and the fixes
+of rows C-18 to C-28 of the design review. Several units have not been laid
+out on the current design, and one random seed of the bounded configuration
+misses the latency bound (known issues). Post-processing on small clusters,
+the first item of the later work, is built and tested at the top level
+against the model with its quality, proof, coverage, mutant, synthesis and
+layout figures, and its release (1.1) waits on release 1.0.
 
 ## Features
 
@@ -154,11 +155,15 @@ it and the make target that measured each.
 | Drain split at the edges of section 5.3 (Q - C = 1, 34, 2, 33) | final at C + 1, ordinary at C + 34 | final at C + 1, ordinary at C + 34, no failure | `test` (`test_top::test_drain_split_edges`) |
 | Noise table read wait, beats at one per cycle, both types and one type only | 216 cycles (section 9.3) | 216 at most, items at most 2 cycles late | `test` (`test_noise_read`) |
 | Soak: 2,000 rounds at one round per 768 cycles, sigma 0.30, default table | no input overflow, every window within 4,608 cycles | 333 records, all equal to the model, no overflow, latency 1,237 to 3,781 cycles over 1,542,681 cycles (10,498 s of simulation) | `soak` |
-| Post-processing unit against the model and galois: consistent, inconsistent, rank-deficient, empty, limit, seed-count, weight-8 and random systems, flushes from two cycles before `o_done` to two after it, and a second build at VARS 32 and CHECKS 64 with its own limit, seed-count, consistent, inconsistent, rank-deficient and random systems | every result equal, run within C_osd = 800 cycles | 28 of 28 cases equal, longest run 422 cycles from the sweep's end at the package sizes and 227 at VARS 32, CHECKS 64 | `test` (`test_osd`) |
-| Post-processing decided at the budget edge (now + L_osd = D - TAIL, one cycle before and after), engine level, a corrected run and an inconsistent run of 64 variables | refused before the edge, run at it, last best-bit write and window done by D - TAIL, every result equal to the model | 2 of 2 pass. At the edge the inconsistent run took 535 cycles from the decision to the done of the window, I + P + S + 333, and ended 467 cycles before the limit | `test` (`test_budget::test_osd_at_budget_edge`) |
-| Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 3,726, iterations per type 19, 12, 5, 19, 22 and 23 | `test` (`test_top_osd::test_worst_case`) |
+| Post-processing unit against the model and galois: consistent, inconsistent, rank-deficient, empty, limit, seed-count, weight-8 and random systems, flushes from two cycles before `o_done` to two after it, and a second build at VARS 32 and CHECKS 64 with its own limit, seed-count, consistent, inconsistent, rank-deficient and random systems | every result equal, run within C_osd = 5 VARS + CHECKS + 46 cycles (494 at the package sizes) | 28 of 28 cases equal, longest run 422 cycles from the sweep's end at the package sizes and 227 (of 270) at VARS 32, CHECKS 64 | `test` (`test_osd`) |
+| Post-processing decided at the budget edge (now + L_osd = D - TAIL, one cycle before and after), engine level, a corrected run and an inconsistent run of 64 variables | refused before the edge, run at it, last best-bit write and window done by D - TAIL, every result equal to the model | 2 of 2 pass. At the edge the inconsistent run took 535 cycles from the decision to the done of the window, I + P + S + 333 with I + P + S = 202, and ended 161 cycles before the limit | `test` (`test_budget::test_osd_at_budget_edge`) |
+| Worst-case run with post-processing on, default configuration | 4,608 cycles | up to 4,014, iterations per window 21, 14, 5, 21, 24 and 24 in both types | `test` (`test_top_osd::test_worst_case`) |
 | Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 14 of 14 pass, and the 2 cases of `test_top_osd_edges` (runs of two iterations, column words read back) pass | `test` (`test_top_osd`) |
 | Window starts behind load beats that meet on one bank: a weight-8 column block beside the default code in both schedules and with backpressure, one check per group, the largest code with 18 checks of a beat on one bank, OSD set with rounds back to back | every record equal, latency within 4,608 cycles at the default configuration | 5 of 5 pass | `test` (`test_top_loads`) |
+| Host reads of the active row, check map and layer tables of both types after a window, with no window in decode, then a drain | every read answered with the image's word (section 9.3) | 6 of 6 answered OKAY with the image's words, 2 records | `test` (`test_top::test_tables_after_window`) |
+| Iteration admitted exactly at D - TAIL - I, layered and flooding | last slot by D - TAIL, last write by D - TAIL + P, next iteration refused | last slot at D - TAIL, last write exactly at D - TAIL + P (P 45), next iteration refused, in both schedules | `test` (`test_budget::test_iteration_at_budget_edge`) |
+| Code with eight columns in no check beside the default code, with OSD and with restarts | every record equal, every committed decision of those columns the sign of its prior | 2 of 2 pass, 480 decisions of those columns, 179 of them from negative priors | `test` (`test_top_osd::test_empty_columns`) |
+| Requests that meet: a swap beside a window start at one-cycle steps in four load states, DRAIN with FLUSH and the DRAIN bit, a flush from 3 cycles before to 3 after a record's first beat (also with the output stalled), a table beat beside SWAP and CRC_CLEAR, the read delay of a count | the one outcome of sections 5.3, 8.1, 9.5, 11.2 and 11.3 | 18 of 18 pass | `test` (`test_top_collide`) |
 | Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts, OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure and host events at random times (drain, flush, swap, refused swap, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | 31 seeds, 397 records equal, no record, read or counter mismatch. CI seeds 4, 5, 7 and 31 (10 records, 3 windows held to the bound, up to 3,701). With `TOL_LONG=1` seeds 1000 to 1018 (339 records) and 2000 to 2007 of the bounded configuration (48 records, all within the bound, up to 4,572). 123 converged and 57 OSD-corrected window types checked over GF(2). LATENCY_MAX one cycle low in seeds 4, 5, 7, 1010, 1015, 2001 and 2005. A later run of long seeds 1019 to 1038 on the design as committed: 13 pass and 7 fail (1021, 1023, 1024, 1030, 1032, 1035, 1036), not yet traced (known issues) | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 60 proof and cover tasks pass (the cycle budget with L_osd among them), 31 of 31 faults caught | `formal` |
@@ -174,11 +179,12 @@ it and the make target that measured each.
 | Engine RTL with OSD clear against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29, design before post-processing | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--osd 0 --part rtl`) |
 | Bit-exact vs float64 model failure rate with OSD clear, 20,000 windows at sigma 0.29, design before post-processing | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--osd 0 --part sweep`) |
 | Layout of `tol_crc32` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,411 ps WC and +1,637 ps BC, hold +50.1 ps WC and +41.4 ps BC, 248 um2 at 42 % | `pnr` |
-| Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 8,041 nets unrouted, 0 DRC, setup +257 ps WC and +691 ps BC, hold +22.1 ps WC and +20.9 ps BC, 1,037 um2 at 46 % | `pnr` |
-| Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 15,335 nets unrouted, 0 DRC, setup +291 ps WC and +1,150 ps BC, hold +16.6 ps WC and +16.3 ps BC, 1,526 um2 at 45 % | `pnr` |
+| Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 7,951 nets unrouted, 0 DRC, setup +277.0 ps WC and +696.7 ps BC, hold +31.2 ps WC and +32.3 ps BC, 7,476 cells, 1,076 um2 at 43 % | `pnr` |
+| Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 14,455 nets unrouted, 0 DRC, setup +205.5 ps WC and +1,112.7 ps BC, hold +31.0 ps WC and +31.8 ps BC, 12,276 cells, 1,464 um2 at 43 % | `pnr` |
 | Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 18,071 nets unrouted, 0 DRC, setup +479 ps WC and +766 ps BC, hold +21.7 ps WC and +13.7 ps BC, 2,303 um2 at 46 % | `pnr` |
 | Layout of `tol_ingest` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 13,050 nets unrouted, 0 DRC, setup +678 ps WC and +999 ps BC, hold +19.9 ps WC and +4.5 ps BC, 2,639 um2 at 42 %, 8 macros | `pnr` |
-| Layout of `tol_cnp_row` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,104 ps WC and +1,482 ps BC, hold +51.9 ps WC and +21.8 ps BC, 3,917 um2 at 42 % | `pnr` |
+| Layout of `tol_cnp_row` at 2,604 ps, routed on M2 to M7 | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,105.0 ps WC and +1,482.1 ps BC, hold +52.0 ps WC and +22.8 ps BC, 25,197 cells, 3,917 um2 at 42 % | `pnr` |
+| Layout of `tol_gkp_llr_lane` at 2,604 ps, a block routed on M2 to M5 | every net routed, 0 DRC, no negative slack | 0 of 9,524 nets unrouted, 0 DRC, setup +836.8 ps WC and +1,374.8 ps BC, hold +30.5 ps WC and +29.0 ps BC, 9,607 cells, 1,240 um2 at 41 % | `pnr` |
 | Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 748,192 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
@@ -316,6 +322,18 @@ One array uses less than half of its macro bits: the 64 banks of each
 (45 %, known issues). The row arrays of `tol_window` and the column map of
 `tol_graph` are at 70 % and 54 %, and every other array is at 53 % or more.
 
+The rows above are of the RTL named in their last column. Since then
+`tol_gkp_llr` has its lanes in `tol_gkp_llr_lane`, `tol_window_ring` is
+split into `tol_window_store`, `tol_window_load` and `tol_window_fifo`, and
+`tol_graph`, `tol_msgmem`, `tol_iterctl_measure`, `tol_ingest_ring`,
+`tol_bp_engine` and `tol_pkg` (`OSD_COST`, `OSD_SETTLE`) have changed. The
+new modules are units of `syn/synth.py`, and the flow's synthesis step
+sized each of them under 40,000 cells (section 9.1.2 of
+`doc/verification.rst`), but `make synth` has not been run on the current
+design. A full run started on an intermediate commit was stopped after 75
+minutes in the synthesis of `tol_osd`, its first unit, on a machine loaded
+with layouts and simulations.
+
 ## Known issues
 
 The following table lists every failing test, missed target, unfinished
@@ -328,9 +346,8 @@ CI runs both and reports them.
 |---|---|
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
 | Loads and slots in one cycle | `tol_msgmem` holds slots back while any load beat taken at its load port has not been written to its bank, so the first slots of a window wait for the last priors (`test_msgmem::test_msgmem[loads_then_slots]`). A slot taken in the very cycle a load beat is taken would still go ahead of that beat. `tol_window` starts the engines only after its last load beat, so this does not occur in the design, and the assertion `a_slot_after_loads` of `tol_msgmem` checks it in every simulation. |
-| Post-processing budget | With OSD set, every iteration and restart keeps L_osd (1,002 cycles at the default table, I 144, P 44, S 14 and C_osd 800) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 19, 12, 5, 19, 22 and 23 iterations per type, and the largest latency was 3,726 cycles. |
-| Post-processing length | L_osd keeps S = 14 cycles (`OSD_SETTLE`) for the sweep's start, the sequencer's idle margin and the hand-overs, as measured on `tb_engine` in both schedules, and `tol_iterctl` asserts the sweep's part (`a_sweep_length`) and the whole (`a_osd_length`) in every test. From its steps, `tol_osd` takes at most 5 OSD_VARS + OSD_CHECKS + 46 = 494 cycles after the sweep (section 6.7 of `doc/interface.rst`), so C_osd = 800 is not tight. The longest runs seen took 422 cycles (`test_osd`, with the posterior port of the unit testbench) and 333 (`test_budget::test_osd_at_budget_edge`). With CFG_ITER.CAP = 0 the sweep begins 4 cycles after the decision instead of 2, because its first slot is not yet staged. Such a configuration never measures a write phase, so P keeps its default of I + 44 and covers the 2 cycles. |
-| Empty columns | A variable whose column is in no check is never read by the sweep, so its best-decision bit is not set from its prior. Only a code with an empty column is affected. |
+| Post-processing budget | With OSD set, every iteration and restart keeps L_osd (696 cycles at the default table: I 144, P 45, S 13 and C_osd 494) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 21, 14, 5, 21, 24 and 24 iterations in both types, and the largest latency was 4,014 cycles. |
+| Post-processing length | L_osd keeps S = 13 cycles (`OSD_SETTLE`) for the sweep's start, the sequencer's idle margin and the hand-overs, as measured on `tb_engine` in both schedules, and `tol_iterctl` asserts the sweep's part (`a_sweep_length`) and the whole (`a_osd_length`) in every test. C_osd is the step bound of `tol_osd`, 5 OSD_VARS + OSD_CHECKS + 46 = 494 cycles after the sweep (section 6.7 of `doc/interface.rst`), with no wait at the bank arbiter because no other port of the message memory has work during OSD. `a_cost_bound` of `tol_osd` and `a_osd_no_wait` of `tol_bp_engine` check both in every simulation. The budget proof reads C_osd from `tol_pkg` but does not prove that `tol_osd` ends within it, because the unit at 64 x 128 is beyond the solvers; only the elimination's 2 VARS + 2 cycles is proved. With CFG_ITER.CAP = 0 the sweep begins 4 cycles after the decision instead of 2, because its first slot is not yet staged. Such a configuration never measures a write phase, so P keeps its default of I + 44 and covers the 2 cycles. |
 | Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array (`make synth`, taken before the list sizes became parameters). The lists and the array are sized by the parameters `VARS` and `CHECKS` of `tol_osd`, which default to `OSD_VARS` and `OSD_CHECKS`. The layout set builds the whole unit, with its own logic, `tol_osd_seeds` and `tol_osd_write`, at 16 variables and 16 checks, where the flow's synthesis step gives 34,715 cells (section 9.1.2 of `doc/verification.rst`), and that layout passes (figures above). The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which that layout contains. The unit testbench checks the reduced sizes at VARS 32 and CHECKS 64 (`test_osd`), and the layout size of VARS 16 and CHECKS 16 only through the layout. |
 | Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
 | Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). `make pnr` lays out `tol_osd` at its reduced size (VARS 16, CHECKS 16) with every criterion met (figures above). Release 1.0 is not met, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
@@ -341,12 +358,15 @@ CI runs both and reports them.
 | CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine, but in 67.0 minutes on two cores (Use, above), within the 120 minutes that CI is given but above that aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. Most of the time on two cores is the top-level simulation of `test_top_osd`, `test_top` and `test_engine` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
-| Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,590 cycles at the ports and LATENCY_MAX 4,610. The specification bounds the latency with the output ready only. |
+| Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,594 cycles at the ports and LATENCY_MAX 4,603 (`test_top_modes::test_worst_case[50]`, reported, not checked). The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
-| Last write at the budget edge | An iteration that begins exactly at D - TAIL - I accepts its last slot I cycles later, and the write phase P is measured from the cycle after that, so its last write can land at D - TAIL + P + 1. `test_budget.py` checks D - TAIL + P and passes with SETTLE at 26 cycles, but a trial with SETTLE at 28 put its `osc` and `flooding` cases on that cycle. TAIL has to cover that cycle as well. |
-| Latency with other tables | In `test_top_random` seed 5 (the weight-8 pairs, W 6, C 3, cap 4, 2 restarts, BETA 7) a drain's final window left 4,640 cycles after its deadline start with CFG_LATENCY.BOUND at 4,608 and the output ready (reported, not checked). The bound is specified for the default configuration. |
-| Timing in `test_top_random` | The model of the random runs holds each window until the design's record of it offers its first beat, so a window's decode time is checked only through the latency bound, on the windows of the bounded configuration with the output ready. Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. Swapped images keep the code and the noise table, so a size change and a noise change at a swap are not drawn. |
+| Latency with other tables | In a former draw of the random test (the weight-8 pairs, W 6, C 3, cap 4, 2 restarts, BETA 7) a drain's final window left 4,640 cycles after its deadline start with CFG_LATENCY.BOUND at 4,608 and the output ready (reported, not checked). The bound is specified for the default configuration only. |
+| Timing in `test_top_random` | The model of the random runs holds each window until the design's record of it offers its first beat, and performs a pending swap no later than the CTRL read that shows it ended, so a window's decode time and the swap point are checked only through the latency bound, on the windows of the bounded configuration with the output ready, and through the record contents. Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. SWAP and FLUSH writes are kept out of the span from a record's first offer to its first accepted beat. Ring overflow is decided by the rule of section 4.6 at the ring-head cycles that `tb_top` logs, and a round decided within four cycles of a head change fails as an open outcome. That margin, and three cycles per waiting round, were read from `tol_ingest_ring`, not measured. |
+| Ring after a drain's final window | After a drain's final window of W = 12 rounds the ring stays full until the next window has loaded beside them, about 130 cycles in the run traced, so a round that arrives in that time overflows and loses its data even with the output ready (section 4.6, `test_top_random::test_overflow_after_final`). |
+| Budget while a swap is pending | The queued windows of the budget are those of the active W and C, also while a swap is pending (section 6.6). While a swap to a smaller W is pending, the deadline of the window after it can come before that of any queued window the budget reserved for. |
+| Held-window models of other tests | `test_top_osd` and `test_top_collide` keep their own copies of the held-window model, without the swap end taken from the CTRL reads. A case there that writes tables right after a refused swap would fail in the test, as the random runs did before the fix. |
+| Runs of one plan in several workers | Without `--dist loadfile` every pytest worker simulates every seed or plan of a top-level file that it sees in the session. A lock on the run folder keeps such runs apart, so the log is intact, but each run is made twice. The Makefile and `.ci/run` use `--dist loadfile`. |
+| Length of `tol_window.sv` | The file is 926 lines after the split of the ring, past the limit of about 600 lines of logic, because it instantiates the store, the load stages and the FIFO of both types. The port widths of the new modules are computed again in each of them and in `tol_window`. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
-| LATENCY_MAX of a drain's final window | A final window whose deadline starts at the DRAIN write is measured by LATENCY_MAX from the cycle after that write, so the register reads one cycle below the latency at the ports, which section 12 measures from the drain request. `test_top_random::test_random_latency_max[4]`, `[5]` and `[7]`, `test_random_long_latency_max[1010]` and `[1015]`, and `test_random_long_bounded_latency_max[2001]` and `[2005]` fail on it, because their largest latency is such a window. Ordinary windows read exactly in every seed. |
 | Long random seeds not yet traced | A run of `test_top_random::test_random_long` over seeds 1019 to 1038 with `TOL_LONG=1`, on the design as committed, failed 7 of 20 seeds, and they are listed as strict expected failures with the first failure each reported: seeds 1021 and 1024 found an output line of the testbench cut short by NUL bytes and then more records than the model, 1023 a window flagged budget-limited while one more iteration would have fitted, 1030 two records with 2 erased rounds against the model's 1 and an OSD correction where the model fails, 1032 a stop on the cycle watchdog, 1035 windows of L 6, C 1 where the model has L 9, C 3 after a swap, and 1036 a drain's final window where section 5.3 gives an ordinary window. Whether each is a fault of the design, of the test's model of window timing or of the testbench has not been found. Seeds 1039 to 1047 and the bounded seeds from 2008 were not run. These seeds run only with `TOL_LONG=1`, so CI skips them. |
-| Outcomes where requests meet | `test_top_collide` was written against the specification before sections 8.1 to 8.3 gave the outcome of a table beat in the cycle of the SWAP write (kept), a table beat in the cycle of a CRC_CLEAR write (written, not in the CRC), the read delay of an event's count (four cycles) and a LATENCY_MAX clear beside a latency, so for these it checks only that the outcome is consistent, and the design's outcome agrees with the new text. Still not specified: whether DRAIN and FLUSH in one write set the DRAIN interrupt bit, a swap requested between the close of a window's last round and the window's start (the design gives it to that window up to 16 cycles after the close), and whether a flush one cycle before a record's first accepted beat lets the record complete (the design completes it). In the unit, whether `tol_osd` raises `o_done` in the very cycle of `i_flush` is not specified either. The design raises it, and `test_osd::test_flush_beside_done` accepts either outcome but requires such a done to carry the model's result and writes. |
+| Outcomes where requests meet | Every outcome where requests meet is specified in section 11.3 of `doc/interface.rst` and checked exactly in `test_top_collide` and `test_osd`. Two rules leave a choice: a SWAP write accepted in cycle C_k + 21 or C_k + 22 while a read of the noise copy in use delays the window start by up to two cycles, and a SWAP write after the close of a window's last round that a beat did not close (IDLE timeout, the next round opening, an erased round) and that does not meet O_(k-1) - 7, can each be performed before window k or after it (section 9.5). The C_k + 20 limit was measured only for rounds closed by their last beat, and the two-cycle allowance of the noise read was taken from section 9.3, not measured. |
