@@ -41,20 +41,6 @@ KNOWN_ISSUES.update({
     "test_top_random.py::test_random_long_bounded[2017]": FINAL_BOUND + ", seed 2017",
 })
 
-# Long random seeds that fail and are not yet traced to the design or the
-# test, with the first failure each run reported. Their split has the
-# signature of the drain split under work in the RTL and the model.
-UNTRACED = "long random seed, not yet traced to the design or the test: "
-KNOWN_ISSUES.update({
-    "test_top_random.py::test_random_long[1006]":
-        UNTRACED + "a drain's split where section 5.3 gives an ordinary window (W 3, rounds "
-        "24 to 26, request 2,795 cycles after the close and 385 after E)",
-    "test_top_random.py::test_random_long[1009]":
-        UNTRACED + "a drain's split where section 5.3 gives an ordinary window (W 7, rounds "
-        "1 to 7, request 456 cycles after the close)",
-})
-
-
 # Files with the longest build and run first, so xdist starts them first. The
 # first two go to the two workers of a two-core machine, so the longest
 # simulations (test_top_osd) and the other heavy testbench (test_engine)
