@@ -114,7 +114,7 @@ synth:
 # FIFO before tol_window). The flow is run with -j1 because its synthesis
 # rule has two targets, and under -j2 two syntheses of the same design start
 # at once.
-PNR_UNITS    ?= tol_crc32 tol_iterctl tol_ingest tol_decimate tol_csr tol_cnp_row
+PNR_UNITS    ?= tol_crc32 tol_iterctl tol_gkp_llr_lane tol_ingest tol_decimate tol_csr
 PNR_CONFIG   := syn/pnr/config.mk
 PNR_WORK     := $(abspath $(BUILD)/pnr)
 PNR_FLOW      = TMPDIR=/tmp $(MAKE) -j1 -C $(PNR_WORK)/$(1) -f $(FLOW_HOME)/Makefile \

@@ -1204,9 +1204,9 @@ final report. ``syn/pnr/check.py`` then fails the run on any of the following:
    checked in synthesis, or whose abstract was not written from its final
    layout.
 
-Every unit is laid out from the same settings. The core is sized for 40 %
-utilization with a placement density of 0.55, and the flow runs with three
-threads.
+Every unit is laid out from the same settings, except that a block routes on
+M2 to M5 only (section 9.1.3). The core is sized for 40 % utilization with a
+placement density of 0.55, and the flow runs with three threads.
 
 The units of ``PNR_UNITS`` run one after another, never two at once. The
 check of each unit is written to ``build/pnr/<unit>/check.txt`` and gives
@@ -1214,18 +1214,25 @@ one line of ``build/pnr/results.txt`` (unit, exit status of the flow, pass
 or fail), also when the flow or an earlier unit failed, and ``make pnr``
 fails after the last unit if any unit failed.
 
-The units of ``PNR_UNITS`` are the ones that pass, smallest first. The
-following table gives their figures from ``make pnr``, as printed by the check.
-The machine was shared with simulations and syntheses during the runs, so the
-run times are those of a loaded machine.
+The following table gives the figures of the units that passed, as printed
+by the check of ``make pnr``. ``tol_iterctl``, ``tol_gkp_llr_lane``,
+``tol_decimate``, ``tol_csr`` and ``tol_cnp_row`` were laid out on the design
+as committed, ``tol_cnp_row`` routed on M2 to M7 before the blocks were
+limited to M5 (section 9.1.3). ``tol_crc32`` and ``tol_ingest`` were laid
+out on earlier designs, ``tol_ingest`` before its drain stamp moved to the
+cycle of the DRAIN write, and ``tol_osd`` on a design whose ``tol_osd`` has
+changed since in its assertions only. The machine was shared with
+simulations, syntheses and other layouts during the runs, so the run times
+are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 12 12 12 12 12 12
+   :widths: 16 11 11 11 11 11 11 11 11
 
    * - Figure
      - ``tol_crc32``
      - ``tol_iterctl``
+     - ``tol_gkp_llr_lane``
      - ``tol_decimate``
      - ``tol_csr``
      - ``tol_ingest``
@@ -1233,21 +1240,24 @@ run times are those of a loaded machine.
      - ``tol_osd`` (VARS 16, CHECKS 16)
    * - Cells after synthesis
      - 1,649
-     - 6,600
-     - 12,126
-     - 14,918
+     - 7,476
+     - 9,607
+     - 12,276
+     - 16,055
      - 11,731
      - 25,197
      - 34,715
    * - Instances after layout (with buffers, tap and fill cells)
      - 4,577
-     - 18,448
-     - 31,256
-     - 42,483
+     - 19,909
+     - 23,774
+     - 30,535
+     - 42,784
      - 33,519
      - 65,466
      - 84,758
    * - Macros
+     - 0
      - 0
      - 0
      - 0
@@ -1257,43 +1267,48 @@ run times are those of a loaded machine.
      - 0
    * - Design area, utilization
      - 248 um2, 42 %
-     - 1,037 um2, 46 %
-     - 1,526 um2, 45 %
-     - 2,303 um2, 46 %
+     - 1,076 um2, 43 %
+     - 1,240 um2, 41 %
+     - 1,464 um2, 43 %
+     - 2,248 um2, 42 %
      - 2,639 um2, 42 %
      - 3,917 um2, 42 %
      - 4,398 um2, 40 %
    * - Setup WNS and TNS at WC
      - +1,411.1 ps, 0
-     - +257.0 ps, 0
-     - +290.6 ps, 0
-     - +479.0 ps, 0
+     - +277.0 ps, 0
+     - +836.8 ps, 0
+     - +205.5 ps, 0
+     - +610.5 ps, 0
      - +677.8 ps, 0
-     - +1,104.3 ps, 0
+     - +1,105.0 ps, 0
      - +913.0 ps, 0
    * - Hold WNS and TNS at WC
      - +50.1 ps, 0
-     - +22.1 ps, 0
-     - +16.6 ps, 0
-     - +21.7 ps, 0
+     - +31.2 ps, 0
+     - +30.5 ps, 0
+     - +31.0 ps, 0
+     - +61.0 ps, 0
      - +19.9 ps, 0
-     - +51.9 ps, 0
+     - +52.0 ps, 0
      - +24.8 ps, 0
    * - Setup WNS and TNS at BC
      - +1,636.5 ps, 0
-     - +691.0 ps, 0
-     - +1,150.0 ps, 0
-     - +766.3 ps, 0
+     - +696.7 ps, 0
+     - +1,374.8 ps, 0
+     - +1,112.7 ps, 0
+     - +885.5 ps, 0
      - +998.8 ps, 0
-     - +1,481.9 ps, 0
+     - +1,482.1 ps, 0
      - +1,449.9 ps, 0
    * - Hold WNS and TNS at BC
      - +41.4 ps, 0
-     - +20.9 ps, 0
-     - +16.3 ps, 0
-     - +13.7 ps, 0
+     - +32.3 ps, 0
+     - +29.0 ps, 0
+     - +31.8 ps, 0
+     - +42.9 ps, 0
      - +4.5 ps, 0
-     - +21.8 ps, 0
+     - +22.8 ps, 0
      - +27.0 ps, 0
    * - Router DRC violations
      - 0
@@ -1303,31 +1318,36 @@ run times are those of a loaded machine.
      - 0
      - 0
      - 0
+     - 0
    * - Unrouted signal nets
      - 0 of 1,821
-     - 0 of 8,041
-     - 0 of 15,335
-     - 0 of 18,071
+     - 0 of 7,951
+     - 0 of 9,524
+     - 0 of 14,455
+     - 0 of 16,686
      - 0 of 13,050
      - 0 of 25,252
      - 0 of 33,215
    * - Run time of the flow steps
      - 12.0 min
-     - 31.3 min
-     - 42.5 min
-     - 74.0 min
+     - 19.2 min
+     - 21.0 min
+     - 54.2 min
+     - 59.7 min
      - 62.3 min
-     - 53.5 min
+     - 83.1 min
      - 72.2 min
    * - Peak memory of a step
      - 1.62 GB
-     - 2.94 GB
-     - 4.09 GB
-     - 5.63 GB
+     - 2.86 GB
+     - 3.16 GB
+     - 8.28 GB
+     - 5.54 GB
      - 4.98 GB
-     - 7.94 GB
+     - 8.12 GB
      - 10.69 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -1343,9 +1363,10 @@ from the ideal edge, its hold repair had stopped at the flow's buffer limit
 (``RSZ-0060``) after 2,626 buffers, also with the core sized for 55 %. Its
 queue is tiled on eight ``fakeregfile_32x46`` macros. ``tol_cnp_row`` passes
 with no hold buffer inserted at clock tree synthesis or global routing.
-``tol_osd`` was laid out at its reduced size on the design as committed,
-the first unit of one ``make pnr`` queue. The other units, and ``tol_top``
-as a whole, have no layout on the current design.
+``tol_osd`` was laid out at its reduced size. ``tol_gkp_llr``'s own logic,
+the blocks and own logic of ``tol_window``, ``tol_cnp``, ``tol_vnp``,
+``tol_graph``, ``tol_msgmem`` and ``tol_commit``, and ``tol_top`` as a whole,
+have no layout on the current design.
 
 9.1.1 Port delays and the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1661,8 +1682,20 @@ through the floorplan of a ``tol_ram_1r1w`` of 256 words of 64 bits (two
 With the platform's block grid both macros were unconnected (``PSM-0039``)
 and the check failed (``PSM-0069``), while the flow itself ended without
 error. With ``pdn_block_rams.tcl`` every shape of both nets was connected
-(``PSM-0040``). The grid has not yet been run in a layout of
-``tol_window_store``.
+(``PSM-0040``). The layout of ``tol_window_store`` below passed the flow's
+power grid step with it, which does not check connectivity.
+
+A block routes on M2 to M5 only (``MAX_ROUTING_LAYER``). The abstract of a
+routed block obstructs every layer that its routes use, and the parent's
+grid has to cross the block on M6 to reach its power pins on M5. A
+``tol_cnp_row`` laid out on M2 to M7 passed (section 9.1), but ``tol_cnp``
+then stopped at its power grid (``PDN-0006``, VDD on M5 blocked by
+obstructions on M6 and M7 at the first row). ``tol_gkp_llr_lane`` passed on
+M2 to M5. ``tol_window_store``, with its 101 RAM macros, left 34 % of its
+placement tiles overflowed on M2 to M5, and its global routing had not
+cleared the congestion after 11 extra iterations (about 40 minutes), when
+the run was stopped. That was its first attempt. ``tol_cnp_row`` has not been
+laid out again on M2 to M5, so ``tol_cnp`` has still no layout.
 
 The full layout of ``tol_cnp`` has not run. A trial took the abstract of a
 ``tol_cnp_row`` floorplan (``ABSTRACT_SOURCE=2_floorplan``) and ran the flow

@@ -172,17 +172,17 @@ it and the make target that measured each.
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 48 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 14 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived | `mutants` (the new rows with `run_mutants.py --rows`) |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
 | Noise point with OSD enabled, float64 model failing 1 % of windows, 4,000 windows at each of sigma 0.284, 0.290 and 0.296 | | sigma 0.2937 (0.10, 0.55 and 1.45 %), 0.294 taken | `quality` (`--search`) |
-| Engine RTL with OSD enabled against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.294 | every record equal | 1,000 of 1,000 equal with their OSD fields on the design as committed, in three runs over sweep windows 0 to 149, 150 to 349 and 350 to 499, 688 to 4,080 cycles, no stall, OSD run in 813 windows and correcting 128 | `quality` (`--part rtl`, `--rtl-from`) |
+| Engine RTL with OSD enabled against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.294 | every record equal | 1,000 of 1,000 equal with their OSD fields on an earlier design (commit 423d119), in three runs over sweep windows 0 to 149, 150 to 349 and 350 to 499, 688 to 4,080 cycles, no stall, OSD run in 813 windows and correcting 128 | `quality` (`--part rtl`, `--rtl-from`) |
 | Bit-exact vs float64 model failure rate with OSD enabled, 20,000 windows at sigma 0.294 | 1.25 | 1.081 (268 and 248 failures, float64 1.24 %), model against model only | `quality` (`--part sweep`) |
 | Failure rates with OSD clear on the same 20,000 windows, bit-exact and float64 | | 1.79 % and 1.63 % (357 and 325 failures) | `quality` (`--part beside`) |
 | Failure rate of the ldpc package's BpLsdDecoder (2.4.1) on the same 20,000 windows | | 0.21 % (42 failures) | `quality` (`--part ldpc`) |
 | Engine RTL with OSD clear against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29, design before post-processing | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--osd 0 --part rtl`) |
 | Bit-exact vs float64 model failure rate with OSD clear, 20,000 windows at sigma 0.29, design before post-processing | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--osd 0 --part sweep`) |
-| Layout of `tol_crc32` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,411 ps WC and +1,637 ps BC, hold +50.1 ps WC and +41.4 ps BC, 248 um2 at 42 % | `pnr` |
+| Layout of `tol_crc32` at 2,604 ps, on an earlier design | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,411 ps WC and +1,637 ps BC, hold +50.1 ps WC and +41.4 ps BC, 248 um2 at 42 % | `pnr` |
 | Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 7,951 nets unrouted, 0 DRC, setup +277.0 ps WC and +696.7 ps BC, hold +31.2 ps WC and +32.3 ps BC, 7,476 cells, 1,076 um2 at 43 % | `pnr` |
 | Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 14,455 nets unrouted, 0 DRC, setup +205.5 ps WC and +1,112.7 ps BC, hold +31.0 ps WC and +31.8 ps BC, 12,276 cells, 1,464 um2 at 43 % | `pnr` |
-| Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 18,071 nets unrouted, 0 DRC, setup +479 ps WC and +766 ps BC, hold +21.7 ps WC and +13.7 ps BC, 2,303 um2 at 46 % | `pnr` |
-| Layout of `tol_ingest` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 13,050 nets unrouted, 0 DRC, setup +678 ps WC and +999 ps BC, hold +19.9 ps WC and +4.5 ps BC, 2,639 um2 at 42 %, 8 macros | `pnr` |
+| Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 16,686 nets unrouted, 0 DRC, setup +610.5 ps WC and +885.5 ps BC, hold +61.0 ps WC and +42.9 ps BC, 16,055 cells, 2,248 um2 at 42 % | `pnr` |
+| Layout of `tol_ingest` at 2,604 ps, on an earlier design | every net routed, 0 DRC, no negative slack | 0 of 13,050 nets unrouted, 0 DRC, setup +678 ps WC and +999 ps BC, hold +19.9 ps WC and +4.5 ps BC, 2,639 um2 at 42 %, 8 macros | `pnr` |
 | Layout of `tol_cnp_row` at 2,604 ps, routed on M2 to M7 | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,105.0 ps WC and +1,482.1 ps BC, hold +52.0 ps WC and +22.8 ps BC, 25,197 cells, 3,917 um2 at 42 % | `pnr` |
 | Layout of `tol_gkp_llr_lane` at 2,604 ps, a block routed on M2 to M5 | every net routed, 0 DRC, no negative slack | 0 of 9,524 nets unrouted, 0 DRC, setup +836.8 ps WC and +1,374.8 ps BC, hold +30.5 ps WC and +29.0 ps BC, 9,607 cells, 1,240 um2 at 41 % | `pnr` |
 | Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
@@ -205,14 +205,14 @@ every window against the same bound.
 `make quality` ran with OSD enabled in parts (`--search`, `--part rtl` in
 three ranges of sweep windows, `--part sweep`, `--part beside` and `--part
 ldpc`), so no single run of the whole target was made. The RTL part ran on
-the design as committed, and the model parts, which do not read the RTL, on
-an earlier commit. `make synth` ran
-on the design as committed (Synthesis, below). `make soak` and `make model`
-ran on designs before post-processing, and `make gate` on commit 9b5d47a,
-before the sizes of `tol_osd` became parameters and L_osd took the settle S.
-The layouts of `make pnr` ran on the units as committed except
-`tol_iterctl`, `tol_decimate` and `tol_csr`, which changed after their
-layouts, and `tol_osd` on the design as committed.
+an earlier design, before C_osd became the step bound and before the load
+set the best-decision bit from the prior. Its windows decode without a cycle
+budget and its codes have no empty column, so neither change reaches them,
+but the part was not run again. The model parts, which do not read the RTL,
+ran on an earlier commit. `make synth` and `make gate` ran on earlier
+designs (Synthesis, below), and `make soak` and `make model` on designs
+before post-processing. The layouts of `make pnr` are those of the table,
+each on the design it names.
 
 ## Synthesis
 
@@ -350,10 +350,10 @@ CI runs both and reports them.
 | Post-processing length | L_osd keeps S = 13 cycles (`OSD_SETTLE`) for the sweep's start, the sequencer's idle margin and the hand-overs, as measured on `tb_engine` in both schedules, and `tol_iterctl` asserts the sweep's part (`a_sweep_length`) and the whole (`a_osd_length`) in every test. C_osd is the step bound of `tol_osd`, 5 OSD_VARS + OSD_CHECKS + 46 = 494 cycles after the sweep (section 6.7 of `doc/interface.rst`), with no wait at the bank arbiter because no other port of the message memory has work during OSD. `a_cost_bound` of `tol_osd` and `a_osd_no_wait` of `tol_bp_engine` check both in every simulation. The budget proof reads C_osd from `tol_pkg` but does not prove that `tol_osd` ends within it, because the unit at 64 x 128 is beyond the solvers; only the elimination's 2 VARS + 2 cycles is proved. With CFG_ITER.CAP = 0 the sweep begins 4 cycles after the decision instead of 2, because its first slot is not yet staged. Such a configuration never measures a write phase, so P keeps its default of I + 44 and covers the 2 cycles. |
 | Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array (`make synth`, taken before the list sizes became parameters). The lists and the array are sized by the parameters `VARS` and `CHECKS` of `tol_osd`, which default to `OSD_VARS` and `OSD_CHECKS`. The layout set builds the whole unit, with its own logic, `tol_osd_seeds` and `tol_osd_write`, at 16 variables and 16 checks, where the flow's synthesis step gives 34,715 cells (section 9.1.2 of `doc/verification.rst`), and that layout passes (figures above). The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which that layout contains. The unit testbench checks the reduced sizes at VARS 32 and CHECKS 64 (`test_osd`), and the layout size of VARS 16 and CHECKS 16 only through the layout. |
 | Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
-| Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). `make pnr` lays out `tol_osd` at its reduced size (VARS 16, CHECKS 16) with every criterion met (figures above). Release 1.0 is not met, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
+| Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` on an earlier design gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). `make pnr` lays out `tol_osd` at its reduced size (VARS 16, CHECKS 16) with every criterion met (figures above). Release 1.0 is not met, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. The unit models are taken with a 10 ps edge at every input, so the timing of `tol_top` over them (+344.4 ps at SS, +67.0 ps at FF) holds for a layout with a balanced clock tree only. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). `tol_crc32`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_ingest` and `tol_cnp_row` passed on earlier designs, `tol_iterctl` and `tol_csr` before their split into submodules, and `tol_cnp_row` with the platform's default power grid, which it no longer takes now that it is a block. On the current design `tol_osd` passed at its reduced size (VARS 16, CHECKS 16). The queue that followed it (`tol_commit`, `tol_vnp`, `tol_graph`, `tol_msgmem`, `tol_iterctl`, `tol_decimate`, `tol_csr`, `tol_cnp_row`, `tol_cnp`) was stopped before it finished a unit, so the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have reduced sets checked by the flow's synthesis step only. `tol_cnp`'s own logic passed synthesis and floorplan (first timing and power grid) over the abstract of a `tol_cnp_row` floorplan, and its layout waits on a `tol_cnp_row` layout. `tol_gkp_llr` and `tol_window` have no reduced set under 40,000 cells and cannot be laid out unit by unit as written. `tol_gkp_llr`'s own logic is 63,393 cells with its 24 `tol_lse` apart, because its eight lanes are inline in its `g_lane` loop, which has to become a lane module. `tol_window`'s own logic is 19,986 cells over its two rings as blocks, but each `tol_window_ring` is 65,985 cells and has to be split, with its load stages and output FIFO in a module of their own. |
+| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). On the design as committed `tol_iterctl`, `tol_gkp_llr_lane`, `tol_decimate`, `tol_csr` and `tol_cnp_row` pass, `tol_osd` passed at its reduced size (VARS 16, CHECKS 16) on a design whose `tol_osd` has changed since in its assertions only, and `tol_crc32` and `tol_ingest` passed on earlier designs, `tol_ingest` before its drain stamp moved to the cycle of the DRAIN write. A block now routes on M2 to M5 only, because `tol_cnp` stopped at its power grid (`PDN-0006`) over the abstract of a `tol_cnp_row` routed on M2 to M7, whose routes obstruct M6 and M7 where the parent's grid must reach the row's M5 power pins. `tol_cnp_row` has not been laid out again on M2 to M5, so `tol_cnp` has no layout. `tol_window_store` on M2 to M5 left 34 % of its placement tiles overflowed and had not cleared its global routing congestion after 11 extra iterations (about 40 minutes), when the run was stopped (first attempt). `tol_window_load`, `tol_window_fifo`, the own logic of `tol_window` and `tol_gkp_llr`, and the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have no layout on the current design. Each new block of `tol_gkp_llr` and `tol_window`, and their own logic over the blocks, synthesizes under 40,000 cells in the flow (section 9.1.2). |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine, but in 67.0 minutes on two cores (Use, above), within the 120 minutes that CI is given but above that aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. Most of the time on two cores is the top-level simulation of `test_top_osd`, `test_top` and `test_engine` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
