@@ -1125,6 +1125,13 @@ eight-core machine ``.ci/run`` of commit 8e3aea9, which has them, passed in
 19.0 minutes (``make test`` 721 s and 4,596 s of processor time, ``make
 mutants`` 417 s, ``make formal`` 452 s beside the suite).
 
+``.ci/run`` of commit eb7b81c, with the wider random draw, the new directed
+tests and the restructured ``tol_gkp_llr`` and ``tol_window``, passed in 34
+minutes on the eight-core machine while three layouts ran beside it:
+``make test`` 1,320 s (5,377 s of processor time, 428 passed, 115 skipped),
+``make formal`` 447 s beside the suite (93 of 93 as expected) and ``make
+mutants`` 747 s (2,792 s). It has not been run on two cores.
+
 8.5 Rules for new tests
 -----------------------
 

@@ -166,7 +166,7 @@ it and the make target that measured each.
 | Requests that meet: a swap beside a window start at one-cycle steps in four load states, DRAIN with FLUSH and the DRAIN bit, a flush from 3 cycles before to 3 after a record's first beat (also with the output stalled), a table beat beside SWAP and CRC_CLEAR, the read delay of a count | the one outcome of sections 5.3, 8.1, 9.5, 11.2 and 11.3 | 18 of 18 pass | `test` (`test_top_collide`) |
 | Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts (0 to 15), OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure up to 90 % and host events at random times (drain, flush, swap, a change of code, noise table, W and C in one swap under FLUSH, refused swaps, swaps of the check update, schedule and OSD, a drain and a flush under backpressure, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, every planned swap with its planned outcome, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | CI seeds 4, 5, 7 and 31 pass. The seeds of the seven strict expected failures on LATENCY_MAX and of the seven long seeds that failed before were traced to the faults of rows C-19 to C-21 and C-23 to C-28 of the design review, each now covered by a directed test in CI. On the wider draw, long seeds 1000 to 1015, 1023, 1030, 1032, 1035 and 1036 and bounded seeds 2000 to 2007 ran on the design before the fixes, and long seeds 1048 to 1063 and bounded seeds 2016 to 2027 on an intermediate commit. Every record and read matched except in the faults since fixed, seed 1000 (a draw collision) and seed 2017 (the latency bound), which are known issues. On the design as committed, seeds 1006 and 1009 pass and seeds 1000 and 2017 still fail. The other long seeds were not run again on it | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
-| Proofs and deliberate proof faults | all as expected | 60 proof and cover tasks pass (the cycle budget with L_osd among them), 31 of 31 faults caught | `formal` |
+| Proofs and deliberate proof faults | all as expected | 61 proof and cover tasks pass (the cycle budget with L_osd and the write phase among them), 32 of 32 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.6 % of lines, 97.0 % of branches, 70 of 70 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
 | Line and branch coverage of `tol_osd*.sv`, OSD cover points | 90 % each, every point hit | 100.0 % of lines (533 of 533), 100.0 % of branches (159 of 159), 17 of 17 OSD points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
 | Mutants (deliberate test bugs) | every row killed, at most 2 waived | 48 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 14 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived | `mutants` (the new rows with `run_mutants.py --rows`) |
@@ -188,20 +188,22 @@ it and the make target that measured each.
 | Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 748,192 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-`.ci/run` on a clean clone of commit 8e3aea9 on the otherwise idle
-eight-core machine passed in 19.0 minutes: `make lint` in 76 s, `make elab`
-in 15 s, `make formal` in 452 s beside the suite (91 of 91 as expected),
-`make test` in 721 s on coverage builds (407 passed, 115 skipped and 3
-strict expected failures), `make coverage` in 3 s (98.6 % of lines, 97.0 %
+`.ci/run` on a clean clone of commit eb7b81c, with an empty `HOME` and an
+empty compiler cache, passed in 34 minutes on the eight-core machine while
+three layouts and a simulation ran beside it (7 GB free at its start):
+`make lint` in 116 s, `make elab` in 21 s, `make formal` in 447 s beside the
+suite (93 of 93 as expected), `make test` in 1,320 s on coverage builds
+(428 passed, 115 skipped), `make coverage` in 4 s (98.6 % of lines, 97.0 %
 of branches, 70 of 70 points, `tol_osd` at 100 % of both) and `make
-mutants` in 417 s (45 killed, 2 proved equivalent, M38 waived, of 48). The
-same run on commit 2599297, limited to six cores beside other work, passed
-in 46.3 minutes. The skipped tests are the soak, the long top-level variants
-and the long random seeds, which need `TOL_LONG=1`. The expected failures are
-`test_top_random::test_random_latency_max` at seeds 4, 5 and 7 (known
-issues). The commits after 8e3aea9 change only the documents. The latency figures of release
-1.0 above come from earlier runs of the same tests, and every run checks
-every window against the same bound.
+mutants` in 747 s (45 killed, 2 proved equivalent, M38 waived, of 48). The
+skipped tests are the soak, the long top-level variants and the long random
+seeds, which need `TOL_LONG=1`. The commits after eb7b81c change the
+documents, the layout list of the Makefile and the list of known issues of
+the long random seeds only. On the idle eight-core machine `.ci/run` of an
+earlier commit passed in 19.0 minutes. The latency figures of release 1.0
+above come from earlier runs of the same tests, and every run checks every
+window against the same bound.
+
 `make quality` ran with OSD enabled in parts (`--search`, `--part rtl` in
 three ranges of sweep windows, `--part sweep`, `--part beside` and `--part
 ldpc`), so no single run of the whole target was made. The RTL part ran on
