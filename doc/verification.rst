@@ -1701,7 +1701,10 @@ obstructions on M6 and M7 at the first row). ``tol_gkp_llr_lane`` passed on
 M2 to M5. ``tol_window_store``, with its 101 RAM macros, left 34 % of its
 placement tiles overflowed on M2 to M5, and its global routing had not
 cleared the congestion after 11 extra iterations (about 40 minutes), when
-the run was stopped. That was its first attempt. ``tol_cnp_row`` has not been
+the run was stopped. That was its first attempt. ``tol_gkp_llr``'s own logic over its eight
+lane blocks got through placement, clock tree and global routing, and its
+detailed routing, with 3,317 violations after the first pass, had not
+finished when the run was stopped. ``tol_cnp_row`` has not been
 laid out again on M2 to M5, so ``tol_cnp`` has still no layout.
 
 The full layout of ``tol_cnp`` has not run. A trial took the abstract of a
