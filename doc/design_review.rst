@@ -544,3 +544,22 @@ The following table lists every finding.
      - The log is closed on the falling edge after that cycle, with DONE
        still giving the cycle of the edge.
      - ``test_top_random.py::test_last_edge_logged``
+   * - C-29
+     - A drain's final window of 9 rounds (flooding, 2 restarts, OSC 3)
+       left its last record beat 4,628 cycles after the DRAIN write, against
+       the bound of 4,608. The budget ended an iteration by D - TAIL, but
+       the window needed 200 cycles from that iteration's last accepted slot
+       to its last record beat: the write phase (45), the decision (10), the
+       header and the readout of both engines (89) and the record (56).
+       TAIL = 160 left out the write phase, and the final window's readout
+       takes 3 requests per type for each of its 3 rounds beyond C.
+     - high
+     - An iteration is admitted only when its last write lands by the
+       limit (now + I + P, and 2 I + 2 P + SETTLE for a restart), and the
+       limit of a final window takes T = TAIL + 2 ceil(N/64) (R - C) in
+       place of TAIL (interface section 6.6).
+     - ``test_top_budget.py::test_tail_at_budget_stop[final]``,
+       ``[final_full]``, ``[ordinary]``,
+       ``test_budget.py::test_iteration_at_budget_edge``, with ``TOL_LONG=1``
+       ``test_top_random.py::test_random_long_bounded[2017]``, the budget
+       proof (``make formal``)

@@ -626,17 +626,35 @@ An iteration starts at cycle ``now`` only when
 
 ::
 
-    now + I <= min(D - TAIL, min over queued windows q (D_q - TAIL - q ZERO))
-               - BACKLOG * STEP
+    now + I + P <= min(D - T, min over queued windows q (D_q - T - q ZERO))
+                   - BACKLOG * STEP
 
 where D is the window's deadline, D_q the deadline of the q-th window queued
-behind it (q = 1, 2, ...), I the iteration length, TAIL = CFG_BUDGET.TAIL,
-ZERO = CFG_COST.ZERO, STEP = CFG_BUDGET.STEP and BACKLOG is STATUS.BACKLOG. I
-is the larger of CFG_COST.ITER and the longest iteration measured since the
-last swap (REG ITER_LEN). A window that cannot run its first iteration commits
+behind it (q = 1, 2, ...), I the iteration length, P the write phase, T the
+tail of the window, ZERO = CFG_COST.ZERO, STEP = CFG_BUDGET.STEP and BACKLOG
+is STATUS.BACKLOG. I is the larger of CFG_COST.ITER and the longest iteration
+measured since the last swap (REG ITER_LEN). P is the longest time measured
+since the last swap from the cycle in which an iteration's last slot is
+accepted to the cycle of its last write, and I + 44 until one has been
+measured. An iteration that begins at cycle b accepts its last slot by b + I
+and writes last by b + I + P, so an iteration admitted by the rule writes
+last by its right side. A window that cannot run its first iteration commits
 the hard decisions of its priors and is flagged budget-limited, as is a window
 in which the budget stopped an iteration or restart that would otherwise have
 run.
+
+T covers the window from its last write to the last beat of its record,
+which holds the decision, the readout of both engines and the record. A
+window that commits C rounds has T = TAIL = CFG_BUDGET.TAIL. The final
+window of a drain commits R rounds, and its readout takes ceil(N/64) more
+requests per type for each round beyond C, so
+
+::
+
+    T = TAIL + 2 ceil(N/64) max(R - C, 0)
+
+where C and N are those of the window's configuration, and a sum above
+65,535 is taken as 65,535.
 
 The queued windows are the ordinary windows that the active W and C form
 behind the decoding window from rounds already closed. Window q starts q C
@@ -650,29 +668,24 @@ A restart decided at cycle ``now`` is made only when
 
 ::
 
-    now + 2 I + P + SETTLE <= min(D - TAIL, min over queued windows q (D_q - TAIL - q ZERO))
-                              - BACKLOG * STEP
+    now + 2 I + 2 P + SETTLE <= min(D - T, min over queued windows q (D_q - T - q ZERO))
+                                - BACKLOG * STEP
 
-with the same right side as above. P is the write phase, the longest time
-measured since the last swap from the cycle in which an iteration's last slot
-is accepted to the cycle of its last write, and I + 44 until one has been
-measured. An iteration that begins at cycle b accepts its last slot by b + I,
-so its last write lands by b + I + P, and an iteration admitted by the rule
-above writes last by D - TAIL + P. SETTLE is 26 cycles (``RESTART_SETTLE`` in
-``tol_pkg``). The restart first drains the engine: the iteration in flight at
-the decision is finished (at most I), its last layer writes back (at most P),
-then the pipeline settles, the decimated prior is fixed and the layer walk
-restarts (at most SETTLE). The remaining I is the
-first iteration of the new run, so that iteration always starts unless the
-right side has fallen during the drain. I and P follow the pipeline because
+with the same right side as above. SETTLE is 26 cycles (``RESTART_SETTLE``
+in ``tol_pkg``). The restart first drains the engine: the iteration in flight
+at the decision is finished (at most I), its last layer writes back (at most
+P), then the pipeline settles, the decimated prior is fixed and the layer
+walk restarts (at most SETTLE). The remaining I + P is the first iteration
+of the new run, so that iteration always starts unless the right side has
+fallen during the drain. I and P follow the pipeline because
 they are measured, and ``tol_iterctl`` asserts in simulation that no restart
 takes longer than I + P + SETTLE from its decision to the next begin, so a
 longer settle shows up as an assertion failure, not as a late window.
 
 With CFG_ALGO.OSD set, both tests keep room for post-processing (section
 6.7) behind the work they admit. An iteration then starts only when
-``now + I <= limit - L_osd`` and a restart is made only when
-``now + 2 I + P + SETTLE <= limit - L_osd``, where limit is the right side
+``now + I + P <= limit - L_osd`` and a restart is made only when
+``now + 2 I + 2 P + SETTLE <= limit - L_osd``, where limit is the right side
 above and L_osd is given in section 6.7. ZERO does not include
 post-processing. With OSD clear both tests are exactly as above.
 

@@ -409,6 +409,7 @@ module tol_bp_engine #(
       .i_active_copy   (i_active_copy),
       .i_cycle         (i_cycle),
       .i_start         (i_start),
+      .i_commit        (i_commit),
       .i_deadline      (i_deadline),
       .i_queue_limit   (i_queue_limit),
       .i_backlog       (i_backlog),

@@ -17,6 +17,7 @@ module tol_iterctl #(
     input  logic                                         i_active_copy,
     input  logic                [  tol_pkg::CYCLE_W-1:0] i_cycle,
     input  logic                                         i_start,
+    input  logic                [  tol_pkg::ROUND_W-1:0] i_commit,
     input  logic                [  tol_pkg::CYCLE_W-1:0] i_deadline,
     input  logic                [  tol_pkg::CYCLE_W-1:0] i_queue_limit,
     input  logic                [                   4:0] i_backlog,
@@ -200,6 +201,40 @@ module tol_iterctl #(
   );
 
   // ===========================================================================
+  // Tail of the window
+  // ===========================================================================
+  // A final window commits more rounds than C, and each extra round adds
+  // ceil(N/64) readout requests per type ahead of its record, so its tail is
+  // TAIL + 2 ceil(N/64) (R - C). The commit count is set when the window is
+  // scheduled, long before its start, so the tail is steady when the first
+  // iteration is tested. The sum saturates, because TAIL may be set to any
+  // 16-bit value.
+  localparam int unsigned WORDS_W = tol_pkg::QUBIT_W - 5;
+  localparam int unsigned EXTRA_W = WORDS_W + tol_pkg::ROUND_W + 1;
+
+  logic [tol_pkg::QUBIT_W:0] words_sum;
+  logic [       WORDS_W-1:0] words;
+  logic [tol_pkg::ROUND_W-1:0] extra_rounds;
+  logic [       EXTRA_W-1:0] extra_tail_r;
+  logic [              16:0] tail_sum;
+  logic [              15:0] tail_r;
+
+  assign words_sum    = (tol_pkg::QUBIT_W + 1)'(i_cfg.n) + (tol_pkg::QUBIT_W + 1)'(63);
+  assign words        = WORDS_W'(words_sum >> 6);
+  assign extra_rounds = (i_commit > i_cfg.c) ? i_commit - i_cfg.c : '0;
+  assign tail_sum     = 17'(i_cfg.tail_cost) + 17'(extra_tail_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      extra_tail_r <= '0;
+      tail_r       <= '0;
+    end else begin
+      extra_tail_r <= EXTRA_W'({words, 1'b0}) * EXTRA_W'(extra_rounds);
+      tail_r       <= tail_sum[16] ? '1 : tail_sum[15:0];
+    end
+  end
+
+  // ===========================================================================
   // Cycle budget
   // ===========================================================================
   logic budget_valid;
@@ -216,7 +251,7 @@ module tol_iterctl #(
       .i_deadline   (i_deadline),
       .i_queue_limit(i_queue_limit),
       .i_backlog    (i_backlog),
-      .i_tail       (i_cfg.tail_cost),
+      .i_tail       (tail_r),
       .i_step       (i_cfg.backlog_step),
       .i_iter_len   (iter_len_r),
       .i_write_len  (write_len_r),
@@ -709,15 +744,16 @@ module tol_iterctl #(
     logic [tol_pkg::CYCLE_W-1:0] deadline_tail;
     logic [tol_pkg::CYCLE_W-1:0] queue_tail;
     logic [tol_pkg::CYCLE_W-1:0] diff;
-    deadline_tail = i_deadline - tol_pkg::CYCLE_W'(i_cfg.tail_cost);
-    queue_tail = i_queue_limit - tol_pkg::CYCLE_W'(i_cfg.tail_cost);
+    deadline_tail = i_deadline - tol_pkg::CYCLE_W'(tail_r);
+    queue_tail = i_queue_limit - tol_pkg::CYCLE_W'(tail_r);
     diff = queue_tail - deadline_tail;
     ref_limit     = (diff[tol_pkg::CYCLE_W-1] ? queue_tail : deadline_tail)
         - (32'(i_backlog) * 32'(i_cfg.backlog_step));
     ref_osd_len = tol_pkg::CYCLE_W'(iter_len_r) + tol_pkg::CYCLE_W'(write_len_r)
         + tol_pkg::CYCLE_W'(tol_pkg::OSD_SETTLE) + tol_pkg::CYCLE_W'(OSD_CYCLES);
     ref_reserve = i_cfg.osd ? ref_osd_len : '0;
-    ref_need = i_cycle + tol_pkg::CYCLE_W'(iter_len_r) + ref_reserve;
+    ref_need = i_cycle + tol_pkg::CYCLE_W'(iter_len_r) + tol_pkg::CYCLE_W'(write_len_r)
+        + ref_reserve;
     ref_osd_slack = ref_limit - (i_cycle + ref_osd_len);
   end
 
@@ -822,7 +858,8 @@ module tol_iterctl #(
   property p_lag;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) begin_run |-> (outstanding <= ITER_W'(1'b1));
   endproperty
-  // An iteration begins only when it ends by the deadline less TAIL. Once the
+  // An iteration begins only when its last write lands by the deadline less
+  // the window's tail. Once the
   // engine is quiet and the budget inputs are steady, the controller begins
   // an iteration or reports done within QUIET_MAX cycles.
   localparam int unsigned QUIET_MAX = 24;
@@ -834,7 +871,7 @@ module tol_iterctl #(
   logic                               sva_quiet;
   logic        [                 5:0] sva_quiet_age_r;
 
-  assign sva_end_slack = $signed(i_deadline - tol_pkg::CYCLE_W'(i_cfg.tail_cost) - ref_need);
+  assign sva_end_slack = $signed(i_deadline - tol_pkg::CYCLE_W'(tail_r) - ref_need);
   assign sva_quiet = open_r && (state_r != ST_IDLE) && (state_r != ST_DONE) && (state_r != ST_FIX)
       && (state_r != ST_SWEEP) && (state_r != ST_OSD)
       && i_pipe_idle && (outstanding == '0) && (!pend_r || i_iter_wait) && !i_iter_begin

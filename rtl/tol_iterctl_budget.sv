@@ -75,21 +75,22 @@ module tol_iterctl_budget #(
     limit_r         <= nearest_r - CYCLE_W'(product2_r);
   end
 
-  // The need registers hold now + 1 + I, so the flags below are valid for
-  // the cycle in which they are read. A restart needs its drain, at most
-  // I + P + RESTART_SETTLE, and the first iteration of the next run. With
-  // post-processing on, both keep L_osd = I + P + OSD_SETTLE + OSD_COST in
-  // reserve, the restart inside its drain, and the post-processing run itself
-  // needs L_osd.
+  // The need registers hold now + 1 + I + P, so the flags below are valid
+  // for the cycle in which they are read and an admitted iteration writes
+  // last by the limit. A restart needs its drain, at most I + P +
+  // RESTART_SETTLE, and the first iteration of the next run with its write
+  // phase, which drain_r carries. With post-processing on, both keep L_osd =
+  // I + P + OSD_SETTLE + OSD_COST in reserve, the restart inside its drain,
+  // and the post-processing run itself needs L_osd.
   assign reserve     = osd_r ? osd_len_r : '0;
-  assign drain_plain = 19'(i_iter_len) + 19'(i_write_len) + RESTART_SETTLE;
-  assign drain_osd   = (19'(i_iter_len) << 1) + (19'(i_write_len) << 1) + RESTART_SETTLE
+  assign drain_plain = 19'(i_iter_len) + (19'(i_write_len) << 1) + RESTART_SETTLE;
+  assign drain_osd   = (19'(i_iter_len) << 1) + (19'(i_write_len) * 19'd3) + RESTART_SETTLE
       + OSD_FIXED;
 
   always_ff @(posedge i_clk) begin
     osd_len_r      <= 19'(i_iter_len) + 19'(i_write_len) + OSD_FIXED;
     drain_r        <= i_osd ? drain_osd : drain_plain;
-    iter_add_r     <= CYCLE_W'(i_iter_len) + CYCLE_W'(reserve) + ITER_AHEAD;
+    iter_add_r     <= CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(reserve) + ITER_AHEAD;
     osd_add_r      <= CYCLE_W'(osd_len_r) + ITER_AHEAD;
     restart_add_r  <= CYCLE_W'(i_iter_len) + CYCLE_W'(drain_r) + ITER_AHEAD;
     iter_need_r    <= i_cycle + iter_add_r;
@@ -160,7 +161,7 @@ module tol_iterctl_budget #(
         (32'(i_backlog) * 32'(i_step));
     ref_osd = CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(OSD_FIXED);
     ref_reserve = i_osd ? ref_osd : '0;
-    ref_room = 2 * CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + CYCLE_W'(RESTART_SETTLE)
+    ref_room = 2 * CYCLE_W'(i_iter_len) + 2 * CYCLE_W'(i_write_len) + CYCLE_W'(RESTART_SETTLE)
         + ref_reserve;
   end
 
@@ -171,7 +172,7 @@ module tol_iterctl_budget #(
   endproperty
   property p_iter_flag;
     @(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (o_iter_ok == not_after(
-        i_cycle + CYCLE_W'(i_iter_len) + ref_reserve, ref_limit
+        i_cycle + CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + ref_reserve, ref_limit
     ));
   endproperty
   property p_restart_flag;
@@ -184,14 +185,15 @@ module tol_iterctl_budget #(
         i_cycle + ref_osd, ref_limit
     ));
   endproperty
-  // an allowed iteration ends by the deadline less TAIL, a restart with its
-  // drain too, and each leaves L_osd when post-processing is on
+  // an allowed iteration writes last by the deadline less TAIL, a restart
+  // with its drain too, and each leaves L_osd when post-processing is on
   logic signed [CYCLE_W-1:0] ref_iter_slack;
   logic signed [CYCLE_W-1:0] ref_restart_slack;
   logic signed [CYCLE_W-1:0] ref_osd_slack;
 
   assign ref_iter_slack = $signed(
-      i_deadline - CYCLE_W'(i_tail) - i_cycle - CYCLE_W'(i_iter_len) - ref_reserve
+      i_deadline - CYCLE_W'(i_tail) - i_cycle - CYCLE_W'(i_iter_len) - CYCLE_W'(i_write_len)
+      - ref_reserve
   );
   assign ref_restart_slack = $signed(i_deadline - CYCLE_W'(i_tail) - i_cycle - ref_room);
   assign ref_osd_slack = $signed(i_deadline - CYCLE_W'(i_tail) - i_cycle - ref_osd);

@@ -33,14 +33,6 @@ KNOWN_ISSUES.update({
     "test_top_random.py::test_random_long[1000]": COLLISION + ", seed 1000",
 })
 
-# A drain's final window of the bounded configuration above the bound
-FINAL_BOUND = ("a drain's final window of the bounded configuration, flooding with 2 restarts "
-               "and OSC 3, L 9, left 4,628 cycles after the drain request with the output "
-               "ready, above 4,608 (sections 6.6 and 12)")
-KNOWN_ISSUES.update({
-    "test_top_random.py::test_random_long_bounded[2017]": FINAL_BOUND + ", seed 2017",
-})
-
 # Files with the longest build and run first, so xdist starts them first. The
 # first two go to the two workers of a two-core machine, so the longest
 # simulations (test_top_osd) and the other heavy testbench (test_engine)

@@ -4,25 +4,25 @@
 """Iterations and restarts decided as close to the deadline as section 6.6
 allows.
 
-An iteration is admitted exactly at the edge of the iteration rule, now + I
-= D - TAIL. It must accept its last slot in cycle D - TAIL and land its last
-write in cycle D - TAIL + P, with P the write phase that tol_iterctl has
-measured, from the cycle in which an iteration's last slot is accepted. The
-next iteration must be refused.
+An iteration is admitted exactly at the edge of the iteration rule,
+now + I + P = D - TAIL, with P the write phase that tol_iterctl has
+measured, from the cycle in which an iteration's last slot is accepted. It
+must accept its last slot in cycle D - TAIL - P and land its last write in
+cycle D - TAIL. The next iteration must be refused.
 
 A window is decoded once with a far deadline to find the cycle of its first
 restart decision, the iteration length I and the write phase P (from the
 restart timeline that tb_engine logs). The same window is then decoded
 again with deadlines around the edge given by the restart rule,
 
-    now + 2 I + P + SETTLE <= D - TAIL,
+    now + 2 I + 2 P + SETTLE <= D - TAIL,
 
 so that the restart is refused one cycle before the edge and made at it.
 Every window must equal the model with the design's iteration and restart
 counts as the budget, every restart must be followed by an iteration of the
-new run that begins by D - TAIL - I (the right side is constant here, so
-that iteration always starts), and the last write must land within P of
-D - TAIL as for any other iteration.
+new run that begins by D - TAIL - I - P (the right side is constant here,
+so that iteration always starts), and the last write must land by D - TAIL
+as for any other iteration.
 
 Post-processing is decided at the same kind of edge, now + L_osd = D - TAIL
 (section 6.7), in windows whose OSD runs correct and fail. It must be
@@ -149,7 +149,7 @@ def run_window(case, deadlines, post=False):
 # =============================================================================
 # An iteration at the edge of the budget
 # =============================================================================
-# The third iteration begins exactly at D - TAIL - I. Neither window
+# The third iteration begins exactly at D - TAIL - I - P. Neither window
 # converges within the cap, so without the budget it would run a fourth.
 EDGE_ITERATION = 2
 EDGE_CASES = {
@@ -167,9 +167,10 @@ def test_iteration_at_budget_edge(name):
     table, window, log = run_with_deadlines(case, [te.FAR, te.FAR])
     _, (record, events) = timelines(log)
     start, iteration = record[0], record[7]
+    measured = design_phases(log)[-1]
     begins = [cycle for kind, cycle in events if kind == "B"]
     assert len(begins) > EDGE_ITERATION + 1, f"far window ran {len(begins)} iterations"
-    deadline = begins[EDGE_ITERATION] - start + iteration + te.TAIL_COST
+    deadline = begins[EDGE_ITERATION] - start + iteration + measured + te.TAIL_COST
 
     table, window, log = run_with_deadlines(case, [te.FAR, deadline])
     (_, _), (record, events) = timelines(log)
@@ -183,23 +184,26 @@ def test_iteration_at_budget_edge(name):
     errors = []
 
     # admitted at the edge, the next one refused
-    if len(begins) != EDGE_ITERATION + 1 or begins[-1] + iteration != limit:
+    if phase != measured:
+        errors.append(f"{where}: P {phase} at the edge, {measured} in the far window")
+    if len(begins) != EDGE_ITERATION + 1 or begins[-1] + iteration + phase != limit:
         errors.append(f"{where}: begins {begins}, expected {EDGE_ITERATION + 1} with the "
-                      f"last at D - TAIL - I = {limit - iteration}")
+                      f"last at D - TAIL - I - P = {limit - iteration - phase}")
     if iterations != EDGE_ITERATION + 1 or not limited or converged:
         errors.append(f"{where}: iterations {iterations} converged {converged} limited "
                       f"{limited}, expected {EDGE_ITERATION + 1} and budget-limited")
 
-    # last slot at D - TAIL and last write exactly at D - TAIL + P
-    if not accepted or accepted[-1] != limit:
-        errors.append(f"{where}: last slot accepted at {accepted[-1:]}, D - TAIL = {limit}")
+    # last slot at D - TAIL - P and last write exactly at D - TAIL
+    if not accepted or accepted[-1] != limit - phase:
+        errors.append(f"{where}: last slot accepted at {accepted[-1:]}, D - TAIL - P = "
+                      f"{limit - phase}")
     if phase != write_phase(events):
         errors.append(f"{where}: tol_iterctl holds P = {phase}, the spans of the log give "
                       f"{write_phase(events)}")
-    if not writes or writes[-1] != limit + phase:
+    if not writes or writes[-1] != limit:
         errors.append(f"{where}: last write at {writes[-1:]}, "
-                      f"{writes[-1] - limit - phase if writes else None:+} cycles from "
-                      f"D - TAIL + P = {limit + phase}")
+                      f"{writes[-1] - limit if writes else None:+} cycles from "
+                      f"D - TAIL = {limit}")
 
     # same result as the model with the design's count
     result = te.expected_of(case, table, *window, iterations)
@@ -259,13 +263,14 @@ def test_restart_at_budget_edge(name):
             after = [cycle for cycle in begins if cycle > fix]
             if not after:
                 errors.append(f"{where}: no iteration after the restart at {fix}")
-            elif after[0] + iteration > limit:
+            elif after[0] + iteration + write > limit:
                 errors.append(f"{where}: restarted run begins at {after[0]}, "
-                              f"{after[0] + iteration - limit} cycles past the limit")
+                              f"{after[0] + iteration + write - limit} cycles past the "
+                              f"limit less P")
         writes = [cycle for kind, cycle in events if kind == "W"]
-        if writes and writes[-1] > limit + write:
+        if writes and writes[-1] > limit:
             errors.append(f"{where}: last write at {writes[-1]}, "
-                          f"{writes[-1] - limit - write} cycles after limit + P")
+                          f"{writes[-1] - limit} cycles after the limit")
         print(f"{where}: deadline {deadline} iterations {iterations} restarts {restarts} "
               f"limited {limited} done {finish - start}")
     assert not errors, "\n".join(errors)

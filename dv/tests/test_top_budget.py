@@ -27,6 +27,7 @@ that actually followed.
 """
 
 import functools
+import sys
 
 import pytest
 
@@ -165,9 +166,18 @@ def plan_swap_pending():
 
 
 @pytest.fixture(scope="module")
-def sims():
+def sims(request):
+    """Build tb_top once and start the simulations of the selected tests."""
     binary = te.build_top_shared(BUILD)
-    plans = [plan_fall(name) for name in VARIANTS] + [plan_swap_pending()]
+    names = {item.originalname for item in request.session.items
+             if item.module is sys.modules[__name__]}
+    plans = []
+    if "test_restart_after_falling_limit" in names:
+        plans += [plan_fall(name) for name in VARIANTS]
+    if "test_queue_with_swap_pending" in names:
+        plans.append(plan_swap_pending())
+    if "test_tail_at_budget_stop" in names:
+        plans += [plan_tail(name) for name in TAIL_VARIANTS]
     batch = te.RestartBatch(binary, plans, jobs=2)
     yield batch
     batch.close()
@@ -323,3 +333,67 @@ def test_queue_with_swap_pending(sims):
             f"queued round closed at {queued.stamp}, window after the swap complete at "
             f"{following.stamp}, first record beat {t}")
     assert not outcome.failures, outcome.report()
+
+
+# =============================================================================
+# Tail of a window stopped by the budget
+# =============================================================================
+# Flooding min-sum with two restarts and OSC 3 at a noise level where no run
+# converges, so every run ends on oscillation and the budget stops the
+# window. The final window of 9 rounds is drained 100 cycles after its last
+# round closed. The final window of 12 rounds is drained in the middle of
+# round 11, whose other beats are not sent. The ordinary window is window 0
+# of 12 rounds, after which no round arrives.
+TAIL_SIGMA = 0.42
+TAIL_ITER = 24 | (2 << 8) | (3 << 16)
+TAIL_ALGO = (12 << 4) | te.ALGO_FLOODING
+TAIL_SPAN = 6200
+TAIL_SEED = 0x7011_0100
+TAIL_DRAIN_AFTER = 100
+TAIL_HALF_ROUND = 20
+TAIL_VARIANTS = {"final": 9, "final_full": 12, "ordinary": 12}
+
+
+@functools.lru_cache(maxsize=None)
+def plan_tail(variant):
+    rounds = TAIL_VARIANTS[variant]
+    img = te.make_image("gross", 12, 6, TAIL_SIGMA, [(bx.REG_CFG_ITER, TAIL_ITER),
+                                                     (bx.REG_CFG_ALGO, TAIL_ALGO)])
+    script = te.Script().load(img)
+    script.reg(bx.REG_CFG_RATE, RATE)
+    script.reg(bx.REG_CTRL, CTRL_ENABLE).go()
+    source = te.stream("gross", rounds, TAIL_SEED, TAIL_SIGMA, start=0,
+                       round_period=ROUND_PERIOD)
+    beats = list(source.beats)
+    if variant == "final_full":
+        last = [b for b, o in zip(source.beats, source.origin) if o["round"] == rounds - 1]
+        beats = beats[:len(beats) - len(last) + TAIL_HALF_ROUND]
+    if variant != "ordinary":
+        script.drain(START + max(b.cycle for b in beats) + TAIL_DRAIN_AFTER)
+    beats = te.shifted(beats, START)
+    script.until(START + TAIL_SPAN - FLUSH_BEFORE).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH)
+    script.until(START + TAIL_SPAN - ENABLE_BEFORE).reg(bx.REG_CTRL, CTRL_ENABLE)
+    script.finish(drain=False, settle=64)
+    return te.Plan(f"budget_tail_{variant}", script, beats)
+
+
+@pytest.mark.parametrize("variant", list(TAIL_VARIANTS))
+def test_tail_at_budget_stop(sims, variant):
+    plan = plan_tail(variant)
+    outcome = sims.run(plan, latency_limit=BOUND)
+    entries = [(te.header(record.beats), view) for _, _, record, view, _ in outcome.matched]
+    length = TAIL_VARIANTS[variant]
+    final = variant != "ordinary"
+    if [(view.length, view.final) for _, view in entries] != [(length, final)]:
+        outcome.fail(f"windows {[(view.length, view.final) for _, view in entries]}, "
+                     f"expected one of L {length}, final {final}")
+    for h, view in entries:
+        if not (h["budget_x"] and h["budget_z"]) or h["conv_x"] or h["conv_z"]:
+            outcome.fail(f"window {view.number}: limited {h['budget_x']}{h['budget_z']} "
+                         f"converged {h['conv_x']}{h['conv_z']}, expected both types "
+                         f"stopped by the budget")
+    te.note(f"{outcome.name}: iterations {[(h['iter_x'], h['iter_z']) for h, _ in entries]}, "
+            f"restarts {[(h['restart_x'], h['restart_z']) for h, _ in entries]}, latencies "
+            f"{[entry[2] for entry in outcome.latencies]}")
+    assert not outcome.failures, outcome.report()
+

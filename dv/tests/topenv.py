@@ -1306,8 +1306,10 @@ def check_budget_stops(outcome):
     iteration fits at that beat, it fitted at the decision too. BACKLOG
     counts every round stamped by then, which can only excuse a stop.
 
-    The queued windows are those that the window's own W and C form from the
-    rounds closed by then, as the design sees them while the window decodes.
+    The tail is that of the window, which for a final window includes the
+    readout of its rounds beyond C. The queued windows are those that the
+    window's own W and C form from the rounds closed by then, as the design
+    sees them while the window decodes.
     A swap still pending may give the windows that actually follow another
     geometry, so the model's later windows cannot stand for them.
     """
@@ -1321,7 +1323,8 @@ def check_budget_stops(outcome):
         stream = model.all_streams[view.stream]
         t = record.first
         deadline = starts[id(record)] + cfg.latency_bound
-        limit = deadline - cfg.budget_tail
+        tail = decoder.window_tail(cfg.budget_tail, cfg.n, view.commit, cfg.c)
+        limit = deadline - tail
         later = []
         drained = stream.drain_point is not None and stream.drain_cycle <= t
         while True:
@@ -1335,7 +1338,7 @@ def check_budget_stops(outcome):
                 break
             later.append(stream.rounds[last].stamp)
         for q, stamp in enumerate(later, 1):
-            limit = min(limit, stamp + cfg.latency_bound - cfg.budget_tail - q * cfg.cost_zero)
+            limit = min(limit, stamp + cfg.latency_bound - tail - q * cfg.cost_zero)
         backlog = sum(1 for r in stream.rounds[view.last_round + 1:] if r.stamp <= t)
         limit -= backlog * cfg.budget_step
         for p in (0, 1):

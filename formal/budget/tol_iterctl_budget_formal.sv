@@ -149,7 +149,9 @@ module tol_iterctl_budget_formal (
   // 2. The valid property makes both the same whenever the flags count.
   // The BACKLOG x STEP product is taken in the cycle of its inputs and then
   // delayed, because the solvers cannot match a product of delayed inputs
-  // with the design's delayed product. With post-processing on, an
+  // with the design's delayed product. An iteration needs I + P, so that
+  // its last write lands by the limit, and a restart its drain I + P +
+  // RESTART_SETTLE and then such an iteration. With post-processing on, an
   // iteration and a restart keep L_osd = I + P + OSD_SETTLE + OSD_COST in
   // reserve, and the post-processing run itself needs L_osd.
   logic [CYCLE_W-1:0] osd_len;
@@ -173,9 +175,9 @@ module tol_iterctl_budget_formal (
   assign osd_len = CYCLE_W'(19'(i_iter_len) + 19'(i_write_len) + 19'(OSD_SETTLE) + 19'(OSD_COST));
   assign reserve = i_osd ? osd_len : '0;
   assign room = CYCLE_W'(i_iter_len) + (i_osd ? CYCLE_W'((19'(i_iter_len) << 1)
-      + (19'(i_write_len) << 1) + 19'(RESTART_SETTLE) + 19'(OSD_SETTLE) + 19'(OSD_COST))
-      : CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + RESTART_SETTLE);
-  assign iter_end = cycle_r + CYCLE_W'(i_iter_len) + reserve;
+      + (19'(i_write_len) * 19'd3) + 19'(RESTART_SETTLE) + 19'(OSD_SETTLE) + 19'(OSD_COST))
+      : CYCLE_W'(i_iter_len) + 2 * CYCLE_W'(i_write_len) + RESTART_SETTLE);
+  assign iter_end = cycle_r + CYCLE_W'(i_iter_len) + CYCLE_W'(i_write_len) + reserve;
   assign restart_end = cycle_r + room;
   assign osd_end = cycle_r + osd_len;
 
@@ -186,13 +188,14 @@ module tol_iterctl_budget_formal (
   ) ? past_deadline_tail : past_queue_tail;
   assign past_product = product_r[4];
   assign past_limit = past_nearest - CYCLE_W'(past_product);
-  assign past_drain = osd_r[4] ? CYCLE_W'((19'(iter_len_r[4]) << 1) + (19'(write_len_r[4]) << 1)
+  assign past_drain = osd_r[4] ? CYCLE_W'((19'(iter_len_r[4]) << 1) + (19'(write_len_r[4]) * 19'd3)
       + 19'(RESTART_SETTLE) + 19'(OSD_SETTLE) + 19'(OSD_COST))
-      : CYCLE_W'(iter_len_r[4]) + CYCLE_W'(write_len_r[4]) + RESTART_SETTLE;
+      : CYCLE_W'(iter_len_r[4]) + 2 * CYCLE_W'(write_len_r[4]) + RESTART_SETTLE;
   assign past_osd_len = CYCLE_W'(19'(iter_len_r[4]) + 19'(write_len_r[4]) + 19'(OSD_SETTLE)
       + 19'(OSD_COST));
   assign past_reserve = osd_r[4] ? past_osd_len : '0;
-  assign past_iter_end = cycle_2ago_r + (CYCLE_W'(iter_len_r[3]) + past_reserve + 2);
+  assign past_iter_end = cycle_2ago_r + (CYCLE_W'(iter_len_r[3]) + CYCLE_W'(write_len_r[3])
+      + past_reserve + 2);
   assign past_restart_end = cycle_2ago_r + (CYCLE_W'(iter_len_r[3]) + past_drain + 2);
   assign past_osd_end = cycle_2ago_r + (past_osd_len + 2);
 
@@ -209,7 +212,8 @@ module tol_iterctl_budget_formal (
       assert (!valid || (deadline_r[4] == i_deadline && queue_limit_r[4] == i_queue_limit &&
                          backlog_r[4] == i_backlog && tail_r[4] == i_tail &&
                          step_r[4] == i_step && iter_len_r[3] == i_iter_len &&
-                         iter_len_r[4] == i_iter_len && write_len_r[4] == i_write_len &&
+                         iter_len_r[4] == i_iter_len && write_len_r[3] == i_write_len &&
+                         write_len_r[4] == i_write_len &&
                          osd_r[4] == i_osd && cycle_2ago_r + 2 == cycle_r));
 `endif
 `ifdef CHECK_ITER_FLAG
@@ -222,7 +226,7 @@ module tol_iterctl_budget_formal (
       a_osd_flag : assert (!valid || osd_ok == not_after(past_osd_end, past_limit));
 `endif
 `ifdef CHECK_ITER_FITS
-      // an allowed iteration ends by the deadline less TAIL
+      // an allowed iteration writes last by the deadline less TAIL
       a_iter_fits : assert (!(valid && iter_ok) || not_after(iter_end, deadline_tail));
 `endif
 `ifdef CHECK_RESTART_FITS

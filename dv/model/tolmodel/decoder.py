@@ -342,21 +342,34 @@ def osd_length(iteration, write=None):
 
 
 def iteration_room(iteration, write=None, osd=False):
-    """Cycles an iteration needs before the limit of section 6.6, which
-    with OSD enabled also keeps L_osd free behind it."""
-    return iteration + (osd_length(iteration, write) if osd else 0)
-
-
-def restart_room(iteration, write=None, osd=False):
-    """Cycles a restart needs before the limit of section 6.6: its drain,
-    I + P + SETTLE, and the first iteration of the new run, plus L_osd with
-    OSD enabled. ``write`` is the measured write phase P, from the cycle in
-    which an iteration's last slot is accepted to its last write, I + 44
+    """Cycles an iteration needs before the limit of section 6.6, I + P, so
+    that its last write lands by the limit. With OSD enabled it also keeps
+    L_osd free behind it. ``write`` is the measured write phase P, I + 44
     before one is measured."""
     room = osd_length(iteration, write) if osd else 0
     if write is None:
         write = iteration + 44
-    return 2 * iteration + write + RESTART_SETTLE + room
+    return iteration + write + room
+
+
+def restart_room(iteration, write=None, osd=False):
+    """Cycles a restart needs before the limit of section 6.6: its drain,
+    I + P + SETTLE, and the first iteration of the new run with its write
+    phase, plus L_osd with OSD enabled. ``write`` is the measured write
+    phase P, from the cycle in which an iteration's last slot is accepted to
+    its last write, I + 44 before one is measured."""
+    room = osd_length(iteration, write) if osd else 0
+    if write is None:
+        write = iteration + 44
+    return 2 * iteration + 2 * write + RESTART_SETTLE + room
+
+
+def window_tail(tail, n, commit, c):
+    """Tail of section 6.6 of a window that commits ``commit`` rounds under
+    W and C: TAIL, plus the readout of 2 ceil(N/64) words per round beyond
+    C for a final window, at most 0xFFFF."""
+    extra = 2 * -(-n // 64) * max(commit - c, 0)
+    return min(tail + extra, 0xFFFF)
 
 
 def osd_fits(now, limit, iteration, write=None):
