@@ -659,10 +659,20 @@ where C and N are those of the window's configuration, and a sum above
 The queued windows are the ordinary windows that the active W and C form
 behind the decoding window from rounds already closed. Window q starts q C
 rounds after the decoding window, and D_q is the deadline that its last round
-gives it (section 12). A swap that is pending does not change them, because
-whether it is accepted is decided only at the swap point (section 9.5). An
-accepted swap can then give the windows that follow another geometry and
-other deadlines.
+gives it (section 12).
+
+While a swap is pending, the windows that follow the decoding window can
+instead be those of the staged W and C, because whether the swap is accepted
+is decided only at the swap point (section 9.5). A smaller staged W closes
+them earlier, and their deadlines can then come before any of the active
+geometry. The queued windows then also include the ordinary windows that the
+staged W and C form from rounds already closed. Staged window q starts at the
+first round after those the decoding window commits, plus (q - 1) times the
+staged C, and its term is D_q - T - q ZERO with D_q taken with the staged
+CFG_LATENCY.BOUND and ZERO the staged CFG_COST.ZERO. A staged geometry that
+the swap would refuse (W outside 2 to W_MAX, C outside 1 to W-1, or W + C
+above 23) adds no window. The staged registers are those at the cycle of the
+test, taken up to 30 cycles late.
 
 A restart decided at cycle ``now`` is made only when
 

@@ -62,6 +62,7 @@ module tol_csr #(
     output logic                                              o_irq,
     output logic                                              o_run,
     output tol_pkg::dec_cfg_t                                 o_cfg,
+    output tol_pkg::dec_cfg_t                                 o_staged_cfg,
     output logic                                              o_active_copy,
     output logic              [                     3:0]      o_gap,
     output logic              [                     3:0]      o_confirm,
@@ -571,6 +572,7 @@ module tol_csr #(
   // ===========================================================================
   assign o_run = ctrl_enable_r && !ctrl_flush_r && tables_valid_r;
   assign o_cfg = cfg_r;
+  assign o_staged_cfg = staged_cfg;
   assign o_active_copy = active_copy_r;
   assign o_drain_req = drain_req_r;
   assign o_swap_pending  = (swap_state_r == SWAP_WAIT) || (swap_state_r == SWAP_CHECK)

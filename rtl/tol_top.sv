@@ -94,6 +94,7 @@ module tol_top #(
   // registers and swap
   logic                                 run;
   dec_cfg_t                             cfg;
+  dec_cfg_t                             staged_cfg;
   logic                                 active_copy;
   logic         [             3:0]      gap;
   logic         [             3:0]      confirm;
@@ -285,6 +286,7 @@ module tol_top #(
       .o_irq             (o_irq),
       .o_run             (run),
       .o_cfg             (cfg),
+      .o_staged_cfg      (staged_cfg),
       .o_active_copy     (active_copy),
       .o_gap             (gap),
       .o_confirm         (confirm),
@@ -405,6 +407,7 @@ module tol_top #(
       .i_item            (llr_item),
       .i_run             (run),
       .i_cfg             (cfg),
+      .i_staged_cfg      (staged_cfg),
       .i_cycle           (cycle_r),
       .o_ring_head       (ring_head),
       .o_ring_level      (ring_level),

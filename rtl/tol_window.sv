@@ -17,6 +17,8 @@ module tol_window #(
     // The engines read the other fields of the configuration.
     /* verilator lint_off UNUSEDSIGNAL */
     input  tol_pkg::dec_cfg_t                              i_cfg,
+    // Only the window and budget fields of the staged configuration are read.
+    input  tol_pkg::dec_cfg_t                              i_staged_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  [  tol_pkg::CYCLE_W-1:0] i_cycle,
     output logic                  [    tol_pkg::SEQ_W-1:0] o_ring_head,
@@ -713,6 +715,37 @@ module tol_window #(
   // ===========================================================================
   // Queue limit
   // ===========================================================================
+  // While a swap is pending, the windows that a valid staged geometry would
+  // form after the decoding window are queued as well, because the swap can
+  // still be accepted. The staged fields are registered first, so the scan
+  // over them starts from flops.
+  logic [ROUND_W-1:0] staged_w_r;
+  logic [ROUND_W-1:0] staged_c_r;
+  logic [       15:0] staged_bound_r;
+  logic [       15:0] staged_zero_r;
+  logic               staged_valid;
+  logic               staged_run_r;
+  logic [CYCLE_W-1:0] active_limit;
+  logic [CYCLE_W-1:0] staged_limit;
+  logic [CYCLE_W-1:0] queue_limit_r;
+  logic               staged_earlier;
+
+  assign staged_valid = (staged_w_r >= ROUND_W'(2)) && (32'(staged_w_r) <= W_MAX)
+      && (staged_c_r != '0) && (staged_c_r < staged_w_r)
+      && (32'(staged_w_r) + 32'(staged_c_r) <= ROUNDS - 1);
+
+  always_ff @(posedge i_clk) begin
+    staged_w_r     <= i_staged_cfg.w;
+    staged_c_r     <= i_staged_cfg.c;
+    staged_bound_r <= i_staged_cfg.latency_bound;
+    staged_zero_r  <= i_staged_cfg.zero_cost;
+    if (!i_rst_n) begin
+      staged_run_r <= 1'b0;
+    end else begin
+      staged_run_r <= i_run && i_swap_pending && staged_valid;
+    end
+  end
+
   tol_window_queue u_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -729,8 +762,36 @@ module tol_window #(
       .i_drain_valid(drain_valid_r),
       .i_drain_end  (drain_end_r),
       .i_deadline   (deadline_r),
-      .o_queue_limit(o_queue_limit)
+      .o_queue_limit(active_limit)
   );
+
+  tol_window_queue u_queue_staged (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (staged_run_r),
+      .i_restart    (window_start),
+      .i_base       (base_r),
+      .i_base_slot  (base_slot_r),
+      .i_closed     (closed_r),
+      .i_stamp      (stamp_r),
+      .i_w          (staged_w_r),
+      .i_c          (staged_c_r),
+      .i_bound      (staged_bound_r),
+      .i_zero_cost  (staged_zero_r),
+      .i_drain_valid(drain_valid_r),
+      .i_drain_end  (drain_end_r),
+      .i_deadline   (deadline_r),
+      .o_queue_limit(staged_limit)
+  );
+
+  // deadlines are compared as differences, so the cycle counter may wrap
+  assign staged_earlier = $signed(staged_limit - active_limit) < 0;
+
+  always_ff @(posedge i_clk) begin
+    queue_limit_r <= staged_earlier ? staged_limit : active_limit;
+  end
+
+  assign o_queue_limit = queue_limit_r;
 
   // ===========================================================================
   // Swap point and status

@@ -24,6 +24,16 @@ accepted after window 0, so the window that follows has the new geometry and
 is not yet complete when window 0 commits, and the budget check of the
 records must take the queue from the active geometry, not from the windows
 that actually followed.
+
+The tail runs stop a window by the budget near its deadline, a drain's final
+window of 9 and of 12 rounds and an ordinary window of 12, and hold each to
+CFG_LATENCY.BOUND with the output ready (sections 6.6 and 12). The final
+windows commit more rounds than C, so their readout is longer.
+
+A last run decodes window 0 at W 12, C 6 while a swap to W 4, C 2 is
+pending. The windows of the new geometry are complete before window 0
+starts, and their deadlines come before window 0's own, so window 0 must
+leave them room (section 6.6).
 """
 
 import functools
@@ -178,6 +188,8 @@ def sims(request):
         plans.append(plan_swap_pending())
     if "test_tail_at_budget_stop" in names:
         plans += [plan_tail(name) for name in TAIL_VARIANTS]
+    if "test_swap_to_smaller_window" in names:
+        plans.append(plan_swap_smaller())
     batch = te.RestartBatch(binary, plans, jobs=2)
     yield batch
     batch.close()
@@ -397,3 +409,43 @@ def test_tail_at_budget_stop(sims, variant):
             f"{[entry[2] for entry in outcome.latencies]}")
     assert not outcome.failures, outcome.report()
 
+
+# =============================================================================
+# Windows after a swap to a smaller W
+# =============================================================================
+# Window 0 of W 12, C 6 decodes to its budget stop while a swap to W 4, C 2
+# is pending. Rounds 0 to 11 are all that arrive, so no window of the active
+# geometry is queued, while the new geometry forms windows of rounds 6 to 9
+# and 8 to 11 from rounds closed before window 0 started. Their deadlines
+# come 128 and 0 cycles before window 0's own.
+SMALLER_FIRST = (12, 6)
+SMALLER_SECOND = (4, 2)
+SMALLER_ROUNDS = 12
+
+
+@functools.lru_cache(maxsize=None)
+def plan_swap_smaller():
+    registers = [(bx.REG_CFG_ITER, TAIL_ITER), (bx.REG_CFG_ALGO, TAIL_ALGO)]
+    first = te.make_image("gross", *SMALLER_FIRST, TAIL_SIGMA, registers)
+    second = te.make_image("gross", *SMALLER_SECOND, TAIL_SIGMA, registers)
+    script = te.Script().load(first).stage(second)
+    script.reg(bx.REG_CFG_RATE, RATE)
+    script.reg(bx.REG_CTRL, CTRL_ENABLE).go()
+    source = te.stream("gross", SMALLER_ROUNDS, TAIL_SEED, TAIL_SIGMA,
+                       round_period=ROUND_PERIOD)
+    close = max(b.cycle for b in source.beats)
+    script.until(close + SWAP_AFTER).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.finish(drain=False)
+    return te.Plan("budget_swap_smaller", script, source.beats, extra=dict(close=close))
+
+
+def test_swap_to_smaller_window(sims):
+    plan = plan_swap_smaller()
+    outcome = sims.run(plan, latency_limit=BOUND)
+    geometry = [(view.length, view.commit) for _, _, _, view, _ in outcome.matched]
+    if geometry[:1] != [SMALLER_FIRST] or SMALLER_SECOND not in geometry[1:]:
+        outcome.fail(f"windows {geometry}, expected {SMALLER_FIRST} and then windows of "
+                     f"{SMALLER_SECOND}")
+    te.note(f"{outcome.name}: windows {geometry}, latencies "
+            f"{[entry[2] for entry in outcome.latencies]}")
+    assert not outcome.failures, outcome.report()

@@ -1309,9 +1309,12 @@ def check_budget_stops(outcome):
     The tail is that of the window, which for a final window includes the
     readout of its rounds beyond C. The queued windows are those that the
     window's own W and C form from the rounds closed by then, as the design
-    sees them while the window decodes.
-    A swap still pending may give the windows that actually follow another
-    geometry, so the model's later windows cannot stand for them.
+    sees them while the window decodes, and while a swap may be pending also
+    those of the staged W and C with the staged BOUND and ZERO. A SWAP write
+    accepted from the deadline start less BOUND to the first beat counts as
+    possibly pending, so the check can only be more lenient than the design.
+    The model's later windows cannot stand for either queue, because the
+    outcome of a pending swap is open until the swap point.
     """
     starts = {id(record): start for record, _, start in deadline_starts(outcome)}
     for segment, i, record, view, model in outcome.matched:
@@ -1325,20 +1328,27 @@ def check_budget_stops(outcome):
         deadline = starts[id(record)] + cfg.latency_bound
         tail = decoder.window_tail(cfg.budget_tail, cfg.n, view.commit, cfg.c)
         limit = deadline - tail
-        later = []
         drained = stream.drain_point is not None and stream.drain_cycle <= t
-        while True:
-            q = len(later) + 1
-            base = view.first + q * cfg.c
-            last = base + cfg.w - 1
-            if last >= len(stream.rounds) or not stream.rounds[last].closed \
-                    or stream.rounds[last].stamp > t:
-                break
-            if drained and stream.drain_point + 1 - base <= cfg.w:
-                break
-            later.append(stream.rounds[last].stamp)
-        for q, stamp in enumerate(later, 1):
-            limit = min(limit, stamp + cfg.latency_bound - tail - q * cfg.cost_zero)
+        geometries = [(cfg.w, cfg.c, cfg.latency_bound, cfg.cost_zero)]
+        if swap_written(outcome.log, starts[id(record)] - cfg.latency_bound, t):
+            geometries.append(staged_geometry(outcome.log, t, cfg))
+        later = 0
+        for w, c, bound, zero in geometries:
+            if not (2 <= w <= 12 and 1 <= c < w):
+                continue
+            first = view.first + view.commit
+            q = 1
+            while q <= 24:
+                base = first + (q - 1) * c
+                last = base + w - 1
+                if last >= len(stream.rounds) or not stream.rounds[last].closed \
+                        or stream.rounds[last].stamp > t:
+                    break
+                if drained and stream.drain_point + 1 - base <= w:
+                    break
+                limit = min(limit, stream.rounds[last].stamp + bound - tail - q * zero)
+                later += 1
+                q += 1
         backlog = sum(1 for r in stream.rounds[view.last_round + 1:] if r.stamp <= t)
         limit -= backlog * cfg.budget_step
         for p in (0, 1):
@@ -1359,7 +1369,28 @@ def check_budget_stops(outcome):
                              f"{(h['iter_x'], h['iter_z'])[p]} iterations, but at its "
                              f"first record beat (cycle {t}) an iteration of {need} cycles "
                              f"still fits: limit {limit} (deadline {deadline}, backlog "
-                             f"{backlog}, {len(later)} queued)")
+                             f"{backlog}, {later} queued)")
+
+
+def swap_written(log, since, until):
+    """A CTRL write with SWAP set accepted in the cycles since..until."""
+    return any(since <= cycle <= until and addr == bx.REG_CTRL and data & CTRL_SWAP
+               and resp == OKAY for cycle, addr, data, _, resp in log.reg_writes)
+
+
+def staged_geometry(log, cycle, cfg):
+    """(W, C, BOUND, ZERO) staged at a cycle, from the last writes before it,
+    and the window's own values where no write was made."""
+    regs = {bx.REG_CFG_WINDOW: cfg.w | (cfg.c << 8),
+            bx.REG_CFG_LATENCY: cfg.latency_bound,
+            bx.REG_CFG_COST: cfg.cost_iter | (cfg.cost_zero << 16)}
+    for at, addr, data, strobe, resp in log.reg_writes:
+        if at <= cycle and addr in regs and resp == OKAY:
+            mask = sum(0xFF << (8 * b) for b in range(4) if (strobe >> b) & 1)
+            regs[addr] = (regs[addr] & ~mask) | (data & mask)
+    window = regs[bx.REG_CFG_WINDOW]
+    return (window & 0xF, (window >> 8) & 0xF, regs[bx.REG_CFG_LATENCY] & 0xFFFF,
+            (regs[bx.REG_CFG_COST] >> 16) & 0xFFFF)
 
 
 def check_drain_completion(outcome):
