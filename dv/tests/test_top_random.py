@@ -860,8 +860,8 @@ def check_collisions(outcome, plan):
     if not outcome.models:
         return
     model = outcome.models[0]
-    closes = [r.closed_at for s in model.all_streams for r in s.rounds
-              if getattr(r, "closed_at", None) is not None]
+    closes = [(r.closed_at, stream, r.number) for stream, s in enumerate(model.all_streams)
+              for r in s.rounds if getattr(r, "closed_at", None) is not None]
     spans = record_spans(log, te.records_in(log, (0, None)))
     margin = HANDOVER_MARGIN_BP if plan.extra["summary"]["bp_changes"] else HANDOVER_MARGIN
     stopped = True
@@ -870,16 +870,21 @@ def check_collisions(outcome, plan):
         if was_stopped and stopped:
             continue
         if value & CTRL_SWAP:
-            near = [c for c in closes if -4 <= cycle - c <= SWAP_AFTER_CLOSE]
-            near += [offer for offer, first in spans if offer - 16 <= cycle <= first + margin]
+            near = [f"the close of round {number} of stream {stream} in cycle {close}"
+                    for close, stream, number in closes
+                    if -4 <= cycle - close <= SWAP_AFTER_CLOSE]
+            near += [f"record {index} offered in cycle {offer} and first taken in cycle {first}"
+                     for index, (offer, first) in enumerate(spans)
+                     if offer - 16 <= cycle <= first + margin]
         elif stopped:
-            near = [offer for offer, first in spans if offer - margin <= cycle <= first]
+            near = [f"record {index} offered in cycle {offer} and first taken in cycle {first}"
+                    for index, (offer, first) in enumerate(spans)
+                    if offer - margin <= cycle <= first]
         else:
             continue
         if near:
-            outcome.fail(f"{outcome.name}: the draw placed CTRL {value:02x} in cycle {cycle}, "
-                         f"beside a round close or a record offered in cycle {near[0]}, where "
-                         f"the outcome is open (draw collision)")
+            outcome.fail(f"{outcome.name}: the draw placed CTRL {value:02x} in cycle {cycle} "
+                         f"beside {near[0]}, where the outcome is open (draw collision)")
 
 
 def record_spans(log, records):
@@ -1246,6 +1251,9 @@ def test_checker_catches_each_fault():
     for change in (windows_read, late_record, swap_at_close):
         outcome, _, _, _ = outcome_of(change)
         assert outcome.failures, f"planted fault {change.__name__} was not caught"
+    outcome, _, _, _ = outcome_of(swap_at_close)
+    assert any("beside the close of round" in text for text in outcome.failures), (
+        outcome.report())
 
     # a flush after a record was offered but before its first beat was taken
     def flush_before_taken(log):
@@ -1259,11 +1267,21 @@ def test_checker_catches_each_fault():
     def offers_at_firsts(log):
         log.offers = [r.first for r in te.records_in(log, (0, None))]
 
+    # a swap in the same span
+    def swap_before_taken(log):
+        records = te.records_in(log, (0, None))
+        log.offers = [r.first for r in records]
+        log.offers[1] -= 300
+        log.reg_writes.append((records[1].first - 150, bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP,
+                               0xF, te.OKAY))
+
     pressed = plan_of(backpressure=True)
     outcome, _, _, _ = outcome_of(offers_at_firsts, pressed)
     assert not outcome.failures, outcome.report()
-    outcome, _, _, _ = outcome_of(flush_before_taken, pressed)
-    assert any("draw collision" in text for text in outcome.failures), outcome.report()
+    for change in (flush_before_taken, swap_before_taken):
+        outcome, _, _, _ = outcome_of(change, pressed)
+        assert any("beside record 1 offered" in text and "draw collision" in text
+                   for text in outcome.failures), outcome.report()
 
     # code changes at the end of the run, with and without FLUSH
     def code_change(flush):
