@@ -26,14 +26,6 @@ import vsim
 
 KNOWN_ISSUES = {}
 
-# A draw that placed a host write where the outcome is open, a fault of the test
-COLLISION = ("the draw placed a SWAP write 40 cycles after the close of stream round 11, the "
-             "last of a burst of rounds whose closes the draw did not see, where a swap's "
-             "outcome is open for the model (draw collision)")
-KNOWN_ISSUES.update({
-    "test_top_random.py::test_random_long[1000]": COLLISION + ", seed 1000",
-})
-
 # A drain's final window of the bounded configuration above the bound
 FINAL_BOUND = ("a drain's final window of the bounded configuration, flooding with 2 restarts "
                "and OSC 3, L 9, left 4,628 cycles after the drain request with the output "

@@ -21,6 +21,7 @@ TOL_RANDOM_SEEDS longer runs and TOL_RANDOM_BOUNDED_SEEDS longer runs of the
 bounded configuration with the output ready.
 """
 
+import bisect
 import functools
 import os
 import random
@@ -96,6 +97,10 @@ TABLE_WORDS = {image.TAB_ROW: 2304, image.TAB_CMAP: 144, image.TAB_GROUP: 36,
 # start is given to that window or the next one, which the specification
 # leaves open.
 SWAP_AFTER_CLOSE = 64
+# Cycles a drawn SWAP write keeps after and before every cycle in which a
+# round can close
+SWAP_CLEAR_AFTER = 100
+SWAP_CLEAR_BEFORE = 32
 # Cycles around a record's first accepted beat in which no SWAP write may
 # fall, and before it in which no FLUSH write may fall, because the
 # hand-over that both act on is not seen at the ports. A flush one cycle
@@ -295,10 +300,17 @@ def image_for(name, code, tables, config, sigma, ingest, crc_error=False):
 class Timeline:
     """Beat cycles of the stimulus, for placing host events."""
 
-    def __init__(self, beats):
+    def __init__(self, beats, idle=0):
         self.cycles = sorted(b.cycle for b in beats)
         self.closes = [a for a, b in zip(self.cycles, self.cycles[1:]) if b - a > 24]
         self.closes.append(self.cycles[-1])
+
+        # Any beat can close a round, also inside a burst of rounds whose
+        # gaps are too short to be in closes, and so can the IDLE timeout
+        # after a pause.
+        timeouts = [a + idle + 1 for a, b in zip(self.cycles, self.cycles[1:] + [None])
+                    if idle and (b is None or b - a > idle)]
+        self.close_events = sorted(set(self.cycles + timeouts))
 
     def quiet_after(self, cycle, rng):
         """A cycle at or after cycle at least 32 cycles from any beat."""
@@ -312,10 +324,24 @@ class Timeline:
 
     def swap_after(self, cycle, rng):
         """A cycle at or after cycle well clear of every round close."""
-        for close in self.closes:
-            if close + 100 >= cycle:
-                return close + rng.randint(100, 300)
-        return max(cycle, self.cycles[-1] + 100)
+        later = [close for close in self.closes if close + 100 >= cycle]
+        if later:
+            return self.clear_of_closes(later[0] + rng.randint(100, 300))
+        return self.clear_of_closes(max(cycle, self.cycles[-1] + 100))
+
+    def clear_of_closes(self, cycle):
+        """The first cycle at or after cycle that keeps the SWAP clearances.
+
+        The cycle moves past the latest close event that lies within the
+        clearances until none does.
+        """
+        events = self.close_events
+        while True:
+            low = bisect.bisect_right(events, cycle - SWAP_CLEAR_AFTER)
+            high = bisect.bisect_right(events, cycle + SWAP_CLEAR_BEFORE)
+            if low == high:
+                return cycle
+            cycle = events[high - 1] + SWAP_CLEAR_AFTER
 
 
 def draw_stream(rng, code, rounds, sigma, gap, period, long_runs, start):
@@ -598,7 +624,7 @@ def draw(seed, long_runs=False, bounded_only=False):
         kinds[rng.choice([i for i, kind in enumerate(kinds) if kind != "swap"] or [0])] = "drain"
 
     beats_all = list(beats)
-    timeline = Timeline(beats_all)
+    timeline = Timeline(beats_all, idle)
     end = beats[-1].cycle
     times = sorted(rng.randint(200, end) for _ in kinds_all[0])
     host.events(first, timeline, times, kinds_all[0])
@@ -615,7 +641,7 @@ def draw(seed, long_runs=False, bounded_only=False):
                                                   long_runs, start)
         second.update(faults=faults2, tag_start=tag_start2, beats=beats2)
         beats_all += beats2
-        timeline = Timeline(beats_all)
+        timeline = Timeline(beats_all, idle)
         times = sorted(rng.randint(beats2[0].cycle + 200, beats2[-1].cycle)
                        for _ in kinds_all[1])
         host.events(second, timeline, times, kinds_all[1])
@@ -1313,6 +1339,41 @@ def test_checker_catches_each_fault():
         assert any(f"planned {kind}" in text for text in outcome.failures), outcome.report()
     outcome, _, _, _ = outcome_of(plan=plan_of(("load", "swap")))
     assert any("planned 2 swaps" in text for text in outcome.failures), outcome.report()
+
+
+def test_swap_requests_clear_of_closes():
+    """A drawn SWAP write keeps clear of every cycle in which a round can close.
+
+    Rounds 4 to 6 of the stream come as a burst 9, 27 and 30 cycles after
+    the round before each, so their closes lie closer together than the
+    gaps that separate rounds in Timeline.closes, and IDLE is 256 cycles.
+    A round can close at a beat with TLAST, at the first beat of the next
+    round and at the IDLE timeout (section 4.4).
+    """
+    rounds, idle = 10, 256
+    source = te.stream("gross", rounds, stim.SEEDS["nominal"], 0.30)
+    per_round = len(source.beats) // rounds
+    gaps = {4: 9, 5: 27, 6: 30}
+    beats, shift = [], 0
+    for number in range(rounds):
+        chunk = source.beats[number * per_round:(number + 1) * per_round]
+        if number in gaps:
+            shift = chunk[0].cycle - (beats[-1].cycle + gaps[number])
+        beats += [stim.Beat(b.cycle - shift, b.tdata, b.tuser, b.tlast) for b in chunk]
+
+    cycles = [b.cycle for b in beats]
+    closes = [b.cycle for b in beats if b.tlast]
+    closes += [beats[number * per_round].cycle for number in range(1, rounds)]
+    closes += [a + idle + extra for a, b in zip(cycles, cycles[1:] + [None])
+               if b is None or b - a > idle for extra in (0, 1)]
+    timeline = Timeline(beats, idle)
+    rng = random.Random(1)
+    for cycle in range(0, cycles[-1] + 400, 7):
+        request = timeline.swap_after(cycle, rng)
+        near = [close for close in closes if -4 <= request - close <= SWAP_AFTER_CLOSE]
+        assert request >= cycle and not near, (
+            f"SWAP write drawn for cycle {cycle} placed in cycle {request}, beside a round "
+            f"close in cycle {near[:1]}")
 
 
 # =============================================================================
