@@ -486,35 +486,31 @@ The following table lists every finding.
      - low
      - The drain point is stamped with the cycle in which the CTRL write is
        accepted (interface section 12).
-     - ``test_top_random.py::test_random_latency_max[4]``, ``[5]``, ``[7]``,
-       with ``TOL_LONG=1`` ``test_random_long_latency_max[1010]``,
-       ``[1015]``, ``test_random_long_bounded_latency_max[2001]`` and
-       ``[2005]``, and the drain stamps of
+     - ``test_top_random.py::test_random_latency_max[4]``, ``[5]``, ``[7]``
+       and the drain stamps of
        ``test_frontend_unit.py::test_ingest_overflow_and_drain``
    * - C-24
      - The model of the random runs held a refused swap until the record of
        the window before it offered its first beat, but the design ends it
-       at the end of that window's readout, about 40 cycles earlier in seed
-       1035. The model answered SLVERR to the table beats that the host wrote
+       at the end of that window's readout, about 40 cycles earlier in a
+       long random run. The model answered SLVERR to the table beats that the host wrote
        once SWAP read clear, then refused the next swap, which the design
        accepted, and kept windows of L 9, C 3 where the design had L 6, C 1.
      - low
      - The design follows section 9.5, whose swap point is not visible at
        the ports. The model performs a pending swap no later than the first
        CTRL read that shows it ended.
-     - ``test_top.py::test_tables_after_refused_swap``, with ``TOL_LONG=1``
-       ``test_top_random.py::test_random_long[1035]``
+     - ``test_top.py::test_tables_after_refused_swap``
    * - C-25
      - The drain split check took W from the configuration at the end of
-       the run. In seed 1036 a drain at W 12 left six rounds for one final
+       the run. In a long random run a drain at W 12 left six rounds for one final
        window and a later swap set W to 6, so the check took that final
        window for a full one and applied the split figures of section 5.3
        to it.
      - low
      - The check takes W from the configuration that each window started
        with. The design was right.
-     - ``test_top.py::test_drain_before_window_change``, with ``TOL_LONG=1``
-       ``test_top_random.py::test_random_long[1036]``
+     - ``test_top.py::test_drain_before_window_change``
    * - C-26
      - Two runs of one plan name, from two pytest workers of one clone or
        two sessions, wrote the same output file of ``tb_top`` at once. The
