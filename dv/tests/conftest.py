@@ -26,13 +26,6 @@ import vsim
 
 KNOWN_ISSUES = {}
 
-# A draw that placed a host write where the outcome is open, a fault of the test
-COLLISION = ("the draw placed a SWAP write 40 cycles after a record's first offer, inside the "
-             "span in which a swap's outcome is open for the model (draw collision)")
-KNOWN_ISSUES.update({
-    "test_top_random.py::test_random_long[1000]": COLLISION + ", seed 1000",
-})
-
 # Files with the longest build and run first, so xdist starts them first. The
 # first two go to the two workers of a two-core machine, so the longest
 # simulations (test_top_osd) and the other heavy testbench (test_engine)
