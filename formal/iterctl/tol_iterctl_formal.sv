@@ -254,7 +254,8 @@ module tol_iterctl_formal #(
   // ===========================================================================
   // A window starts when the engines are idle, keeps its deadline until it is
   // released after done, and the queue limit and backlog move at most once
-  // every SPACING cycles, so the budget check settles.
+  // every SPACING cycles, so the budget check settles. The commit count is
+  // held like the configuration, as tol_window sets it before a start.
   localparam int unsigned SPACING = 8;
   logic                   init_r = 1'b1;
   logic                   open_r;
@@ -264,12 +265,14 @@ module tol_iterctl_formal #(
   logic [          4:0]   backlog_r;
   logic [          3:0]   steady_r;
   tol_pkg::dec_cfg_t      cfg_r;
+  logic [tol_pkg::ROUND_W-1:0] commit_r;
   logic [CYCLE_W-1:0]     cycle_r;
   logic                   copy_r;
 
   always_ff @(posedge i_clk) begin
     init_r    <= 1'b0;
     cfg_r     <= i_cfg;
+    commit_r  <= i_commit;
     cycle_r   <= i_cycle;
     copy_r    <= i_active_copy;
     queue_r   <= i_queue_limit;
@@ -302,6 +305,7 @@ module tol_iterctl_formal #(
     end else begin
       assume (i_cycle == cycle_r + 1'b1);
       assume (i_cfg == cfg_r);
+      assume (i_commit == commit_r);
       assume (i_active_copy == copy_r);
     end
     assume ((i_cfg.iter_cycles >= 1) && (32'(i_cfg.iter_cycles) <= ITER_MAX));
