@@ -157,7 +157,7 @@ def test_sum_product(sims, schedule):
 # 2 Restarts with decimation
 # =============================================================================
 
-RESTARTS = dict(sigma=0.33, rounds=24, restarts=3, osc=3)
+RESTARTS = dict(sigma=0.33, rounds=24, restarts=3, osc=2)
 
 
 @functools.lru_cache(maxsize=None)
