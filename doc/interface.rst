@@ -643,11 +643,11 @@ the hard decisions of its priors and is flagged budget-limited, as is a window
 in which the budget stopped an iteration or restart that would otherwise have
 run.
 
-T covers the window from its last write to the last beat of its record,
-which holds the decision, the readout of both engines and the record. A
-window that commits C rounds has T = TAIL = CFG_BUDGET.TAIL. The final
-window of a drain commits R rounds, and its readout takes ceil(N/64) more
-requests per type for each round beyond C, so
+The tail T covers the time from the window's last write to the last beat of
+its record, which is taken by the decision, the readout of both engines and
+the record. A window that commits C rounds has T = TAIL = CFG_BUDGET.TAIL.
+The final window of a drain commits R rounds, and its readout takes
+ceil(N/64) more requests per type for each round beyond C, so
 
 ::
 
@@ -671,8 +671,8 @@ first round after those the decoding window commits, plus (q - 1) times the
 staged C, and its term is D_q - T - q ZERO with D_q taken with the staged
 CFG_LATENCY.BOUND and ZERO the staged CFG_COST.ZERO. A staged geometry that
 the swap would refuse (W outside 2 to W_MAX, C outside 1 to W-1, or W + C
-above 23) adds no window. The staged registers are those at the cycle of the
-test, taken up to 30 cycles late.
+above 23) adds no window. The staged registers are taken as they stood at
+most 30 cycles before the test.
 
 A restart decided at cycle ``now`` is made only when
 
