@@ -661,10 +661,10 @@ module tol_osd #(
 
   // Cycles from i_sweep_done to o_done, and the cycles of that run in which
   // a posterior word waited at the port. The steps take at most
-  // 5 VARS + CHECKS + 46 cycles with a port that takes a word every cycle,
+  // osd_cost(VARS, CHECKS) cycles with a port that takes a word every cycle,
   // which is OSD_COST at the package sizes. The port of tol_msgmem never
   // waits during OSD, and the unit testbench can stall it.
-  localparam int unsigned COST_STEPS = 5 * VARS + CHECKS + 46;
+  localparam int unsigned COST_STEPS = tol_pkg::osd_cost(VARS, CHECKS);
 
   logic [31:0] port_wait_r;
   logic        port_wait;

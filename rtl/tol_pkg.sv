@@ -402,10 +402,14 @@ package tol_pkg;
   // sequencer's idle margin) and 2 from the done of tol_osd to the done of
   // the window. OSD_COST bounds tol_osd from the end of the sweep to its
   // done by its steps, with the posterior port taking one word a cycle.
+  function automatic int unsigned osd_cost(input int unsigned vars, input int unsigned checks);
+    return 5 * vars + checks + 46;
+  endfunction
+
   localparam int unsigned OSD_VARS       = 64;
   localparam int unsigned OSD_CHECKS     = 128;
   localparam int unsigned COL_CHECKS_MAX = 8;
-  localparam int unsigned OSD_COST       = 5 * OSD_VARS + OSD_CHECKS + 46;  // C_osd, 494
+  localparam int unsigned OSD_COST       = osd_cost(OSD_VARS, OSD_CHECKS);  // C_osd, 494
   localparam int unsigned OSD_SETTLE     = 13;   // S
   localparam int unsigned TAB_RD_LATENCY = 2;
 
