@@ -442,6 +442,49 @@ package tol_pkg;
   // FIFO holds every beat in flight plus two.
   localparam int unsigned LOAD_STAGES     = 3;
   localparam int unsigned LOAD_FIFO_DEPTH = LOAD_STAGES + 2;
+  localparam int unsigned LOAD_LEVEL_W    = $clog2(LOAD_FIFO_DEPTH + 1);
+
+  // ===========================================================================
+  // Window ring and load port widths
+  // ===========================================================================
+  // A ring word is as wide as a load beat but never narrower than one input
+  // beat of eight samples, and a ring slot holds the samples of one round.
+  function automatic int unsigned ring_word_lanes(input int unsigned lanes);
+    return (lanes > 8) ? lanes : 8;
+  endfunction
+
+  function automatic int unsigned ring_banks(input int unsigned lanes);
+    return ring_word_lanes(lanes) / 8;
+  endfunction
+
+  function automatic int unsigned ring_slot_words(input int unsigned n_max, input int unsigned m_max,
+                                                  input int unsigned lanes);
+    return ((n_max + m_max + 7) / 8 + ring_banks(lanes) - 1) / ring_banks(lanes);
+  endfunction
+
+  function automatic int unsigned ring_word_w(input int unsigned n_max, input int unsigned m_max,
+                                              input int unsigned lanes);
+    return $clog2(ring_slot_words(n_max, m_max, lanes));
+  endfunction
+
+  function automatic int unsigned ring_row_w(input int unsigned n_max, input int unsigned m_max,
+                                             input int unsigned lanes);
+    return ring_slot_words(n_max, m_max, lanes) * ring_banks(lanes);
+  endfunction
+
+  function automatic int unsigned ring_offset_w(input int unsigned lanes);
+    return (ring_word_lanes(lanes) > 1) ? $clog2(ring_word_lanes(lanes)) : 1;
+  endfunction
+
+  // load beats of one round's data or checks
+  function automatic int unsigned load_beats(input int unsigned count, input int unsigned lanes);
+    return (count + lanes - 1) / lanes;
+  endfunction
+
+  // index of a load beat of the checks
+  function automatic int unsigned carry_w(input int unsigned m_max, input int unsigned lanes);
+    return (load_beats(m_max, lanes) > 1) ? $clog2(load_beats(m_max, lanes)) : 1;
+  endfunction
 
   // ===========================================================================
   // Window to commit

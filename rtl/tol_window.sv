@@ -93,9 +93,7 @@ module tol_window #(
   localparam int unsigned CYCLE_W = tol_pkg::CYCLE_W;
   localparam int unsigned TAG_W = tol_pkg::TAG_W;
   localparam int unsigned ROUNDS = tol_pkg::RING_ROUNDS;
-  localparam int unsigned CARRY_W = ((M_MAX + NLANE - 1) / NLANE > 1) ? $clog2(
-      (M_MAX + NLANE - 1) / NLANE
-  ) : 1;
+  localparam int unsigned CARRY_W = tol_pkg::carry_w(M_MAX, NLANE);
 
   typedef enum logic [2:0] {
     WIN_IDLE,
@@ -515,13 +513,11 @@ module tol_window #(
 
   for (genvar typ = 0; typ < 2; typ++) begin : g_type
     // widths of the store and load ports
-    localparam int unsigned WORD_LANES = (NLANE > 8) ? NLANE : 8;
-    localparam int unsigned BANKS = WORD_LANES / 8;
-    localparam int unsigned SLOT_WORDS = ((N_MAX + M_MAX + 7) / 8 + BANKS - 1) / BANKS;
-    localparam int unsigned WORD_W = $clog2(SLOT_WORDS);
-    localparam int unsigned ROW_W = SLOT_WORDS * BANKS;
-    localparam int unsigned OFFSET_W = (WORD_LANES > 1) ? $clog2(WORD_LANES) : 1;
-    localparam int unsigned LEVEL_W = $clog2(tol_pkg::LOAD_FIFO_DEPTH + 1);
+    localparam int unsigned BANKS = tol_pkg::ring_banks(NLANE);
+    localparam int unsigned WORD_W = tol_pkg::ring_word_w(N_MAX, M_MAX, NLANE);
+    localparam int unsigned ROW_W = tol_pkg::ring_row_w(N_MAX, M_MAX, NLANE);
+    localparam int unsigned OFFSET_W = tol_pkg::ring_offset_w(NLANE);
+    localparam int unsigned LEVEL_W = tol_pkg::LOAD_LEVEL_W;
 
     logic                                              store_active;
     logic                                              issue;

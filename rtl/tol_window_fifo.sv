@@ -4,7 +4,7 @@
 
 module tol_window_fifo #(
     parameter  int unsigned NLANE   = tol_pkg::NLANE,
-    localparam int unsigned LEVEL_W = $clog2(tol_pkg::LOAD_FIFO_DEPTH + 1)
+    localparam int unsigned LEVEL_W = tol_pkg::LOAD_LEVEL_W
 ) (
     input  logic                                                     i_clk,
     input  logic                                                     i_rst_n,

@@ -6,15 +6,12 @@ module tol_window_load #(
     parameter int unsigned N_MAX = tol_pkg::N_MAX,
     parameter int unsigned M_MAX = tol_pkg::M_MAX,
     parameter int unsigned NLANE = tol_pkg::NLANE,
-    localparam int unsigned CARRY_W = ((M_MAX + NLANE - 1) / NLANE > 1) ? $clog2(
-        (M_MAX + NLANE - 1) / NLANE
-    ) : 1,
-    localparam int unsigned WORD_LANES = (NLANE > 8) ? NLANE : 8,
-    localparam int unsigned BANKS = WORD_LANES / 8,
-    localparam int unsigned SLOT_WORDS = ((N_MAX + M_MAX + 7) / 8 + BANKS - 1) / BANKS,
-    localparam int unsigned WORD_W = $clog2(SLOT_WORDS),
-    localparam int unsigned ROW_W = SLOT_WORDS * BANKS,
-    localparam int unsigned OFFSET_W = (WORD_LANES > 1) ? $clog2(WORD_LANES) : 1
+    localparam int unsigned CARRY_W = tol_pkg::carry_w(M_MAX, NLANE),
+    localparam int unsigned WORD_LANES = tol_pkg::ring_word_lanes(NLANE),
+    localparam int unsigned BANKS = tol_pkg::ring_banks(NLANE),
+    localparam int unsigned WORD_W = tol_pkg::ring_word_w(N_MAX, M_MAX, NLANE),
+    localparam int unsigned ROW_W = tol_pkg::ring_row_w(N_MAX, M_MAX, NLANE),
+    localparam int unsigned OFFSET_W = tol_pkg::ring_offset_w(NLANE)
 ) (
     input  logic                                                  i_clk,
     input  logic                                                  i_rst_n,
@@ -57,7 +54,7 @@ module tol_window_load #(
   localparam int unsigned ROUND_W = tol_pkg::ROUND_W;
   localparam int unsigned BEAT_LANES = 8;
   localparam int unsigned WORD_SHIFT = $clog2(WORD_LANES);
-  localparam int unsigned MEAS_BEATS = (M_MAX + NLANE - 1) / NLANE;
+  localparam int unsigned MEAS_BEATS = tol_pkg::load_beats(M_MAX, NLANE);
   localparam int unsigned START_W = WORD_SHIFT + 1;
   localparam int unsigned SPAN = 2 * WORD_LANES;
 

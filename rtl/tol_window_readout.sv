@@ -7,9 +7,7 @@ module tol_window_readout #(
     parameter int unsigned M_MAX = tol_pkg::M_MAX,
     parameter int unsigned NLANE = tol_pkg::NLANE,
     parameter bit TYPE = 1'b0,
-    localparam int unsigned CARRY_W = ((M_MAX + NLANE - 1) / NLANE > 1) ? $clog2(
-        (M_MAX + NLANE - 1) / NLANE
-    ) : 1
+    localparam int unsigned CARRY_W = tol_pkg::carry_w(M_MAX, NLANE)
 ) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,

@@ -6,16 +6,14 @@ module tol_window_store #(
     parameter int unsigned N_MAX = tol_pkg::N_MAX,
     parameter int unsigned M_MAX = tol_pkg::M_MAX,
     parameter int unsigned NLANE = tol_pkg::NLANE,
-    localparam int unsigned CARRY_W = ((M_MAX + NLANE - 1) / NLANE > 1) ? $clog2(
-        (M_MAX + NLANE - 1) / NLANE
-    ) : 1,
-    localparam int unsigned WORD_LANES = (NLANE > 8) ? NLANE : 8,
-    localparam int unsigned BANKS = WORD_LANES / 8,
-    localparam int unsigned SLOT_WORDS = ((N_MAX + M_MAX + 7) / 8 + BANKS - 1) / BANKS,
-    localparam int unsigned WORD_W = $clog2(SLOT_WORDS),
-    localparam int unsigned ROW_W = SLOT_WORDS * BANKS,
-    localparam int unsigned OFFSET_W = (WORD_LANES > 1) ? $clog2(WORD_LANES) : 1,
-    localparam int unsigned LEVEL_W = $clog2(tol_pkg::LOAD_FIFO_DEPTH + 1)
+    localparam int unsigned CARRY_W = tol_pkg::carry_w(M_MAX, NLANE),
+    localparam int unsigned WORD_LANES = tol_pkg::ring_word_lanes(NLANE),
+    localparam int unsigned BANKS = tol_pkg::ring_banks(NLANE),
+    localparam int unsigned SLOT_WORDS = tol_pkg::ring_slot_words(N_MAX, M_MAX, NLANE),
+    localparam int unsigned WORD_W = tol_pkg::ring_word_w(N_MAX, M_MAX, NLANE),
+    localparam int unsigned ROW_W = tol_pkg::ring_row_w(N_MAX, M_MAX, NLANE),
+    localparam int unsigned OFFSET_W = tol_pkg::ring_offset_w(NLANE),
+    localparam int unsigned LEVEL_W = tol_pkg::LOAD_LEVEL_W
 ) (
     input  logic                                              i_clk,
     input  logic                                              i_rst_n,
@@ -70,8 +68,8 @@ module tol_window_store #(
   localparam int unsigned LANE_SHIFT = $clog2(NLANE);
   localparam int unsigned WORD_SHIFT = $clog2(WORD_LANES);
   localparam int unsigned BANK_SHIFT = $clog2(BANKS);
-  localparam int unsigned MEAS_BEATS = (M_MAX + NLANE - 1) / NLANE;
-  localparam int unsigned DATA_BEATS = (N_MAX + NLANE - 1) / NLANE;
+  localparam int unsigned MEAS_BEATS = tol_pkg::load_beats(M_MAX, NLANE);
+  localparam int unsigned DATA_BEATS = tol_pkg::load_beats(N_MAX, NLANE);
   localparam int unsigned INDEX_W = $clog2(
       ((DATA_BEATS > MEAS_BEATS) ? DATA_BEATS : MEAS_BEATS) + 1
   );
