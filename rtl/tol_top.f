@@ -31,6 +31,7 @@ rtl/tol_window_fifo.sv
 rtl/tol_window_rounds.sv
 rtl/tol_window_queue.sv
 rtl/tol_window_readout.sv
+rtl/tol_window_start.sv
 rtl/tol_window.sv
 rtl/tol_graph_tables.sv
 rtl/tol_graph_columns.sv

@@ -111,17 +111,6 @@ module tol_window #(
     $fatal(1, "tol_window: W_MAX %0d out of range", W_MAX);
   end
 
-  function automatic logic [SLOT_W-1:0] slot_add(input logic [SLOT_W-1:0] slot,
-                                                 input logic [ROUND_W-1:0] rounds);
-    logic [SLOT_W:0] sum;
-    sum = (SLOT_W + 1)'(slot) + (SLOT_W + 1)'(rounds);
-    return (32'(sum) >= ROUNDS) ? SLOT_W'(32'(sum) - ROUNDS) : SLOT_W'(sum);
-  endfunction
-
-  function automatic logic later(input logic [CYCLE_W-1:0] a, input logic [CYCLE_W-1:0] b);
-    return $signed(a - b) > 0;
-  endfunction
-
   // ===========================================================================
   // Rounds in the ring
   // ===========================================================================
@@ -170,124 +159,82 @@ module tol_window #(
   );
 
   // ===========================================================================
-  // Drain point
-  // ===========================================================================
-  logic               drain_valid_r;
-  logic [  SEQ_W-1:0] drain_end_r;
-  logic [CYCLE_W-1:0] drain_start_r;
-  logic [CYCLE_W-1:0] release_cycle_r;
-  logic               released_r;
-  logic               drain_finish;
-  logic               final_wait_r;
-  logic               release_pulse;
-
-  // The final window's deadline starts at the later of the drain request and
-  // the release of the window before it. The release is used in place of the
-  // last record beat, which is not known when the final window starts.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      drain_valid_r <= 1'b0;
-      released_r    <= 1'b0;
-    end else begin
-      if (is_drain) begin
-        drain_valid_r <= 1'b1;
-      end else if (drain_finish) begin
-        drain_valid_r <= 1'b0;
-      end
-      if (release_pulse) begin
-        released_r <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (is_drain) begin
-      drain_end_r <= created_r;
-    end
-    if (release_pulse) begin
-      release_cycle_r <= i_cycle;
-    end
-    if (release_pulse && (is_drain || drain_valid_r)) begin
-      drain_start_r <= i_cycle;
-    end else if (is_drain) begin
-      drain_start_r <= (released_r && later(release_cycle_r, i_item.head.stamp)) ? release_cycle_r :
-          i_item.head.stamp;
-    end
-  end
-
-  // ===========================================================================
-  // Window scheduling
+  // Window start, drain point and window in decode
   // ===========================================================================
   win_state_e               state_r;
   win_state_e               state_nxt;
-  logic       [  SEQ_W-1:0] base_r;
-  logic       [ SLOT_W-1:0] base_slot_r;
-  logic                     first_r;
-  logic       [       31:0] number_r;
-  logic       [  SEQ_W-1:0] head_r;
-  logic       [  SEQ_W-1:0] end_r;
-  logic       [  SEQ_W-1:0] available;
-  logic       [  SEQ_W-1:0] remaining;
-  logic                     final_case;
-  logic                     hold;
-  logic                     can_start;
-  logic                     start_ordinary;
-  logic                     start_final;
   logic                     window_start;
   logic       [ROUND_W-1:0] start_length;
-  logic       [ROUND_W-1:0] start_commit;
-  logic       [ SLOT_W-1:0] last_slot;
-  logic       [CYCLE_W-1:0] start_stamp;
+  logic       [  SEQ_W-1:0] base;
+  logic       [ SLOT_W-1:0] base_slot;
+  logic                     first_window;
+  logic       [  SEQ_W-1:0] ring_end;
+  logic                     drain_valid;
+  logic       [  SEQ_W-1:0] drain_end;
+  logic                     drain_finish;
+  logic       [  SEQ_W-1:0] window_base;
+  logic       [ SLOT_W-1:0] window_slot;
+  logic       [ROUND_W-1:0] window_length;
+  logic       [ROUND_W-1:0] window_commit;
+  logic                     window_final;
+  logic       [CYCLE_W-1:0] window_stamp;
+  logic       [CYCLE_W-1:0] deadline;
+  logic       [ROUND_W-1:0] erased_count;
+  logic                     walk_busy;
+  logic                     release_pulse;
   logic                     grant_r;
-  logic                     load_busy       [2];
-  logic                     read_busy       [2];
-  logic                     loaded;
-  logic                     both_done;
-  logic                     hdr_fire;
-  logic       [  SEQ_W-1:0] window_base_r;
-  logic       [ SLOT_W-1:0] window_slot_r;
-  logic       [ROUND_W-1:0] window_length_r;
-  logic       [ROUND_W-1:0] window_commit_r;
-  logic                     window_final_r;
-  logic       [CYCLE_W-1:0] window_stamp_r;
-  logic       [CYCLE_W-1:0] deadline_r;
-  logic       [ SLOT_W-1:0] walk_slot_r;
-  logic       [ROUND_W-1:0] walk_left_r;
-  logic       [ROUND_W-1:0] erased_count_r;
-  logic                     start_r;
 
-  assign available = closed_r - base_r;
-  assign remaining = drain_end_r - base_r;
-  assign final_case = drain_valid_r && (remaining <= SEQ_W'(i_cfg.w));
-  assign hold = i_swap_pending || grant_r;
+  tol_window_start #(
+      .W_MAX(W_MAX)
+  ) u_start (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_run          (i_run),
+      .i_idle         (state_r == WIN_IDLE),
+      .i_hold         (i_swap_pending || grant_r),
+      .i_drain        (is_drain),
+      .i_drain_stamp  (i_item.head.stamp),
+      .i_created      (created_r),
+      .i_closed       (closed_r),
+      .i_stamp        (stamp_r),
+      .i_erased       (erased_r),
+      .i_w            (i_cfg.w),
+      .i_c            (i_cfg.c),
+      .i_bound        (i_cfg.latency_bound),
+      .i_cycle        (i_cycle),
+      .i_release      (release_pulse),
+      .i_record_done  (i_record_done),
+      .o_start        (window_start),
+      .o_length       (start_length),
+      .o_base         (base),
+      .o_base_slot    (base_slot),
+      .o_first        (first_window),
+      .o_end          (ring_end),
+      .o_drain_valid  (drain_valid),
+      .o_drain_end    (drain_end),
+      .o_drain_done   (drain_finish),
+      .o_window_base  (window_base),
+      .o_window_slot  (window_slot),
+      .o_window_length(window_length),
+      .o_window_commit(window_commit),
+      .o_window_final (window_final),
+      .o_window_stamp (window_stamp),
+      .o_deadline     (deadline),
+      .o_erased       (erased_count),
+      .o_walk_busy    (walk_busy)
+  );
 
-  // A drain requested in the cycle after the last beat of a round arrives as
-  // the next item. No window starts in the cycle of a DRAIN item, so a drain
-  // that meets the close of a window's last round still makes a final window.
-  assign can_start = (state_r == WIN_IDLE) && i_run && !hold && !is_drain;
-  assign start_ordinary = can_start && !final_case && (available >= SEQ_W'(i_cfg.w));
-  assign start_final = can_start && final_case && (remaining != '0);
-  assign window_start = start_ordinary || start_final;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      final_wait_r <= 1'b0;
-    end else if (release_pulse && window_final_r) begin
-      final_wait_r <= 1'b1;
-    end else if (i_record_done) begin
-      final_wait_r <= 1'b0;
-    end
-  end
-
-  // The drain completes when the final record's last beat has left, which is
-  // the first record done after the final window's release.
-  assign drain_finish   = (can_start && final_case && (remaining == '0) && !final_wait_r)
-      || (final_wait_r && i_record_done);
-
-  assign start_length = start_final ? ROUND_W'(remaining) : i_cfg.w;
-  assign start_commit = start_final ? ROUND_W'(remaining) : i_cfg.c;
-  assign last_slot = slot_add(base_slot_r, i_cfg.w - 1'b1);
-  assign start_stamp = start_final ? drain_start_r : stamp_r[last_slot];
+  // ===========================================================================
+  // Window sequence
+  // ===========================================================================
+  logic             loaded;
+  logic             both_done;
+  logic             hdr_fire;
+  logic             load_busy [2];
+  logic             read_busy [2];
+  logic [     31:0] number_r;
+  logic [SEQ_W-1:0] head_r;
+  logic             start_r;
 
   always_comb begin
     state_nxt = state_r;
@@ -332,23 +279,13 @@ module tol_window #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
-      state_r     <= WIN_IDLE;
-      base_r      <= '0;
-      base_slot_r <= '0;
-      first_r     <= 1'b1;
-      number_r    <= '0;
-      head_r      <= '0;
-      end_r       <= '0;
+      state_r  <= WIN_IDLE;
+      number_r <= '0;
+      head_r   <= '0;
     end else begin
       state_r <= state_nxt;
-      if (window_start) begin
-        base_r      <= base_r + SEQ_W'(start_commit);
-        base_slot_r <= slot_add(base_slot_r, start_commit);
-        first_r     <= 1'b0;
-        end_r       <= base_r + SEQ_W'(start_length);
-      end
       if (loaded) begin
-        head_r <= window_base_r;
+        head_r <= window_base;
       end
       if (release_pulse) begin
         number_r <= number_r + 1'b1;
@@ -356,44 +293,7 @@ module tol_window #(
     end
   end
 
-  // ===========================================================================
-  // Window in decode
-  // ===========================================================================
-
-  always_ff @(posedge i_clk) begin
-    if (window_start) begin
-      window_base_r   <= base_r;
-      window_slot_r   <= base_slot_r;
-      window_length_r <= start_length;
-      window_commit_r <= start_commit;
-      window_final_r  <= start_final;
-      window_stamp_r  <= start_stamp;
-      deadline_r      <= start_stamp + CYCLE_W'(i_cfg.latency_bound);
-    end
-  end
-
-  // erased rounds of the window, one round a cycle while loading
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_run) begin
-      walk_left_r <= '0;
-    end else if (window_start) begin
-      walk_left_r <= start_length;
-    end else if (walk_left_r != '0) begin
-      walk_left_r <= walk_left_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (window_start) begin
-      walk_slot_r    <= base_slot_r;
-      erased_count_r <= '0;
-    end else if (walk_left_r != '0) begin
-      walk_slot_r    <= slot_add(walk_slot_r, ROUND_W'(1));
-      erased_count_r <= erased_count_r + ROUND_W'(erased_r[walk_slot_r]);
-    end
-  end
-
-  assign loaded = (state_r == WIN_LOAD) && !load_busy[0] && !load_busy[1] && (walk_left_r == '0);
+  assign loaded = (state_r == WIN_LOAD) && !load_busy[0] && !load_busy[1] && !walk_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -404,9 +304,9 @@ module tol_window #(
   end
 
   assign o_start    = start_r;
-  assign o_length   = window_length_r;
-  assign o_commit   = window_commit_r;
-  assign o_deadline = deadline_r;
+  assign o_length   = window_length;
+  assign o_commit   = window_commit;
+  assign o_deadline = deadline;
 
   // ===========================================================================
   // Engine results and header
@@ -454,12 +354,12 @@ module tol_window #(
   always_ff @(posedge i_clk) begin
     if (both_done) begin
       hdr_r.window       <= number_r;
-      hdr_r.first_tag    <= tag_r[window_slot_r];
-      hdr_r.committed    <= window_commit_r;
-      hdr_r.length       <= window_length_r;
-      hdr_r.final_window <= window_final_r;
-      hdr_r.erased       <= erased_count_r;
-      hdr_r.start_stamp  <= window_stamp_r;
+      hdr_r.first_tag    <= tag_r[window_slot];
+      hdr_r.committed    <= window_commit;
+      hdr_r.length       <= window_length;
+      hdr_r.final_window <= window_final;
+      hdr_r.erased       <= erased_count;
+      hdr_r.start_stamp  <= window_stamp;
       hdr_r.iter_x       <= i_iterations_x;
       hdr_r.iter_z       <= i_iterations_z;
       hdr_r.restart_x    <= i_restarts_x;
@@ -563,9 +463,9 @@ module tol_window #(
         .i_close      (close_round),
         .i_close_slot (close_slot),
         .i_load_start (window_start),
-        .i_load_slot  (base_slot_r),
+        .i_load_slot  (base_slot),
         .i_load_length(start_length),
-        .i_load_first (first_r),
+        .i_load_first (first_window),
         .i_level      (fifo_level),
         .i_inflight   (inflight),
         .o_active     (store_active),
@@ -659,7 +559,7 @@ module tol_window #(
         .i_rst_n      (i_rst_n),
         .i_run        (i_run),
         .i_start      (read_start[typ]),
-        .i_commit     (window_commit_r),
+        .i_commit     (window_commit),
         .i_n          (i_cfg.n),
         .i_m          (check_count[typ]),
         .o_busy       (read_busy[typ]),
@@ -714,17 +614,17 @@ module tol_window #(
       .i_rst_n      (i_rst_n),
       .i_run        (i_run),
       .i_restart    (window_start),
-      .i_base       (base_r),
-      .i_base_slot  (base_slot_r),
+      .i_base       (base),
+      .i_base_slot  (base_slot),
       .i_closed     (closed_r),
       .i_stamp      (stamp_r),
       .i_w          (i_cfg.w),
       .i_c          (i_cfg.c),
       .i_bound      (i_cfg.latency_bound),
       .i_zero_cost  (i_cfg.zero_cost),
-      .i_drain_valid(drain_valid_r),
-      .i_drain_end  (drain_end_r),
-      .i_deadline   (deadline_r),
+      .i_drain_valid(drain_valid),
+      .i_drain_end  (drain_end),
+      .i_deadline   (deadline),
       .o_queue_limit(o_queue_limit)
   );
 
@@ -745,18 +645,18 @@ module tol_window #(
   logic [SEQ_W-1:0] base_held;
   logic [SEQ_W-1:0] window_held;
 
-  assign backlog         = closed_r - end_r;
+  assign backlog         = closed_r - ring_end;
   assign ring_level      = closed_r - head_r;
   assign held            = created_r - head_r;
-  assign base_held       = base_r - head_r;
-  assign window_held     = window_base_r - head_r;
+  assign base_held       = base - head_r;
+  assign window_held     = window_base - head_r;
 
   assign o_swap_grant    = grant_r;
   assign o_ring_head     = head_r;
   assign o_ring_level    = 5'(ring_level);
   assign o_backlog       = backlog[SEQ_W-1] ? '0 : ((backlog[SEQ_W-2:5] != '0) ? '1 : backlog[4:0]);
   assign o_busy          = (state_r != WIN_IDLE);
-  assign o_drain_pending = drain_valid_r;
+  assign o_drain_pending = drain_valid;
   assign o_drain_done    = drain_finish;
 
   // ===========================================================================
@@ -782,15 +682,15 @@ module tol_window #(
   // drain state in the cycle the window started
   always_ff @(posedge i_clk) begin
     if (window_start) begin
-      sva_drain_r     <= drain_valid_r;
-      sva_drain_end_r <= drain_end_r;
+      sva_drain_r     <= drain_valid;
+      sva_drain_end_r <= drain_end;
     end
   end
 
   property p_window_order;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      hdr_fire |-> (window_base_r == sva_next_r) && (o_hdr.window == sva_windows_r)
-          && (o_hdr.first_tag == tag_r[window_slot_r]);
+      hdr_fire |-> (window_base == sva_next_r) && (o_hdr.window == sva_windows_r)
+          && (o_hdr.first_tag == tag_r[window_slot]);
   endproperty
   property p_window_ordinary;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
@@ -804,7 +704,7 @@ module tol_window #(
   endproperty
   property p_drain_covered;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      drain_finish |-> drain_valid_r && (sva_next_r == drain_end_r);
+      drain_finish |-> drain_valid && (sva_next_r == drain_end);
   endproperty
   property p_start_ring;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
@@ -822,7 +722,7 @@ module tol_window #(
   endproperty
   property p_commit_rounds;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      o_start |-> (o_commit == (window_final_r ? o_length : i_cfg.c)) && (o_commit != '0);
+      o_start |-> (o_commit == (window_final ? o_length : i_cfg.c)) && (o_commit != '0);
   endproperty
   a_window_order :
   assert property (p_window_order);
@@ -846,17 +746,6 @@ module tol_window #(
   property p_ring_free;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       new_round |-> (32'(held) + 32'(skipped) < ROUNDS);
-  endproperty
-  property p_one_drain;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run) is_drain |-> !drain_valid_r;
-  endproperty
-  property p_window_closed;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      window_start |-> (available >= SEQ_W'(start_length)) && (start_length != '0);
-  endproperty
-  property p_window_fits;
-    @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      window_start |-> (32'(start_length) <= W_MAX) && (start_commit <= start_length);
   endproperty
   property p_hdr_hold;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
@@ -883,7 +772,7 @@ module tol_window #(
   endproperty
   property p_window_held;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      window_start && !first_r |-> (base_held != '0) && (32'(base_held) <= ROUNDS);
+      window_start && !first_window |-> (base_held != '0) && (32'(base_held) <= ROUNDS);
   endproperty
   property p_head_forward;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) loaded |-> (32'(window_held) < ROUNDS);
@@ -893,12 +782,6 @@ module tol_window #(
   endproperty
   a_ring_free :
   assert property (p_ring_free);
-  a_one_drain :
-  assert property (p_one_drain);
-  a_window_closed :
-  assert property (p_window_closed);
-  a_window_fits :
-  assert property (p_window_fits);
   a_hdr_hold :
   assert property (p_hdr_hold);
   a_done_in_decode :

@@ -31,6 +31,7 @@ RTL_WINDOW = [
     vsim.RTL / "tol_window_readout.sv",
     vsim.RTL / "tol_window_queue.sv",
     vsim.RTL / "tol_window_rounds.sv",
+    vsim.RTL / "tol_window_start.sv",
     vsim.RTL / "tol_window.sv",
 ]
 

@@ -408,7 +408,7 @@ module tol_window_formal #(
 `ifdef CHECK_ORDER
       // a header names the first uncommitted round and its own number
       if (hdr_fire) begin
-        a_first : assert (u_dut.window_base_r == next_r);
+        a_first : assert (u_dut.window_base == next_r);
         a_number : assert (hdr.window == windows_r);
       end
 `endif

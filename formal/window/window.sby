@@ -28,7 +28,7 @@ swap: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --single-unit --top tol_window_formal check.svh tol_pkg.sv tol_window_rounds.sv tol_window_stubs.sv tol_window.sv tol_window_formal.sv
+read_slang -D SYNTHESIS --single-unit --top tol_window_formal check.svh tol_pkg.sv tol_window_rounds.sv tol_window_start.sv tol_window_stubs.sv tol_window.sv tol_window_formal.sv
 setundef -undriven -anyseq
 prep -top tol_window_formal
 
@@ -42,6 +42,7 @@ cover:   `define COVER_WINDOW
 [files]
 ../../rtl/tol_pkg.sv
 ../../rtl/tol_window_rounds.sv
+../../rtl/tol_window_start.sv
 ../../rtl/tol_window.sv
 tol_window_stubs.sv
 tol_window_formal.sv
