@@ -998,37 +998,10 @@ def plan_drain_and_flush():
     return plan
 
 
-class ObservedModel(te.TopModel):
-    """Block model whose windows hold the engines until the design's record.
-
-    A window keeps the engines from its start to the first beat of the
-    design's record with the same first tag, so a flush abandons in the
-    model exactly the windows that left no record.
-    """
-
-    def __init__(self, record_starts, **options):
-        self.record_starts = record_starts
-        super().__init__(**options)
-
-    def _cycles(self, stream_number, window):
-        view = self.in_flight[1]
-        first = self.record_starts.get(view.tags[0] if view.tags else None)
-        return max(first - self.now, 0) if first is not None else 1 << 30
-
-
-def observed_replay(log, span, timed=False, **hooks):
-    starts = {te.header(r.beats)["tag"]: r.first for r in te.records_in(log, span)}
-    model = ObservedModel(starts, **hooks)
-    model.run(te.transactions(log, span))
-    end = span[1] if span[1] is not None else log.done["cycle"]
-    model.finish(max(model.now, end - 1))
-    return model, {}
-
-
 def test_drain_and_flush(sims):
     plan = plan_drain_and_flush()
     log, seconds, problems = sims.submit(plan).result()
-    outcome = te.evaluate(plan.name, log, replay=observed_replay)
+    outcome = te.evaluate(plan.name, log, replay=te.observed_replay)
     outcome.sim_seconds = seconds
     outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
     te.note(outcome.summary())
@@ -1428,7 +1401,7 @@ def plan_swap_while_draining():
 def test_swap_while_draining(sims):
     plan = plan_swap_while_draining()
     log, seconds, problems = sims.submit(plan).result()
-    outcome = te.evaluate(plan.name, log, replay=observed_replay)
+    outcome = te.evaluate(plan.name, log, replay=te.observed_replay)
     outcome.sim_seconds = seconds
     outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
     te.note(outcome.summary())
@@ -1473,3 +1446,4 @@ def test_swap_while_draining(sims):
                      f"{'with' if heads and heads[-1]['final'] else 'without'} a final window, "
                      f"expected every one of the {PENDING_ROUNDS} rounds and a final window")
     check(outcome)
+

@@ -668,44 +668,8 @@ def plan_flush_and_swap():
     return [beside_plan()]
 
 
-class ObservedModel(te.TopModel):
-    """Block model whose windows hold the engines until the design's record,
-    so a flush abandons and a swap waits for exactly the windows the design
-    had not finished."""
-
-    def __init__(self, record_starts, **options):
-        self.record_starts = record_starts
-        super().__init__(**options)
-
-    def _cycles(self, stream_number, window):
-        view = self.in_flight[1]
-        first = self.record_starts.get(view.tags[0] if view.tags else None)
-        return max(first - self.now, 0) if first is not None else 1 << 30
-
-
-def observed_replay(log, span, timed=False, **hooks):
-    """Replay on ObservedModel with the design's budget stops and OSD starts."""
-    starts = {te.header(r.beats)["tag"]: r.first for r in te.records_in(log, span)}
-    dut = [r for r in te.records_in(log, span) if r.complete]
-    budget, fits = {}, {}
-    model = None
-    for _ in range(6):
-        model = ObservedModel(starts, budget=budget or None, osd_fits=fits or None, **hooks)
-        model.run(te.transactions(log, span))
-        end = span[1] if span[1] is not None else log.done["cycle"]
-        model.finish(max(model.now, end - 1))
-        wanted, limited = {}, {}
-        for record, view in te.pair_windows(dut, model.windows):
-            h = te.header(record.beats)
-            if h["budget_x"] or h["budget_z"]:
-                wanted[(view.stream, view.number)] = (
-                    h["iter_x"] if h["budget_x"] else None,
-                    h["iter_z"] if h["budget_z"] else None)
-                limited[(view.stream, view.number)] = te.osd_starts(h)
-        if wanted == budget and limited == fits:
-            break
-        budget, fits = wanted, limited
-    return model, budget
+# test_top_random derives its model from this name
+ObservedModel = te.ObservedModel
 
 
 def test_flush_and_swap(sims):
@@ -724,7 +688,7 @@ def test_flush_and_swap(sims):
     abandoned = 0
     for plan in plans:
         log, seconds, problems = sims.submit(plan).result()
-        outcome = te.evaluate(plan.name, log, replay=observed_replay)
+        outcome = te.evaluate(plan.name, log, replay=te.observed_replay)
         outcome.failures[:0] = [f"{plan.name}: {p}" for p in problems]
         te.note(outcome.summary())
         numbers = [view.number for _, _, _, view, _ in outcome.matched if view.stream == 0]

@@ -1783,3 +1783,79 @@ def latency_register_range(outcome):
         low = measured if low is None else max(low, measured)
         high = widest if high is None else max(high, widest)
     return low, high
+
+
+# =============================================================================
+# Replay held to the design's records
+# =============================================================================
+
+class ObservedModel(TopModel):
+    """TopModel whose windows hold the engines until the design's record.
+
+    ``record_starts`` maps a first tag to the first beats of the design's
+    records with that tag, in order. A window is held until the first of
+    them at or after its start, and for good when its tag has no record. A
+    flush then abandons exactly the windows that left no record, a swap
+    waits for the windows the design had not finished, and a window of a
+    later stream that repeats the tag of an abandoned one waits for its own
+    record.
+    """
+
+    def __init__(self, record_starts, **options):
+        self.record_starts = record_starts
+        super().__init__(**options)
+
+    def _cycles(self, stream_number, window):
+        view = self.in_flight[1]
+        starts = self.record_starts.get(view.tags[0] if view.tags else None, [])
+        later = [first for first in starts if first >= self.now]
+        if later:
+            return later[0] - self.now
+        return 0 if starts else 1 << 30
+
+
+def record_starts(log, span):
+    """First beats of the records of the span by first tag, for ObservedModel."""
+    starts = {}
+    for record in records_in(log, span):
+        starts.setdefault(header(record.beats)["tag"], []).append(record.first)
+    return starts
+
+
+def observed_replay(log, span, timed=False, passes=6, **hooks):
+    """Replay on ObservedModel.
+
+    Budget-limited windows take their iteration and restart counts from the
+    design (design_budget) and their OSD starts (osd_starts), repeated until
+    both settle. The design performs a pending swap at the end of a window's
+    readout, before the record's first beat that the model waits for, so
+    the model ends the swap no later than the CTRL read that shows it ended
+    (swap_ends). Without that, table beats written once SWAP reads clear
+    would still find the swap pending in the model.
+    """
+    starts = record_starts(log, span)
+    ends = swap_ends(log, span)
+    dut = [r for r in records_in(log, span) if r.complete]
+    wanted_last, fits = {}, {}
+    model = None
+    for _ in range(passes):
+        budget = {key: tuple(None if value is None else design_budget(*value)
+                             for value in pair)
+                  for key, pair in wanted_last.items()}
+        model = ObservedModel(starts, budget=budget or None, osd_fits=fits or None,
+                              swap_ends=ends, **hooks)
+        model.run(transactions(log, span))
+        end = span[1] if span[1] is not None else log.done["cycle"]
+        model.finish(max(model.now, end - 1))
+        wanted, limited = {}, {}
+        for record, view in pair_windows(dut, model.windows):
+            h = header(record.beats)
+            if h["budget_x"] or h["budget_z"]:
+                wanted[(view.stream, view.number)] = (
+                    (h["iter_x"], h["restart_x"]) if h["budget_x"] else None,
+                    (h["iter_z"], h["restart_z"]) if h["budget_z"] else None)
+                limited[(view.stream, view.number)] = osd_starts(h)
+        if wanted == wanted_last and limited == fits:
+            break
+        wanted_last, fits = wanted, limited
+    return model, wanted_last
