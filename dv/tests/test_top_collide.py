@@ -1447,3 +1447,135 @@ def test_swap_while_draining(sims):
                      f"expected every one of the {PENDING_ROUNDS} rounds and a final window")
     check(outcome)
 
+
+# =============================================================================
+# Table writes right after a refused swap (sections 9.3, 9.4, 9.5)
+# =============================================================================
+# A swap whose CRC_EXPECT is wrong is requested while a window decodes, so it
+# is refused at the end of that window. The host polls CTRL and, as soon as
+# SWAP reads clear, writes the image again with the right CRC_EXPECT, which
+# puts the first bursts before the window's record offers its first beat.
+# The refusal ends the pending state, so every beat of the rewrite must be
+# answered OKAY and counted into the CRC, and the next swap must be accepted.
+# The case runs on gross, whose record readout leaves enough cycles between
+# the swap point and the record's first beat for the first bursts.
+
+REFUSED_CODE = "gross"
+REFUSED_W, REFUSED_OLD_C, REFUSED_NEW_C = 6, 3, 2
+REFUSED_ROUNDS = 20
+REFUSED_CAP = 8
+REFUSED_WINDOW = 1
+REFUSED_AFTER = 60
+REFUSED_CRC = 1
+REFUSED_NOISE_READ = 2
+
+
+@functools.lru_cache(maxsize=None)
+def plan_tables_after_refused_swap():
+    capped = [(bx.REG_CFG_ITER, REFUSED_CAP)]
+    old = te.make_image(REFUSED_CODE, REFUSED_W, REFUSED_OLD_C, extra=capped)
+    new = te.make_image(REFUSED_CODE, REFUSED_W, REFUSED_NEW_C, extra=capped)
+    wrong = te.make_image(REFUSED_CODE, REFUSED_W, REFUSED_NEW_C, extra=capped)
+    wrong.registers = [(addr, value ^ 1 if addr == bx.REG_CRC_EXPECT else value)
+                       for addr, value in wrong.registers]
+    source = te.stream(REFUSED_CODE, REFUSED_ROUNDS, stim.SEEDS["nominal"], 0.30)
+    last = REFUSED_WINDOW * REFUSED_OLD_C + REFUSED_W - 1
+    close = [beat.cycle for beat in source.beats if beat.tlast][last]
+    script = PairScript().start(old).stage(wrong)
+    script.until(close + REFUSED_AFTER).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.poll(bx.REG_CTRL, CTRL_SWAP, 0)
+    script.stage(new).read(bx.REG_STATUS).read(bx.REG_CRC_VALUE)
+    script.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+    script.poll(bx.REG_CTRL, CTRL_SWAP, 0).read(bx.REG_STATUS)
+    script.finish()
+    plan = te.Plan("collide_tables_after_refused", script, source.beats)
+    plan.extra["crc"] = new.crc
+    return plan
+
+
+def test_tables_after_refused_swap(sims):
+    plan = plan_tables_after_refused_swap()
+    log, seconds, problems = sims.submit(plan).result()
+    outcome = te.evaluate(plan.name, log, replay=te.observed_replay)
+    outcome.sim_seconds = seconds
+    outcome.failures[:0] = [f"{plan.name}: {problem}" for problem in problems]
+    te.note(outcome.summary())
+    span = te.segments(log)[0]
+    swaps = [w[0] for w in writes_in(log, span, bx.REG_CTRL) if w[2] & CTRL_SWAP]
+    records = [r for r in te.records_in(log, span) if r.complete]
+    heads = [te.header(r.beats) for r in records]
+    offers = [cycle for cycle in log.offers if te.inside(cycle, span)]
+    if len(swaps) != 3 or len(records) <= REFUSED_WINDOW + 2 or len(offers) != len(records):
+        outcome.fail(f"{len(swaps)} SWAP writes, {len(records)} records and {len(offers)} "
+                     f"first beats offered, expected 3, more than {REFUSED_WINDOW + 2} and "
+                     f"one offer a record")
+        check(outcome)
+    refused, accepted = swaps[1], swaps[2]
+    closes = {b[2] & 0xFFFF: b[0] for b in in_span(log.beats, span) if b[3]}
+
+    def limit(k):
+        """Last cycle of a SWAP write that reaches window k (section 9.5)."""
+        close = closes[heads[k]["tag"] + heads[k]["length"] - 1]
+        return start_limit(close, offers[k - 1])
+
+    # the refused request falls inside its window, after the start
+    offer = offers[REFUSED_WINDOW]
+    if not limit(REFUSED_WINDOW) + REFUSED_NOISE_READ < refused < offer:
+        outcome.fail(f"refused SWAP written in cycle {refused}, outside window "
+                     f"{REFUSED_WINDOW} after its start (limit {limit(REFUSED_WINDOW)}) and "
+                     f"before its record (cycle {offer})")
+
+    # the rewrite begins once SWAP reads clear, before the record
+    ctrl = [r for r in in_span(log.reg_reads, span)
+            if r[1] == bx.REG_CTRL and refused < r[0] < accepted]
+    cleared = next((r[0] for r in ctrl if not r[2] & CTRL_SWAP), None)
+    rewrite = [b for b in bursts_in(log, span) if refused < b.cycle < accepted]
+    if cleared is None or not rewrite or not cleared < rewrite[0].cycle < offer:
+        outcome.fail(f"SWAP read clear in cycle {cleared} and the rewrite began in cycle "
+                     f"{rewrite[0].cycle if rewrite else None}, expected both before the "
+                     f"record of window {REFUSED_WINDOW} (cycle {offer})")
+    early = sum(cycle < offer for b in rewrite for cycle, _, _ in b.beats)
+    te.note(f"{plan.name}: SWAP read clear {cleared - refused if cleared else None} cycles "
+            f"after the refused request, {early} beats of the rewrite before the record "
+            f"{offer - refused} cycles after it")
+
+    # every beat of the rewrite is taken, so the CRC is that of the image
+    answered = sorted({b.resp for b in rewrite})
+    if answered != [OKAY]:
+        outcome.fail(f"the rewrite after the refused swap was answered {answered}, "
+                     f"expected OKAY only (section 9.3)")
+    status = [r[2] for r in outcome.reads(bx.REG_STATUS) if refused < r[0]]
+    crc = [r[2] for r in outcome.reads(bx.REG_CRC_VALUE) if refused < r[0] < accepted]
+    want_refused = STATUS_TABLES_VALID | STATUS_SWAP_REFUSED | (REFUSED_CRC << 3)
+    if len(status) < 2 or status[0] & STATUS_SWAP_FIELDS != want_refused:
+        outcome.fail(f"STATUS after the refused swap {status[:1]}, expected the fields "
+                     f"{want_refused:#x} of a CRC refusal")
+    elif status[1] & STATUS_SWAP_FIELDS != STATUS_TABLES_VALID | (REFUSED_CRC << 3):
+        outcome.fail(f"STATUS after the second swap {status[1]:#x}, expected it accepted "
+                     f"with REFUSAL kept")
+    if crc != [plan.extra["crc"]]:
+        outcome.fail(f"CRC_VALUE after the rewrite {crc}, expected "
+                     f"[{plan.extra['crc']:#x}] (section 9.4)")
+    counts = {name: outcome.last_read(counter(name)) for name in ("CRC", "SWAP_REFUSE")}
+    if counts != {"CRC": 1, "SWAP_REFUSE": 1}:
+        outcome.fail(f"counters {counts} at the end, expected one CRC refusal")
+
+    # the refusal keeps C, and the accepted swap reaches the first window it
+    # meets by section 9.5 and every window after it
+    for k, h in enumerate(heads):
+        if h["final"]:
+            continue
+        reaches = k > REFUSED_WINDOW and accepted <= limit(k)
+        open_side = k > REFUSED_WINDOW and limit(k) < accepted <= limit(k) + REFUSED_NOISE_READ
+        later = any(h2["commit"] == REFUSED_NEW_C for h2 in heads[:k] if not h2["final"])
+        want = REFUSED_NEW_C if reaches or later else REFUSED_OLD_C
+        if h["commit"] != want and not open_side:
+            outcome.fail(f"window {h['window']} commits {h['commit']}, expected {want} for "
+                         f"the accepted SWAP write in cycle {accepted} against its limit "
+                         f"{limit(k) if k else None}")
+    te.note(f"{plan.name}: windows commit {[h['commit'] for h in heads]}, accepted SWAP "
+            f"in cycle {accepted}, limits "
+            f"{[limit(k) for k, h in enumerate(heads) if k and not h['final']]}")
+    if not any(h["commit"] == REFUSED_NEW_C for h in heads):
+        outcome.fail("no window decoded with the configuration of the accepted swap")
+    check(outcome)
