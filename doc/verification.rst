@@ -227,7 +227,9 @@ that runs them.
        DRAIN interrupt bit, a flush from three cycles before a record's
        first beat to three after it with the output ready and stalled,
        shadow writes while windows decode, a round token and the IDLE
-       timeout beside a beat, a swap while a drain is pending
+       timeout beside a beat, a swap while a drain is pending, the tables
+       written again right after a refused swap while its window's record
+       is still to come
      - ``make test``
    * - proofs
      - FIFO order, no loss and no duplicate; arbiter grants, exclusive banks,

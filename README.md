@@ -163,7 +163,7 @@ it and the make target that measured each.
 | Host reads of the active row, check map and layer tables of both types after a window, with no window in decode, then a drain | every read answered with the image's word (section 9.3) | 6 of 6 answered OKAY with the image's words, 2 records | `test` (`test_top::test_tables_after_window`) |
 | Iteration admitted exactly at D - TAIL - I, layered and flooding | last slot by D - TAIL, last write by D - TAIL + P, next iteration refused | last slot at D - TAIL, last write exactly at D - TAIL + P (P 45), next iteration refused, in both schedules | `test` (`test_budget::test_iteration_at_budget_edge`) |
 | Code with eight columns in no check beside the default code, with OSD and with restarts | every record equal, every committed decision of those columns the sign of its prior | 2 of 2 pass, 480 decisions of those columns, 179 of them from negative priors | `test` (`test_top_osd::test_empty_columns`) |
-| Requests that meet: a swap beside a window start at one-cycle steps in four load states, DRAIN with FLUSH and the DRAIN bit, a flush from 3 cycles before to 3 after a record's first beat (also with the output stalled), a table beat beside SWAP and CRC_CLEAR, the read delay of a count | the one outcome of sections 5.3, 8.1, 9.5, 11.2 and 11.3 | 18 of 18 pass | `test` (`test_top_collide`) |
+| Requests that meet: a swap beside a window start at one-cycle steps in four load states, DRAIN with FLUSH and the DRAIN bit, a flush from 3 cycles before to 3 after a record's first beat (also with the output stalled), a table beat beside SWAP and CRC_CLEAR, the read delay of a count, the tables written again right after a refused swap | the one outcome of sections 5.3, 8.1, 9.5, 11.2 and 11.3 | 19 of 19 pass | `test` (`test_top_collide`) |
 | Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts (0 to 15), OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure up to 90 % and host events at random times (drain, flush, swap, a change of code, noise table, W and C in one swap under FLUSH, refused swaps, swaps of the check update, schedule and OSD, a drain and a flush under backpressure, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, every planned swap with its planned outcome, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | CI seeds 4, 5, 7 and 31 pass. The seeds of the seven strict expected failures on LATENCY_MAX and of the seven long seeds that failed before were traced to the faults of rows C-19 to C-21 and C-23 to C-28 of the design review, each now covered by a directed test in CI. On the wider draw, long seeds 1000 to 1015, 1023, 1030, 1032, 1035 and 1036 and bounded seeds 2000 to 2007 ran on the design before the fixes, and long seeds 1048 to 1063 and bounded seeds 2016 to 2027 on an intermediate commit. Every record and read matched except in the faults since fixed, seed 1000 and seed 2017. Seed 1000 failed in the test, because the draw placed a SWAP write 40 cycles after a round close inside a burst, and the draw now keeps SWAP writes clear of every beat and IDLE timeout. After that change long seeds 1000 to 1015 pass. Seed 2017 (the latency bound) is a known issue | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 61 proof and cover tasks pass (the cycle budget with L_osd and the write phase among them), 32 of 32 faults caught | `formal` |
@@ -366,7 +366,6 @@ CI runs both and reports them.
 | Timing in `test_top_random` | The model of the random runs holds each window until the design's record of it offers its first beat, and performs a pending swap no later than the CTRL read that shows it ended, so a window's decode time and the swap point are checked only through the latency bound, on the windows of the bounded configuration with the output ready, and through the record contents. Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. SWAP and FLUSH writes are kept out of the span from a record's first offer to its first accepted beat. Ring overflow is decided by the rule of section 4.6 at the ring-head cycles that `tb_top` logs, and a round decided within four cycles of a head change fails as an open outcome. That margin, and three cycles per waiting round, were read from `tol_ingest_ring`, not measured. |
 | Ring after a drain's final window | After a drain's final window of W = 12 rounds the ring stays full until the next window has loaded beside them, about 130 cycles in the run traced, so a round that arrives in that time overflows and loses its data even with the output ready (section 4.6, `test_top_random::test_overflow_after_final`). |
 | Budget while a swap is pending | The queued windows of the budget are those of the active W and C, also while a swap is pending (section 6.6). While a swap to a smaller W is pending, the deadline of the window after it can come before that of any queued window the budget reserved for. |
-| Held-window models of other tests | `test_top_osd` and `test_top_collide` keep their own copies of the held-window model, without the swap end taken from the CTRL reads. A case there that writes tables right after a refused swap would fail in the test, as the random runs did before the fix. |
 | Runs of one plan in several workers | Without `--dist loadfile` every pytest worker simulates every seed or plan of a top-level file that it sees in the session. A lock on the run folder keeps such runs apart, so the log is intact, but each run is made twice. The Makefile and `.ci/run` use `--dist loadfile`. |
 | Length of `tol_window.sv` | The file is 926 lines after the split of the ring, past the limit of about 600 lines of logic, because it instantiates the store, the load stages and the FIFO of both types. The port widths of the new modules are computed again in each of them and in `tol_window`. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
