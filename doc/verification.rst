@@ -1645,6 +1645,18 @@ way, at the full lane count (``N_MAX`` 64, ``M_MAX`` 64, ``NLANE`` 64, 76,242
 flops, 23.2 s), and the copy with the changed bit failed there in frame 6.
 The wrapper was a scratch file and is not part of the design.
 
+The port widths of the window modules were later moved into ``tol_pkg``
+functions, and the window start rule, the drain point and the fields of the
+window in decode into ``tol_window_start``, which the flow flattens into the
+own logic of ``tol_window``. Each changed module (``tol_window_store``,
+``tol_window_load``, ``tol_window_fifo``, ``tol_window_readout`` and
+``tol_window`` with ``tol_window_start``) was proved equivalent to its
+version before that change in the same way at both sizes above, and a copy
+with one changed statement failed each proof. ``tol_osd``, whose change is
+the constant of an assertion, was compared by the elaborated parameters of
+``tol_top`` (``slang --ast-json``), which differ only in the removed unused
+local parameters and the new ones.
+
 The changed copy compares the round of the first-round flag
 (``o_first``) of the store with 1 instead of 0, so the carry-in of the
 previous read-out is applied to the second round of a window. Note that

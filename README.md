@@ -367,7 +367,7 @@ CI runs both and reports them.
 | Ring after a drain's final window | After a drain's final window of W = 12 rounds the ring stays full until the next window has loaded beside them, about 130 cycles in the run traced, so a round that arrives in that time overflows and loses its data even with the output ready (section 4.6, `test_top_random::test_overflow_after_final`). |
 | Budget while a swap is pending | The queued windows of the budget are those of the active W and C, also while a swap is pending (section 6.6). While a swap to a smaller W is pending, the deadline of the window after it can come before that of any queued window the budget reserved for. |
 | Runs of one plan in several workers | Without `--dist loadfile` every pytest worker simulates every seed or plan of a top-level file that it sees in the session. A lock on the run folder keeps such runs apart, so the log is intact, but each run is made twice. The Makefile and `.ci/run` use `--dist loadfile`. |
-| Length of `tol_window.sv` | The file is 926 lines after the split of the ring, past the limit of about 600 lines of logic, because it instantiates the store, the load stages and the FIFO of both types. The port widths of the new modules are computed again in each of them and in `tol_window`. |
+| Length of `tol_window.sv` | The file is 805 lines, 589 of them logic outside the assertions, after its start rule, drain point and window in decode moved to `tol_window_start`. The store, load stages and FIFO of both types stay instantiated in it directly, so that the layout has one level of blocks. `tol_window_queue` keeps its own copy of `slot_add`, and `tol_graph`, `tol_graph_tables` and `tol_bp_engine` compute the check-map blocks again instead of calling `tol_pkg::load_beats`. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
 | Random seeds not run | Long seeds 1016 to 1022, 1024 to 1029, 1031, 1033, 1034 and 1037 to 1047, and bounded seeds 2008 to 2015, have not been run on the wider draw, and of the seeds that were, only 1000, 1006, 1009 and 2017 ran on the design as committed. The aim of at least 100 further long seeds and 50 further bounded seeds on the design as committed has not been met. |
 | Latency of a drain's final window with restarts | `test_top_random::test_random_long_bounded[2017]` (with `TOL_RANDOM_BOUNDED_SEEDS` of 18 or more): in the bounded configuration, after a swap to flooding with 2 restarts and CFG_ITER.OSC 3, a drain's final window of 9 rounds (21 and 28 iterations, the Z type budget-limited) left its last beat 4,628 cycles after the DRAIN write with the output ready, against the 4,608 of sections 6.6 and 12 (LATENCY_MAX 4,627). Not yet traced. A final window commits all of its rounds, so its record is longer than that of an ordinary window, which TAIL may not cover. |
