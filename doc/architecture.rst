@@ -117,6 +117,7 @@ Port                       Width  Meaning
 i_item_valid, i_item       1, -   llr_item_t
 i_run                      1      stream enabled
 i_cfg                      -      dec_cfg_t, active configuration
+i_staged_cfg               -      dec_cfg_t, staged configuration of a swap
 i_cycle                    32     cycle counter
 o_ring_head                16     oldest round held
 o_ring_level, o_backlog    5, 5   STATUS fields
@@ -135,7 +136,9 @@ o_start                    1      pulse, both engines loaded, decode
 o_length                   4      rounds in the window
 o_deadline                 32     deadline cycle
 o_queue_limit              32     min over queued windows of D_q - q ZERO,
-                                  o_deadline when none is queued
+                                  with the staged geometry's windows while
+                                  a swap is pending, o_deadline when none is
+                                  queued
 i_done_x, i_done_z         1      pulse, engine finished decoding
 i_converged_x/z,           1, 1,  engine results, sampled when both done
 i_budget_limited_x/z,      8, 4   pulses have arrived

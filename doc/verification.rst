@@ -373,8 +373,8 @@ named beside it.
      - ``test_top``, ``test_cover_engine``
    * - window whose budget is limited by a queued window's deadline
      - ``test_top_modes``, ``test_top_budget``
-   * - iteration admitted exactly at D - TAIL - I, last write at
-       D - TAIL + P
+   * - iteration admitted exactly at D - T - I - P, last write at D - T,
+       with T the window's tail of section 6.6
      - ``test_budget``
    * - restart whose new run's first iteration is refused because the limit
        fell during the restart's drain
@@ -712,7 +712,7 @@ pieces.
      - the iteration and restart flags follow the formulas of section 6.6
        of the interface specification once the inputs are steady, and an
        allowed iteration, or a restart with its drain and next iteration,
-       ends by the deadline less TAIL
+       writes last by the deadline less the window's tail
      - unbounded, k-induction depth 6
    * - ``tol_iterctl_measure``
      - the write phase covers the span from the acceptance of every
@@ -742,7 +742,8 @@ the guarantee of ``tol_ingest`` rather than using the ingest proof.
 The budget proof keeps the design widths and assumes only that the deadline
 and queue limit less TAIL lie within 2^28 cycles of the current cycle.
 Together with the ``tol_iterctl`` proof it gives that the controller begins an
-iteration only when that iteration ends by the deadline less TAIL, and begins
+iteration only when that iteration writes last by the deadline less the
+window's tail, and begins
 another iteration or ends the window within 24 cycles once the engine is
 quiet. The noise swap completion has no
 proof, and is covered by the tests and the assertions of ``tol_ingest``.
