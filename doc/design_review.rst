@@ -559,3 +559,16 @@ The following table lists every finding.
        ``test_budget.py::test_iteration_at_budget_edge``, with ``TOL_LONG=1``
        ``test_top_random.py::test_random_long_bounded[2017]``, the budget
        proof (``make formal``)
+   * - C-30
+     - While a swap to a smaller W was pending, the budget reserved time
+       only for the queued windows of the active W and C. Window 0 at W 12,
+       C 6 stopped by the budget with a swap to W 4, C 2 pending left the
+       two windows after it at 4,717 and 4,692 cycles, against the bound of
+       4,608.
+     - high
+     - While a swap is pending, the queued windows also include those that
+       a valid staged W and C form from rounds already closed, with the
+       staged BOUND and ZERO, and the earlier limit of the two is taken
+       (interface section 6.6). ``tol_csr`` gives ``tol_window`` the staged
+       configuration, and ``tol_window`` runs a second window queue over it.
+     - ``test_top_budget.py::test_swap_to_smaller_window``
