@@ -5,10 +5,12 @@
 allows.
 
 An iteration is admitted exactly at the edge of the iteration rule,
-now + I + P = D - TAIL, with P the write phase that tol_iterctl has
-measured, from the cycle in which an iteration's last slot is accepted. It
-must accept its last slot in cycle D - TAIL - P and land its last write in
-cycle D - TAIL. The next iteration must be refused.
+now + I + P = D - T, with P the write phase that tol_iterctl has measured,
+from the cycle in which an iteration's last slot is accepted, and T the tail
+of the window (TAIL, and for a final window 2 ceil(N/64) words for each round
+it commits beyond C). It must accept its last slot in cycle D - T - P and
+land its last write in cycle D - T. The next iteration must be refused, and
+with the deadline one cycle earlier the same iteration must be refused.
 
 A window is decoded once with a far deadline to find the cycle of its first
 restart decision, the iteration length I and the write phase P (from the
@@ -149,34 +151,47 @@ def run_window(case, deadlines, post=False):
 # =============================================================================
 # An iteration at the edge of the budget
 # =============================================================================
-# The third iteration begins exactly at D - TAIL - I - P. Neither window
-# converges within the cap, so without the budget it would run a fourth.
+# The third iteration begins exactly at D - T - I - P. No window converges
+# within the cap, so without the budget it would run a fourth. The final
+# window has 9 rounds, so it commits 3 rounds beyond C and its tail is
+# longer than TAIL.
 EDGE_ITERATION = 2
 EDGE_CASES = {
     "layered": te.Case("budget_iter_layered", sigma=0.42, cap=4, windows=1, seed=34),
     "flooding": te.Case("budget_iter_flooding", flooding=True, sigma=0.42, cap=4, windows=1,
                         seed=35),
+    "final": te.Case("budget_iter_final", sigma=0.42, cap=4, windows=1, length=9, seed=36),
 }
+
+
+def window_tail(case, table):
+    """T of section 6.6 for the case's window, from the model."""
+    length = te.length_of(case)
+    step = max(1, case.w // 2)
+    commit = length if length < case.w else step
+    return decoder.window_tail(te.TAIL_COST, table.n, commit, step)
 
 
 @pytest.mark.parametrize("name", list(EDGE_CASES))
 def test_iteration_at_budget_edge(name):
-    # The far window ahead of each run measures I and P, so the edge window
-    # runs with the same values as the second far window here.
+    # The far window ahead of each run measures I and P, so the edge windows
+    # run with the same values as the second far window here.
     case = EDGE_CASES[name]
     table, window, log = run_with_deadlines(case, [te.FAR, te.FAR])
     _, (record, events) = timelines(log)
     start, iteration = record[0], record[7]
     measured = design_phases(log)[-1]
+    tail = window_tail(case, table)
     begins = [cycle for kind, cycle in events if kind == "B"]
     assert len(begins) > EDGE_ITERATION + 1, f"far window ran {len(begins)} iterations"
-    deadline = begins[EDGE_ITERATION] - start + iteration + measured + te.TAIL_COST
+    deadline = (begins[EDGE_ITERATION] - start + decoder.iteration_room(iteration, measured)
+                + tail)
 
-    table, window, log = run_with_deadlines(case, [te.FAR, deadline])
-    (_, _), (record, events) = timelines(log)
-    phase = design_phases(log)[-1]
+    table, window, log = run_with_deadlines(case, [te.FAR, deadline, deadline - 1])
+    _, (record, events), (early_record, early_events) = timelines(log)
+    phase = design_phases(log)[-2]
     start, finish, iterations, restarts, converged, limited = record[:6]
-    limit = start + deadline - te.TAIL_COST
+    limit = start + deadline - tail
     where = f"{name} iteration {EDGE_ITERATION} at the edge"
     begins = [cycle for kind, cycle in events if kind == "B"]
     accepted = [cycle for kind, cycle in events if kind == "A"]
@@ -188,14 +203,14 @@ def test_iteration_at_budget_edge(name):
         errors.append(f"{where}: P {phase} at the edge, {measured} in the far window")
     if len(begins) != EDGE_ITERATION + 1 or begins[-1] + iteration + phase != limit:
         errors.append(f"{where}: begins {begins}, expected {EDGE_ITERATION + 1} with the "
-                      f"last at D - TAIL - I - P = {limit - iteration - phase}")
+                      f"last at D - T - I - P = {limit - iteration - phase}")
     if iterations != EDGE_ITERATION + 1 or not limited or converged:
         errors.append(f"{where}: iterations {iterations} converged {converged} limited "
                       f"{limited}, expected {EDGE_ITERATION + 1} and budget-limited")
 
-    # last slot at D - TAIL - P and last write exactly at D - TAIL
+    # last slot at D - T - P and last write exactly at D - T
     if not accepted or accepted[-1] != limit - phase:
-        errors.append(f"{where}: last slot accepted at {accepted[-1:]}, D - TAIL - P = "
+        errors.append(f"{where}: last slot accepted at {accepted[-1:]}, D - T - P = "
                       f"{limit - phase}")
     if phase != write_phase(events):
         errors.append(f"{where}: tol_iterctl holds P = {phase}, the spans of the log give "
@@ -203,7 +218,7 @@ def test_iteration_at_budget_edge(name):
     if not writes or writes[-1] != limit:
         errors.append(f"{where}: last write at {writes[-1:]}, "
                       f"{writes[-1] - limit if writes else None:+} cycles from "
-                      f"D - TAIL = {limit}")
+                      f"D - T = {limit}")
 
     # same result as the model with the design's count
     result = te.expected_of(case, table, *window, iterations)
@@ -212,8 +227,32 @@ def test_iteration_at_budget_edge(name):
     if (iterations, restarts, converged, limited) != got:
         errors.append(f"{where}: iterations {iterations} restarts {restarts} converged "
                       f"{converged} limited {limited}, model {got}")
-    print(f"{where}: I {iteration} P {phase} D - TAIL {limit} begins {begins} last slot "
-          f"{accepted[-1:]} last write {writes[-1:]} done {finish}")
+    print(f"{where}: I {iteration} P {phase} T {tail} D - T {limit} begins {begins} last "
+          f"slot {accepted[-1:]} last write {writes[-1:]} done {finish}")
+
+    # one cycle earlier the same iteration is refused
+    where = f"{name} iteration {EDGE_ITERATION} one cycle before the edge"
+    start, finish, iterations, restarts, converged, limited = early_record[:6]
+    limit = start + deadline - 1 - tail
+    begins = [cycle for kind, cycle in early_events if kind == "B"]
+    writes = [cycle for kind, cycle in early_events if kind == "W"]
+    if design_phases(log)[-1] != measured:
+        errors.append(f"{where}: P {design_phases(log)[-1]}, {measured} in the far window")
+    if len(begins) != EDGE_ITERATION or iterations != EDGE_ITERATION or not limited \
+            or converged:
+        errors.append(f"{where}: begins {begins}, iterations {iterations} converged "
+                      f"{converged} limited {limited}, expected {EDGE_ITERATION} and "
+                      f"budget-limited")
+    if writes and writes[-1] > limit:
+        errors.append(f"{where}: last write at {writes[-1]}, {writes[-1] - limit} cycles "
+                      f"after D - T = {limit}")
+    result = te.expected_of(case, table, *window, iterations)
+    got = (min(result.iterations, 255), result.restarts, int(result.converged),
+           int(result.budget_limited))
+    if (iterations, restarts, converged, limited) != got:
+        errors.append(f"{where}: iterations {iterations} restarts {restarts} converged "
+                      f"{converged} limited {limited}, model {got}")
+    print(f"{where}: D - T {limit} begins {begins} last write {writes[-1:]} done {finish}")
     assert not errors, "\n".join(errors)
 
 
