@@ -411,12 +411,18 @@ sample is erased.
 
 The ring holds 24 rounds per type. Rounds are numbered r = 0, 1, 2, ... from
 the start of a stream, erased rounds included, and enter the ring in that
-order. The ring holds a round until the window that follows its commit has
-loaded, because that window needs the round's syndrome bits. A round that must
-be created while the ring has no free slot, or while earlier overflowed rounds
-still wait, is overflowed. Its beats are dropped, one OVERFLOW is counted for
-the round, and the round enters the ring as an erased round when a slot frees,
-so the numbering stays contiguous.
+order. A round committed by an ordinary window is held until the window that
+follows has loaded, because that window needs the syndrome bits of the round
+before its first. The final window of a drain frees its rounds when it has
+loaded itself, except its last round, which is held until the next window has
+loaded. Once a final window that ends at round D - 1 has loaded, the ring
+therefore has room for rounds D - 1 to D + 22 until the next window has
+loaded, whatever the length of the final window.
+
+A round that must be created while the ring has no free slot, or while
+earlier overflowed rounds still wait, is overflowed. Its beats are dropped, one
+OVERFLOW is counted for the round, and the round enters the ring as an erased
+round when a slot frees, so the numbering stays contiguous.
 
 STATUS.BACKLOG is the number of closed rounds in the ring after the last round
 of the window in decode.

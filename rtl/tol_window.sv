@@ -247,7 +247,9 @@ module tol_window #(
   logic                     both_done;
   logic                     hdr_fire;
   logic       [  SEQ_W-1:0] window_base_r;
+  logic       [  SEQ_W-1:0] window_head_r;
   logic       [ SLOT_W-1:0] window_slot_r;
+  logic       [  TAG_W-1:0] window_tag_r;
   logic       [ROUND_W-1:0] window_length_r;
   logic       [ROUND_W-1:0] window_commit_r;
   logic                     window_final_r;
@@ -350,7 +352,7 @@ module tol_window #(
         end_r       <= base_r + SEQ_W'(start_length);
       end
       if (loaded) begin
-        head_r <= window_base_r;
+        head_r <= window_head_r;
       end
       if (release_pulse) begin
         number_r <= number_r + 1'b1;
@@ -362,10 +364,15 @@ module tol_window #(
   // Window in decode
   // ===========================================================================
 
+  // A loaded final window keeps only its last round in the ring, for the
+  // syndrome bits of the next window. Its other slots can take new rounds
+  // while it decodes, so the first tag is taken at the start.
   always_ff @(posedge i_clk) begin
     if (window_start) begin
       window_base_r   <= base_r;
+      window_head_r   <= start_final ? drain_end_r - 1'b1 : base_r;
       window_slot_r   <= base_slot_r;
+      window_tag_r    <= tag_r[base_slot_r];
       window_length_r <= start_length;
       window_commit_r <= start_commit;
       window_final_r  <= start_final;
@@ -456,7 +463,7 @@ module tol_window #(
   always_ff @(posedge i_clk) begin
     if (both_done) begin
       hdr_r.window       <= number_r;
-      hdr_r.first_tag    <= tag_r[window_slot_r];
+      hdr_r.first_tag    <= window_tag_r;
       hdr_r.committed    <= window_commit_r;
       hdr_r.length       <= window_length_r;
       hdr_r.final_window <= window_final_r;
@@ -794,7 +801,7 @@ module tol_window #(
   property p_window_order;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       hdr_fire |-> (window_base_r == sva_next_r) && (o_hdr.window == sva_windows_r)
-          && (o_hdr.first_tag == tag_r[window_slot_r]);
+          && (window_final_r || (o_hdr.first_tag == tag_r[window_slot_r]));
   endproperty
   property p_window_ordinary;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
@@ -812,7 +819,8 @@ module tol_window #(
   endproperty
   property p_start_ring;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      o_start |-> (head_r == sva_next_r) && (closed_r - sva_next_r >= SEQ_W'(o_length));
+      o_start |-> (closed_r - sva_next_r >= SEQ_W'(o_length))
+          && (head_r == (window_final_r ? sva_next_r + SEQ_W'(o_length) - 1'b1 : sva_next_r));
   endproperty
   property p_grant_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_swap_grant && !i_swap_done |=> o_swap_grant;
@@ -887,7 +895,7 @@ module tol_window #(
   endproperty
   property p_window_held;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      window_start && !first_r |-> (base_held != '0) && (32'(base_held) <= ROUNDS);
+      !first_r |-> (base_held != '0) && (32'(base_held) <= ROUNDS);
   endproperty
   property p_head_forward;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) loaded |-> (32'(window_held) < ROUNDS);

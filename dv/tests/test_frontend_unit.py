@@ -271,7 +271,7 @@ class WindowStream:
     def _window(self, length, commit, final):
         self.windows.append(Window(self.base, length, commit, final, self.stream,
                                    self.drain_stamp if final else None, list(self.rounds)))
-        self.head = self.base
+        self.head = self.base + length - 1 if final else self.base
         self.base += commit
 
     def write(self, path):
@@ -484,8 +484,10 @@ def check_window_log(stream, log_path):
                                     [(k, hex(words[k]), hex(got_words.get(k, 0)))
                                      for k in words if got_words.get(k) != words[k]][:4])
 
+        # a loaded final window keeps only its last round in the ring
         release = group["release"]
-        assert release[1] == base, ("ring head at release", index, release, base)
+        head = base + length - 1 if final else base
+        assert release[1] == head, ("ring head at release", index, release, head)
         release_cycle = release[0]
         first = False
         number += 1

@@ -665,9 +665,10 @@ class RingRule:
 
     A round overflows while earlier overflowed rounds still wait, or when the
     ring already holds RING_ROUNDS rounds from its head on. The head moves
-    to a window's first round when that window has loaded, and its cycles
-    come from the H lines of tb_top. A round decided within the margins of a
-    head change is an open outcome and is listed in ``open``.
+    to a window's first round when that window has loaded, or to the last
+    round of a final window, and its cycles come from the H lines of tb_top.
+    A round decided within the margins of a head change is an open outcome
+    and is listed in ``open``.
     """
 
     def __init__(self, log, span):
@@ -723,8 +724,9 @@ class RingRule:
 def check_ring(outcome):
     """Open overflow outcomes, and head changes that section 4.6 forbids.
 
-    The head may move to a window's first round only after the close of the
-    window's last round and before its record's first beat.
+    The head may move to a window's first round, or to the last round of a
+    final window, only after the close of the window's last round and before
+    its record's first beat.
     """
     log = outcome.log
     firsts = {}
@@ -743,7 +745,8 @@ def check_ring(outcome):
             if head == 0:
                 continue
             stream = max((i for i, start in enumerate(starts) if start <= at), default=None)
-            views = [v for v in model.started if v.stream == stream and v.first == head]
+            views = [v for v in model.started if v.stream == stream
+                     and (v.first + v.length - 1 if v.final else v.first) == head]
             if not views:
                 outcome.fail(f"{outcome.name}: ring head moved to round {head} in cycle {at}, "
                              f"where no window of stream {stream} starts")
@@ -1157,49 +1160,72 @@ def test_random_long_bounded_latency_max(sims, seed):
     check_latency_register(sims, draw(seed, True, True))
 
 
-# A drain during round 11 makes rounds 0 to 11 a final window, whose rounds
-# the ring holds until window 1 (rounds 12 to 23) has loaded. Round 24 comes
-# a few cycles after round 23, so it finds the ring full and overflows.
-AFTER_FINAL = dict(rounds=28, drain_round=11, drain_beat=20, burst_round=24, burst_gap=6)
+# A drain during round 11 makes rounds 0 to 11 a final window. Once it has
+# loaded, the ring keeps only round 11 of it, for window 1's detectors, so
+# rounds 12 to 34 enter while it decodes, round 34 into the slot of round 10,
+# and round 35 finds the ring full and waits for window 1's load. The rounds
+# from 12 on follow each other at the spacing below, which the bucket of
+# AFTER_FINAL_RATE allows, and no latency bound or backlog budget shortens
+# the final window.
+AFTER_FINAL = dict(rounds=36, drain_round=11, drain_beat=20, fast_round=12, fast_after=300,
+                   spacing=60, overflowed=[35])
+AFTER_FINAL_RATE = 64 | (15 << 16)
 
 
 @functools.lru_cache(maxsize=None)
 def plan_overflow_after_final():
     w = AFTER_FINAL
-    img = te.make_image("gross", 12, 6, 0.30)
+    extra = [(bx.REG_CFG_RATE, AFTER_FINAL_RATE), (bx.REG_CFG_LATENCY, 0xFFFF),
+             (bx.REG_CFG_BUDGET, 0)]
+    img = te.make_image("gross", 12, 6, 0.30, extra)
     source = te.stream("gross", w["rounds"], stim.SEEDS["nominal"], 0.30)
     per_round = len(source.beats) // w["rounds"]
-    first = source.beats[w["burst_round"] * per_round].cycle
-    last = source.beats[w["burst_round"] * per_round - 1].cycle
-    shift = first - last - w["burst_gap"]
-    beats = [b if i < w["burst_round"] * per_round
-             else stim.Beat(b.cycle - shift, b.tdata, b.tuser, b.tlast)
-             for i, b in enumerate(source.beats)]
+    drain = source.beats[w["drain_round"] * per_round + w["drain_beat"]].cycle + 1
+    beats = []
+    for i, b in enumerate(source.beats):
+        number = i // per_round
+        if number >= w["fast_round"]:
+            first = drain + w["fast_after"] + (number - w["fast_round"]) * w["spacing"]
+            b = stim.Beat(b.cycle - source.beats[number * per_round].cycle + first, b.tdata,
+                          b.tuser, b.tlast)
+        beats.append(b)
     script = te.Script().start(img)
-    script.drain(beats[w["drain_round"] * per_round + w["drain_beat"]].cycle + 1)
+    script.drain(drain)
     script.peek(bx.REG_CTRL)
+    # the closing drain only after the first has ended with the final record
+    script.until(drain + 2 * BOUND)
     script.finish()
     summary = dict(code="gross", bp_changes=False)
     return te.Plan("random_overflow_after_final", script, beats,
-                   max_cycles=script.go_at + beats[-1].cycle + 3 * BOUND + 20000,
+                   max_cycles=script.go_at + drain + 8 * BOUND + 20000,
                    extra=dict(summary=summary, code=te.code_of("gross"), idle=256))
 
 
 def test_overflow_after_final(sims):
-    """A round right after the window that follows a full final window overflows."""
+    """A loaded final window keeps only its last round in the ring (section 4.6)."""
+    w = AFTER_FINAL
     plan = plan_overflow_after_final()
     outcome = outcome_of(sims, plan)
     model = outcome.models[0] if outcome.models else None
-    overflowed = [r.number for s in model.all_streams for r in s.rounds
-                  if r.overflow] if model else []
-    if overflowed != [AFTER_FINAL["burst_round"]]:
-        outcome.fail(f"model overflowed rounds {overflowed}, expected "
-                     f"[{AFTER_FINAL['burst_round']}]")
     finals = [v for v in (model.windows if model else []) if v.final]
     if not finals or (finals[0].first, finals[0].length) != (0, 12):
         outcome.fail("the drain did not give a final window of rounds 0 to 11")
-    if outcome.log.done and outcome.last_read(COUNTER["OVERFLOW"]) != 1:
-        outcome.fail(f"OVERFLOW reads {outcome.last_read(COUNTER['OVERFLOW'])}, expected 1")
+    overflowed = [r.number for s in model.all_streams for r in s.rounds
+                  if r.overflow] if model else []
+    if overflowed != w["overflowed"]:
+        outcome.fail(f"model overflowed rounds {overflowed}, expected {w['overflowed']}")
+    if outcome.log.done and outcome.last_read(COUNTER["OVERFLOW"]) != len(w["overflowed"]):
+        outcome.fail(f"OVERFLOW reads {outcome.last_read(COUNTER['OVERFLOW'])}, expected "
+                     f"{len(w['overflowed'])}")
+
+    # the slots of rounds 0 to 10 are free before round 12 arrives
+    per_round = len(plan.beats) // w["rounds"]
+    seen = outcome.log.beats
+    fast = seen[w["fast_round"] * per_round][0] if len(seen) == len(plan.beats) else 0
+    heads = [head for at, head in outcome.log.heads if at < fast]
+    if not heads or heads[-1] != 11:
+        outcome.fail(f"ring head before round {w['fast_round']} is "
+                     f"{heads[-1] if heads else None}, expected 11")
     assert not outcome.failures, outcome.report()
 
 

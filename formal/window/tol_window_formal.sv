@@ -429,10 +429,12 @@ module tol_window_formal #(
         a_final : assert (idle_drain_r && (hdr.committed == hdr.length) && (hdr.length != '0)
                           && (hdr_end == idle_point_r) && (hdr.length <= i_cfg.w));
       end
-      // a window starts only on closed rounds that are still in the ring
+      // a window starts only on closed rounds that are still in the ring, and
+      // a final window keeps only its last round there
       if (start) begin
-        a_closed : assert ((length != '0) && (ring_head == next_r)
-                           && (closed_r - next_r >= SEQ_W'(length)));
+        a_closed : assert ((length != '0) && (closed_r - next_r >= SEQ_W'(length))
+                           && (ring_head == (u_dut.window_final_r ? next_r + SEQ_W'(length) - 1'b1
+                                                                   : next_r)));
       end
       // the drain completes when every round up to its point is committed
       if (drain_done) begin
