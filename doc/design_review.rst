@@ -544,3 +544,16 @@ The following table lists every finding.
      - The log is closed on the falling edge after that cycle, with DONE
        still giving the cycle of the edge.
      - ``test_top_random.py::test_last_edge_logged``
+   * - C-29
+     - A final window of W = 12 rounds kept all of its slots until the next
+       window had loaded, although only its last round is read again. With
+       the next window's rounds the ring was full from the creation of that
+       window's last round to the end of its load. In the run traced, round
+       24 began 6 cycles after round 23 ended and the ring head moved 134
+       cycles after that end, and round 24 overflowed with the output ready.
+     - medium
+     - A final window keeps only its last round once it has loaded (section
+       4.6), and its first tag is taken when it starts, because its other
+       slots can take new rounds while it decodes.
+     - ``test_top_random.py::test_overflow_after_final``, formal
+       ``window.range`` (``a_closed``)
