@@ -408,7 +408,7 @@ module tol_window_formal #(
 `ifdef CHECK_ORDER
       // a header names the first uncommitted round and its own number
       if (hdr_fire) begin
-        a_first : assert (u_dut.window_base_r == next_r);
+        a_first : assert (u_dut.window_base == next_r);
         a_number : assert (hdr.window == windows_r);
       end
 `endif
@@ -433,8 +433,8 @@ module tol_window_formal #(
       // a final window keeps only its last round there
       if (start) begin
         a_closed : assert ((length != '0) && (closed_r - next_r >= SEQ_W'(length))
-                           && (ring_head == (u_dut.window_final_r ? next_r + SEQ_W'(length) - 1'b1
-                                                                   : next_r)));
+                           && (ring_head == (u_dut.window_final ? next_r + SEQ_W'(length) - 1'b1
+                                                                 : next_r)));
       end
       // the drain completes when every round up to its point is committed
       if (drain_done) begin
