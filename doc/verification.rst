@@ -191,9 +191,10 @@ that runs them.
        type are checked. Rounds overflow the ring by the rule of section
        4.6 of the specification at the cycles of the ring head that
        ``tb_top`` logs, each of which must fall between the close of its
-       window's last round and the window's record. A directed run sends a
-       round right after the last round of the window that follows a final
-       window of W rounds, which must overflow. Four seeds in CI, and with
+       window's last round and the window's record. A directed run sends
+       rounds 12 to 35 at 60-cycle spacing after a final window of rounds 0
+       to 11, of which only round 35 must overflow, with the ring head at
+       round 11 before round 12 arrives. Four seeds in CI, and with
        ``TOL_LONG=1``
        ``TOL_RANDOM_SEEDS`` longer ones (48 by default) and
        ``TOL_RANDOM_BOUNDED_SEEDS`` longer ones of the bounded configuration

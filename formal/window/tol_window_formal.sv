@@ -68,6 +68,7 @@ module tol_window_formal #(
   logic                  [        NLANE-1:0]       ld_lane           [2];
   logic                                            start;
   logic                  [      ROUND_W-1:0]       length;
+  logic                  [      ROUND_W-1:0]       commit;
   logic                  [tol_pkg::CYCLE_W-1:0]    deadline;
   logic                  [tol_pkg::CYCLE_W-1:0]    queue_limit;
   logic                                            rdx_valid;

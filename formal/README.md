@@ -55,7 +55,7 @@ assumes at its input what the piece before it guarantees at its output.
 | Cut | Assumed at the input | Proved at the output |
 |---|---|---|
 | `tol_ingest` to `tol_window` | a steady configuration that meets section 4.3 of the specification, and a ring head that follows the closed rounds | rounds are created in consecutive ring slots (an opening beat may imply skipped slots as erased rounds), every later beat of a round stays in its slot and reads the round's noise copy, a CLOSE comes only for an open round, and no round is created into a full ring. |
-| `tol_window` to `tol_commit` | the item stream above, with the tag of every created round equal to its sequence number, its first item QUIET cycles after the stream starts, a configuration that changes only at an accepted swap, engines that finish only a started window | every header names the first round not yet committed (`window_base_r`, and the tag of that round) and its own number, an ordinary window has W rounds and commits C, a final window commits all its rounds and ends exactly at the drain point, ordinary windows run while more than W rounds up to the drain point remain, a window starts only on closed rounds at the ring head, the drain completes only when every round up to its point is committed |
+| `tol_window` to `tol_commit` | the item stream above, with the tag of every created round equal to its sequence number, its first item QUIET cycles after the stream starts, a configuration that changes only at an accepted swap, engines that finish only a started window | every header names the first round not yet committed (`window_base_r`, and the tag of that round) and its own number, an ordinary window has W rounds and commits C, a final window commits all its rounds and ends exactly at the drain point, ordinary windows run while more than W rounds up to the drain point remain, a window starts only on closed rounds at the ring head (a loaded final window keeps only its last round), the drain completes only when every round up to its point is committed |
 | `tol_commit` to the output | a header is held until taken, words come only while a header is collected and stay inside the geometry | every record belongs to one taken header, no header is taken over an unfinished record, beat 0 carries the header's window number, first-round tag, C, length and final flag, the last beat is the last of the geometry, and `o_record_done` follows it once |
 
 Together these give that every round created after the stream starts is
