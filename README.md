@@ -364,7 +364,7 @@ CI runs both and reports them.
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Latency with other tables | In a former draw of the random test (the weight-8 pairs, W 6, C 3, cap 4, 2 restarts, BETA 7) a drain's final window left 4,640 cycles after its deadline start with CFG_LATENCY.BOUND at 4,608 and the output ready (reported, not checked). The bound is specified for the default configuration only. The budget has since taken the write phase and a final window's readout of its rounds beyond C into its tail (row C-29 of `doc/design_review.rst`), the cause traced in a like case of the bounded configuration, but that former draw cannot be run again. |
 | Timing in `test_top_random` | The model of the random runs holds each window until the design's record of it offers its first beat, and performs a pending swap no later than the CTRL read that shows it ended, so a window's decode time and the swap point are checked only through the latency bound, on the windows of the bounded configuration with the output ready, and through the record contents. Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. SWAP and FLUSH writes are kept out of the span from a record's first offer to its first accepted beat. Ring overflow is decided by the rule of section 4.6 at the ring-head cycles that `tb_top` logs, and a round decided within four cycles of a head change fails as an open outcome. That margin, and three cycles per waiting round, were read from `tol_ingest_ring`, not measured. |
-| Ring under a burst while a window decodes | With the default configuration, one round per 384 cycles and a burst of 8 rounds right after window 0 starts (sigma 0.30, output ready), rounds 24 and 25 overflowed: the budget cut window 0 after 17 iterations, but its slots were freed only at cycle 9,175, after those rounds had started at 8,694 and 9,078 (a probe outside the suite, not a test). The requirement that the iteration budget shrinks instead of the input overflowing is therefore not met for bursts of that size. The budget takes the backlog as STEP cycles per waiting round (section 6.6), which does not follow the free slots of the ring. A loaded final window now keeps only its last round (row C-31 of `doc/design_review.rst`), so the overflow after a drain's final window is fixed. |
+| Ring under a burst while a window decodes | With the default configuration, one round per 384 cycles and a burst of 8 rounds right after window 0 starts (sigma 0.30, output ready), rounds 24 and 25 overflowed: the budget cut window 0 after 17 iterations, but its slots were freed only at cycle 9,175, after those rounds had started at 8,694 and 9,078 (a probe outside the suite, not a test, run before the budget took the write phase into its need). The requirement that the iteration budget shrinks instead of the input overflowing is therefore not met for bursts of that size. The budget takes the backlog as STEP cycles per waiting round (section 6.6), which does not follow the free slots of the ring. A loaded final window now keeps only its last round (row C-31 of `doc/design_review.rst`), so the overflow after a drain's final window is fixed. |
 | Runs of one plan in several workers | Without `--dist loadfile` every pytest worker simulates every seed or plan of a top-level file that it sees in the session. A lock on the run folder keeps such runs apart, so the log is intact, but each run is made twice. The Makefile and `.ci/run` use `--dist loadfile`. |
 | Length of `tol_window.sv` | The file is 805 lines, 589 of them logic outside the assertions, after its start rule, drain point and window in decode moved to `tol_window_start`. The store, load stages and FIFO of both types stay instantiated in it directly, so that the layout has one level of blocks. `tol_window_queue` keeps its own copy of `slot_add`, and `tol_graph`, `tol_graph_tables` and `tol_bp_engine` compute the check-map blocks again instead of calling `tol_pkg::load_beats`. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
