@@ -279,6 +279,9 @@ module tol_window #(
 
   assign release_pulse = (state_r == WIN_READ_Z) && !read_busy[1];
 
+  // A loaded final window keeps only its last round in the ring, for the
+  // syndrome bits of the next window. Its other slots can take new rounds
+  // while it decodes, so the first tag is taken at the start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       state_r  <= WIN_IDLE;
@@ -287,7 +290,7 @@ module tol_window #(
     end else begin
       state_r <= state_nxt;
       if (loaded) begin
-        head_r <= window_base;
+        head_r <= window_final ? ring_end - 1'b1 : window_base;
       end
       if (release_pulse) begin
         number_r <= number_r + 1'b1;
@@ -296,6 +299,14 @@ module tol_window #(
   end
 
   assign loaded = (state_r == WIN_LOAD) && !load_busy[0] && !load_busy[1] && !walk_busy;
+
+  logic [TAG_W-1:0] window_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (window_start) begin
+      window_tag_r <= tag_r[base_slot];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -356,7 +367,7 @@ module tol_window #(
   always_ff @(posedge i_clk) begin
     if (both_done) begin
       hdr_r.window       <= number_r;
-      hdr_r.first_tag    <= tag_r[window_slot];
+      hdr_r.first_tag    <= window_tag_r;
       hdr_r.committed    <= window_commit;
       hdr_r.length       <= window_length;
       hdr_r.final_window <= window_final;
@@ -751,7 +762,7 @@ module tol_window #(
   property p_window_order;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       hdr_fire |-> (window_base == sva_next_r) && (o_hdr.window == sva_windows_r)
-          && (o_hdr.first_tag == tag_r[window_slot]);
+          && (window_final || (o_hdr.first_tag == tag_r[window_slot]));
   endproperty
   property p_window_ordinary;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
@@ -769,7 +780,8 @@ module tol_window #(
   endproperty
   property p_start_ring;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      o_start |-> (head_r == sva_next_r) && (closed_r - sva_next_r >= SEQ_W'(o_length));
+      o_start |-> (closed_r - sva_next_r >= SEQ_W'(o_length))
+          && (head_r == (window_final ? sva_next_r + SEQ_W'(o_length) - 1'b1 : sva_next_r));
   endproperty
   property p_grant_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_swap_grant && !i_swap_done |=> o_swap_grant;
@@ -833,7 +845,7 @@ module tol_window #(
   endproperty
   property p_window_held;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      window_start && !first_window |-> (base_held != '0) && (32'(base_held) <= ROUNDS);
+      !first_window |-> (base_held != '0) && (32'(base_held) <= ROUNDS);
   endproperty
   property p_head_forward;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) loaded |-> (32'(window_held) < ROUNDS);
