@@ -163,5 +163,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 
+# The register files take 50 ps of hold at both corners, and a flop that
+# drives their data pins directly lost its last picosecond of hold margin in
+# detailed routing after repair to zero (tol_ingest, -1.1 ps at BC). Hold
+# is therefore repaired to a margin.
+export HOLD_SLACK_MARGIN ?= 20
+
 # The machine is shared with other builds
 export NUM_CORES = 3
