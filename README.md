@@ -182,7 +182,7 @@ it and the make target that measured each.
 | Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 7,951 nets unrouted, 0 DRC, setup +277.0 ps WC and +696.7 ps BC, hold +31.2 ps WC and +32.3 ps BC, 7,476 cells, 1,076 um2 at 43 % | `pnr` |
 | Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 14,455 nets unrouted, 0 DRC, setup +205.5 ps WC and +1,112.7 ps BC, hold +31.0 ps WC and +31.8 ps BC, 12,276 cells, 1,464 um2 at 43 % | `pnr` |
 | Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 16,686 nets unrouted, 0 DRC, setup +610.5 ps WC and +885.5 ps BC, hold +61.0 ps WC and +42.9 ps BC, 16,055 cells, 2,248 um2 at 42 % | `pnr` |
-| Layout of `tol_ingest` at 2,604 ps, on an earlier design | every net routed, 0 DRC, no negative slack | 0 of 13,050 nets unrouted, 0 DRC, setup +678 ps WC and +999 ps BC, hold +19.9 ps WC and +4.5 ps BC, 2,639 um2 at 42 %, 8 macros | `pnr` |
+| Layout of `tol_ingest` at 2,604 ps, hold repaired to a 20 ps margin | every net routed, 0 DRC, no negative slack | 0 of 13,097 nets unrouted, 0 DRC, setup +689.3 ps WC and +990.7 ps BC, hold +31.4 ps WC and +14.5 ps BC, 11,848 cells, 2,647 um2 at 42 %, 8 macros | `pnr` |
 | Layout of `tol_cnp_row` at 2,604 ps, routed on M2 to M7 | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,105.0 ps WC and +1,482.1 ps BC, hold +52.0 ps WC and +22.8 ps BC, 25,197 cells, 3,917 um2 at 42 % | `pnr` |
 | Layout of `tol_gkp_llr_lane` at 2,604 ps, a block routed on M2 to M5 | every net routed, 0 DRC, no negative slack | 0 of 9,524 nets unrouted, 0 DRC, setup +836.8 ps WC and +1,374.8 ps BC, hold +30.5 ps WC and +29.0 ps BC, 9,607 cells, 1,240 um2 at 41 % | `pnr` |
 | Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
