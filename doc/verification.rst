@@ -437,7 +437,7 @@ exclusion for cover points.
 4 Mutants
 =========
 
-``dv/mutants/mutants.tsv`` holds 48 one-line RTL faults. These are deliberate
+``dv/mutants/mutants.tsv`` holds 52 one-line RTL faults. These are deliberate
 test bugs, each applied by ``make mutants`` to its own copy of ``rtl/`` and run
 against the test named in its row, never switched into the product. The lines
 are drawn with ``shuf`` from a fixed random source by ``dv/mutants/draw.py``,
@@ -455,6 +455,10 @@ draw to such lines, and its usage names the base commit. ``tol_cnp`` has no
 changed line, and the two changed lines of ``tol_vnp`` that an operator fits
 earn no row in proportion. Each row names the smallest test expected to catch
 it, which is ``test_top_osd`` for a line that only post-processing reaches.
+The four rows M50 to M53 were not drawn. They were written for the cycle
+budget's write phase, the restart's second write phase, the tail of a final
+window and the staged queue limit (rows C-29 and C-30 of the design review),
+one fault on each.
 
 A mutant that survives needs a new test or an equivalence proof, and at most
 two are waived, each with its reason in ``dv/mutants/waivers.tsv``. A survivor
@@ -493,6 +497,13 @@ The following table gives the outcome of the rows.
    * - M48 and M49 (``tol_csr``)
      - M48 killed by ``test_csr_unit``. M49 survived and is proved equivalent
        by eqy.
+   * - M50 to M53 (``tol_iterctl_budget``, ``tol_iterctl``, ``tol_window``)
+     - M50 and M51 killed in ``test_budget`` by the assertions
+       ``a_iter_fits`` and ``a_restart_fits``, M52 by the window one cycle
+       before the edge of ``test_budget::test_iteration_at_budget_edge[final]``,
+       which must refuse the iteration, and M53 by the latency bound in
+       ``test_top_budget::test_swap_to_smaller_window``. M52 survived
+       ``test_top_budget::test_tail_at_budget_stop``.
 
 The rows whose lines moved in ``tol_iterctl`` were run again on the design
 as committed with ``run_mutants.py --rows M29,M30,M46,M47 --jobs 2``, and all

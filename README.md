@@ -169,7 +169,7 @@ it and the make target that measured each.
 | Proofs and deliberate proof faults | all as expected | 61 proof and cover tasks pass (the cycle budget with L_osd and the write phase among them), 32 of 32 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.6 % of lines, 97.0 % of branches, 70 of 70 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
 | Line and branch coverage of `tol_osd*.sv`, OSD cover points | 90 % each, every point hit | 100.0 % of lines (533 of 533), 100.0 % of branches (159 of 159), 17 of 17 OSD points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
-| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 48 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 14 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived | `mutants` (the new rows with `run_mutants.py --rows`) |
+| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 52 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 14 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived. M50 to M53 on the cycle budget's new terms: 4 killed (`run_mutants.py --rows M50,M51,M52,M53`) | `mutants` (the new rows with `run_mutants.py --rows`) |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
 | Noise point with OSD enabled, float64 model failing 1 % of windows, 4,000 windows at each of sigma 0.284, 0.290 and 0.296 | | sigma 0.2937 (0.10, 0.55 and 1.45 %), 0.294 taken | `quality` (`--search`) |
 | Engine RTL with OSD enabled against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.294 | every record equal | 1,000 of 1,000 equal with their OSD fields on an earlier design (commit 423d119), in three runs over sweep windows 0 to 149, 150 to 349 and 350 to 499, 688 to 4,080 cycles, no stall, OSD run in 813 windows and correcting 128 | `quality` (`--part rtl`, `--rtl-from`) |
