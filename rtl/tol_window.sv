@@ -698,7 +698,9 @@ module tol_window #(
     queue_limit_r <= staged_earlier ? staged_limit : active_limit;
   end
 
-  assign o_queue_limit = queue_limit_r;
+  // Without a staged geometry the active queue's limit passes straight on,
+  // so the limit follows a window start or flush in the same cycle.
+  assign o_queue_limit = staged_run_r ? queue_limit_r : active_limit;
 
   // ===========================================================================
   // Swap point and status

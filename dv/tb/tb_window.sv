@@ -107,6 +107,7 @@ module tb_window #(
       .i_item            (item),
       .i_run             (run),
       .i_cfg             (cfg),
+      .i_staged_cfg      ('0),
       .i_cycle           (cycle),
       .o_ring_head       (ring_head),
       .o_ring_level      (ring_level),
