@@ -5,9 +5,13 @@
 
 Each seed draws a code, a configuration, a stream and a list of host events
 at random times, and the run is compared with the model record by record,
-register read by register read. The model holds each window until the
-design's record of it offers its first beat, so a flush or a swap request
-falls on the same side of every window as in the design. Swaps change the
+register read by register read. The model hands each window over at the
+cycles that sections 9.5 and 11.2 give at the ports (the first offer of a
+record and the closing beat of a window's last round), so every flush and
+swap request falls on its specified side of every window, and a SWAP write
+where section 9.5 leaves the side open fails as a draw collision. Half of
+the flush and swap events wait for the end of a window's readout, so they
+fall next to a record's first offer. Swaps change the
 check update, the schedule and OSD from one configuration to the next, and
 about half of the unbounded runs change the code, the noise table, W and C
 at once by a swap under FLUSH, followed by a stream of the new code. Windows
@@ -92,21 +96,30 @@ TABLE_WORDS = {image.TAB_ROW: 2304, image.TAB_CMAP: 144, image.TAB_GROUP: 36,
                image.TAB_LAYER: 108, image.TAB_MASK: 1152, image.TAB_NOISE: 432,
                image.TAB_COL: 2304}
 
-# Cycles around a round's close in which no SWAP write may fall. A swap
-# requested between the close of a window's last round and the window's
-# start is given to that window or the next one, which the specification
-# leaves open.
-SWAP_AFTER_CLOSE = 64
+# Swap rules of section 9.5: a SWAP write up to SWAP_AFTER_CLOSE cycles after
+# the closing beat of a window's last round, or up to SWAP_BEFORE_OFFER cycles
+# before the first offer of the previous window's record, comes before the
+# window. The two cycles after SWAP_AFTER_CLOSE are open.
+SWAP_AFTER_CLOSE = 20
+SWAP_OPEN_AFTER_CLOSE = 22
+SWAP_BEFORE_OFFER = 7
+# A record offered up to this many cycles after a FLUSH write is sent whole
+FLUSH_KEEPS = 2
+# A final window starts once the drain request has reached the sequencer,
+# within 1 + 17 + 32 cycles of the CTRL write, and the readout before it has
+# ended, which is before that record's first offer (section 5.3), and a noise
+# read can delay it by two cycles (section 9.3). A SWAP write later than both
+# margins comes after it, and one between the request and the margins is open.
+FINAL_AFTER_REQUEST = 64
+FINAL_AFTER_OFFER = 16
 # Cycles a drawn SWAP write keeps after and before every cycle in which a
-# round can close
+# round can close, which keeps it off the open cycles after a closing beat and
+# off the closes without a beat
 SWAP_CLEAR_AFTER = 100
 SWAP_CLEAR_BEFORE = 32
-# Cycles around a record's first accepted beat in which no SWAP write may
-# fall, and before it in which no FLUSH write may fall, because the
-# hand-over that both act on is not seen at the ports. A flush one cycle
-# before that beat is the open case of the record's completion.
-HANDOVER_MARGIN = 48
-HANDOVER_MARGIN_BP = 96
+# Clearance after a close that test_swap_requests_clear_of_closes holds the
+# guard to
+CLOSE_CLEARANCE = 64
 QUIET = 8
 STATUS_BUSY = 1 << 7
 # Cycles a table read may take with no window in decode
@@ -121,6 +134,9 @@ EVENTS = {"read_static": 3, "read_timed": 3, "read_counter": 3, "clear_counter":
 # FLUSH, and of the configurations drawn for many short restarts
 RESIZE_SHARE = 0.5
 RESTART_SHARE = 0.25
+# Share of the flush, disable and swap events placed at the end of a window's
+# readout, shortly before its record's first offer
+RECORD_SHARE = 0.5
 # Largest CFG_LATENCY.BOUND drawn for many restarts
 RESTART_BOUND_MAX = 16000
 # Largest W of a short run with a code change, which decodes two streams
@@ -388,8 +404,9 @@ def resize_window(rng, config, widest):
 class Host:
     """Host script of one seed, built event by event in time order."""
 
-    def __init__(self, rng, script, ingest, bp, bp_changes, irq_enable):
+    def __init__(self, rng, script, ingest, bp, bp_changes, irq_enable, placer):
         self.rng = rng
+        self.placer = placer
         self.script = script
         self.ingest = ingest
         self.bp = bp
@@ -399,6 +416,7 @@ class Host:
         self.swap_kinds = ["load"]
         self.staged = 0
         self.config = None
+        self.released = 0
 
     def now(self):
         return self.script.cycles - self.script.go_at
@@ -412,6 +430,29 @@ class Host:
         instead of drifting onto a round close.
         """
         self.script.cycles += int(window_time(self.config))
+
+    def at_record(self, segment, at):
+        """True when an event at cycle at waits for the end of a readout.
+
+        The wait needs a window to start, so it is drawn only while C + 2
+        rounds of the stream are still to come, or W + 2 within W rounds of
+        a drain or of the release of a flush, after which a window needs W
+        new rounds.
+        """
+        at = max(at, self.now())
+        rounds = self.config["c"] + 2
+        if at - self.released < self.config["w"] * segment["period"]:
+            rounds = self.config["w"] + 2
+        return (self.placer.random() < RECORD_SHARE
+                and at + rounds * segment["period"] < segment["beats"][-1].cycle)
+
+    def after_readout(self, at):
+        """Wait from cycle at for the end of a window's readout, which comes
+        shortly before its record's first offer, and a few cycles more."""
+        self.script.until(at).poll(bx.REG_STATUS, STATUS_BUSY, STATUS_BUSY)
+        self.script.poll(bx.REG_STATUS, STATUS_BUSY, 0)
+        self.allow_wait()
+        self.script.wait(self.placer.randint(0, 12))
 
     def events(self, segment, timeline, times, kinds):
         rng, script = self.rng, self.script
@@ -427,7 +468,7 @@ class Host:
                 _, new_tables = code_tables(name, cfg["w"], cfg["c"])
                 other = image_for(name, code, new_tables, cfg, sigma, self.ingest,
                                   crc_error=kind == "refused_swap")
-                self.swap(at, timeline, other, kind, cfg)
+                self.swap(at, timeline, other, kind, cfg, segment)
             elif kind == "refused_resize":
                 # another code staged without FLUSH, refused as a size change
                 other_name = rng.choice([n for n in CODES if n != name])
@@ -435,7 +476,7 @@ class Host:
                                                             long_runs=False, widest=4)
                 other = image_for(other_name, other_code, other_tables, cfg,
                                   round(rng.uniform(0.22, 0.36), 3), self.ingest)
-                self.swap(at, timeline, other, kind, dict(cfg, code=other_name))
+                self.swap(at, timeline, other, kind, dict(cfg, code=other_name), segment)
             elif kind == "read_static":
                 script.until(at).read(rng.choice(STATIC_REGISTERS))
                 self.done.append((at, kind, None))
@@ -457,13 +498,20 @@ class Host:
             elif kind == "drain":
                 script.until(at).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN)
                 script.peek(bx.REG_CTRL)
+                self.released = self.now()
                 self.done.append((at, kind, None))
             elif kind in ("flush", "disable"):
                 hold = rng.randint(20, 3000)
-                script.until(at).reg(bx.REG_CTRL,
-                                     CTRL_ENABLE | CTRL_FLUSH if kind == "flush" else 0)
-                script.peek(bx.REG_STATUS)
-                script.until(at + hold).reg(bx.REG_CTRL, CTRL_ENABLE)
+                value = CTRL_ENABLE | CTRL_FLUSH if kind == "flush" else 0
+                if self.at_record(segment, at):
+                    self.after_readout(at)
+                    script.reg(bx.REG_CTRL, value).peek(bx.REG_STATUS).wait(hold)
+                    at = self.now() - hold
+                else:
+                    script.until(at).reg(bx.REG_CTRL, value).peek(bx.REG_STATUS)
+                    script.until(at + hold)
+                script.reg(bx.REG_CTRL, CTRL_ENABLE)
+                self.released = max(at + hold, self.now())
                 self.done.append((at, kind, hold))
             elif kind == "table_read":
                 select = rng.choice(list(TABLE_WORDS) + [7])
@@ -491,13 +539,18 @@ class Host:
                 script.peek(bx.REG_IRQ_STATUS)
                 self.done.append((at, kind, self.irq_enable))
 
-    def swap(self, at, timeline, img, kind, cfg):
+    def swap(self, at, timeline, img, kind, cfg, segment):
         script = self.script
         script.until(at)
         script.stage(img)
         self.staged += 1
-        request = timeline.swap_after(self.now() + 300, self.rng)
-        script.until(request).reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
+        if self.at_record(segment, self.now() + 300):
+            self.after_readout(self.now() + 300)
+            request = self.now()
+        else:
+            request = timeline.swap_after(self.now() + 300, self.rng)
+            script.until(request)
+        script.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
         script.poll(bx.REG_CTRL, CTRL_SWAP, 0)
         self.allow_wait()
         script.peek(bx.REG_STATUS)
@@ -521,6 +574,7 @@ class Host:
         script.until(flush + hold).reg(bx.REG_CTRL, CTRL_ENABLE)
         self.bp = rng.choice([0, self.bp])
         script.backpressure(self.bp)
+        self.released = max(flush + hold, self.now())
         self.done.append((at, "backpressure_drain_flush", (percent, drain, flush, hold)))
 
     def resize(self, at, segment, drain_first):
@@ -540,6 +594,7 @@ class Host:
         script.poll(bx.REG_CTRL, CTRL_SWAP, 0).peek(bx.REG_STATUS)
         script.wait(rng.randint(20, 500))
         script.reg(bx.REG_CTRL, CTRL_ENABLE)
+        self.released = self.now()
         self.config = segment["config"]
         self.swap_kinds.append("resize")
         self.done.append((at, "resize", dict(code=segment["name"], sigma=segment["sigma"],
@@ -606,7 +661,8 @@ def draw(seed, long_runs=False, bounded_only=False):
     img = image_for(name, first["code"], first["tables"], first["config"], first["sigma"],
                     ingest)
     script = te.Script().start(img)
-    host = Host(rng, script, ingest, bp, bp_changes, rng.getrandbits(20))
+    host = Host(rng, script, ingest, bp, bp_changes, rng.getrandbits(20),
+                random.Random(f"record offers {seed}"))
     host.config = first["config"]
     script.reg(bx.REG_IRQ_ENABLE, host.irq_enable)
 
@@ -789,25 +845,148 @@ def check_ring(outcome):
 # =============================================================================
 
 class RandomModel(top_osd.ObservedModel):
-    """ObservedModel for streams that repeat a tag, which keeps its swaps.
+    """ObservedModel that hands windows over at the cycles seen at the ports.
 
-    ``record_starts`` lists the first beats of the records of each first
-    tag, and a window is held until the first of them at or after its start,
-    so a window of a later stream that starts with the same tag as an
-    abandoned one still waits for its own record.
+    ``record_starts`` lists the first offers of the records of each first
+    tag. A window is held until FLUSH_KEEPS + 1 cycles before the first of
+    them at or after its start, so a FLUSH write abandons exactly the
+    windows whose record was not offered by FLUSH_KEEPS cycles after it
+    (section 11.2), and a window of a later stream that starts with the
+    same tag as an abandoned one still waits for its own record.
+
+    A swap goes before or after each window by the cycles of section 9.5
+    (swap_side), not by the model's own window timing. A pending swap that
+    the rule puts after the next window waits for that window, and a window
+    that the next SWAP write reaches waits for that write. Cases that the
+    rule leaves open are listed in ``open_swaps``. ``design_ends`` are the
+    CTRL reads that show a pending swap ended (topenv.swap_ends). The
+    design can end a swap before the record of the window in decode offers
+    its first beat, so the model performs it there, and an end before a
+    window that the rule puts ahead of the swap goes to ``early_ends``.
     """
+
+    def __init__(self, record_starts, swap_writes=(), design_ends=(), **options):
+        self.swap_writes = sorted(swap_writes)
+        self.design_ends = sorted(design_ends)
+        super().__init__(record_starts, **options)
 
     def reset(self):
         super().reset()
         self.swaps = []
+        self.swap_seen = 0
+        self.swap_requested = None
+        self.end_index = 0
+        self.last_offer = {}
+        self.open_swaps = []
+        self.early_ends = []
+
+    def apply(self, txn):
+        while self.end_index < len(self.design_ends) \
+                and self.design_ends[self.end_index] <= txn.cycle:
+            cycle = self.design_ends[self.end_index]
+            self.end_index += 1
+            if cycle < self.now:
+                continue
+            self._advance(cycle)
+            self.now = cycle
+            if self.swap_pending and not self.swap_performed and self.busy_until is not None:
+                self._end_swap(cycle)
+        super().apply(txn)
+
+    def _end_swap(self, cycle):
+        stream = self.stream
+        spec = self._next_window() if stream is not None and self.running() else None
+        if spec is not None and self._decide(stream, spec, self.swap_requested) == "after":
+            self.early_ends.append((self.swap_requested, cycle, stream.number, stream.window))
+            return
+        self._perform_swap()
+
+    def _offer(self, tag):
+        starts = self.record_starts.get(tag, [])
+        later = [offer for offer in starts if offer >= self.now]
+        return (later[0] if later else None), bool(starts)
 
     def _cycles(self, stream_number, window):
         view = self.in_flight[1]
-        starts = self.record_starts.get(view.tags[0] if view.tags else None, [])
-        later = [first for first in starts if first >= self.now]
-        if later:
-            return later[0] - self.now
-        return 0 if starts else 1 << 30
+        offer, known = self._offer(view.tags[0] if view.tags else None)
+        if offer is None:
+            return 0 if known else 1 << 30
+        view.offer = offer
+        self.last_offer[stream_number] = (view.number, offer)
+        return max(offer - FLUSH_KEEPS - 1 - self.now, 0)
+
+    def _ctrl(self, value):
+        if value & CTRL_SWAP:
+            self.swap_seen += 1
+            if not self.swap_pending:
+                self.swap_requested = self.now
+        super()._ctrl(value)
+
+    def _schedule(self):
+        while self.busy_until is None:
+            stream = self.stream
+            live = stream is not None and self.running()
+            pending = self.swap_pending and not self.swap_performed
+            if live and stream.drain_point is not None \
+                    and stream.drain_point + 1 == stream.next_first:
+                if pending:
+                    self._perform_swap()
+                else:
+                    self._drain_done(stream)
+                continue
+            spec = self._next_window() if live else None
+            if pending:
+                if spec is None or self._decide(stream, spec, self.swap_requested) != "after":
+                    self._perform_swap()
+                    continue
+            elif spec is not None and self.swap_seen < len(self.swap_writes):
+                if self._decide(stream, spec, self.swap_writes[self.swap_seen]) == "before":
+                    return
+            if spec is None:
+                return
+            self._start_window(stream, *spec)
+
+    def _decide(self, stream, spec, request):
+        side, reason = self.swap_side(stream, spec, request)
+        if side == "open":
+            entry = (request, stream.number, stream.window, reason)
+            if entry not in self.open_swaps:
+                self.open_swaps.append(entry)
+        return side
+
+    def swap_side(self, stream, spec, request):
+        """("before", "after" or "open", reason) of a SWAP write accepted in
+        cycle request against the window that spec starts (section 9.5)."""
+        first, length, _, final = spec
+        rounds = stream.rounds[first:first + length]
+        last = rounds[-1]
+        previous = self.last_offer.get(stream.number)
+        if previous is not None and previous[0] != stream.window - 1:
+            previous = None
+        own, _ = self._offer(rounds[0].tag)
+        if own is not None and request >= own:
+            return "after", None
+        if previous is not None and request <= previous[1] - SWAP_BEFORE_OFFER:
+            return "before", None
+        if final:
+            drain = stream.drain_cycle
+            if request < drain:
+                return "before", None
+            if not any(r.overflow for r in rounds) and request > drain + FINAL_AFTER_REQUEST \
+                    and (previous is None or request > previous[1] + FINAL_AFTER_OFFER):
+                return "after", None
+            return "open", f"the final window of the drain requested in cycle {drain}"
+        close = getattr(last, "closing_beat", None)
+        if close is not None:
+            if request <= close + SWAP_AFTER_CLOSE:
+                return "before", None
+            if request <= close + SWAP_OPEN_AFTER_CLOSE:
+                return "open", f"round {last.number} closed by its beat in cycle {close}"
+            return "after", None
+        closed = getattr(last, "closed_at", None)
+        if closed is not None and request < closed and not last.overflow:
+            return "before", None
+        return "open", f"round {last.number} closed without a closing beat in cycle {closed}"
 
     def _perform_swap(self):
         before = (self.config.n, self.config.m) if self.config else None
@@ -820,19 +999,27 @@ class RandomModel(top_osd.ObservedModel):
 
 
 def observed_replay(log, span, timed=False, passes=6, **hooks):
-    """Replay on the model that holds each window until the design's record.
+    """Replay on the model that hands windows over at the ports' cycles.
 
     Budget-limited windows take their iteration and restart counts from the
     design (topenv.design_budget) and their OSD starts (topenv.osd_starts),
     repeated until both settle. Without an overflow hook, rounds overflow by
-    RingRule. A pending swap ends no later than the CTRL read that shows it
-    ended (topenv.swap_ends), because the design can perform it before the
-    record's first beat.
+    RingRule. A log with fewer record offers than records leaves the
+    hand-over undecided, which ``handover_problems`` names.
     """
     records = te.records_in(log, span)
+    offers = [cycle for cycle in log.offers if te.inside(cycle, span)]
+    problems = []
+    if len(offers) < len(records):
+        problems.append(f"{len(records)} records but {len(offers)} record offers logged")
     starts = {}
-    for record in records:
-        starts.setdefault(te.header(record.beats)["tag"], []).append(record.first)
+    for record, offer in zip(records, offers):
+        if offer > record.first:
+            problems.append(f"a record offered in cycle {offer} after its first beat was "
+                            f"taken in cycle {record.first}")
+        starts.setdefault(te.header(record.beats)["tag"], []).append(offer)
+    swaps = [cycle for cycle, value in ctrl_writes(log)
+             if value & CTRL_SWAP and te.inside(cycle, span)]
     ends = te.swap_ends(log, span)
     dut = [r for r in records if r.complete]
     wanted_last, fits = {}, {}
@@ -841,8 +1028,9 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
         budget = {key: tuple(None if value is None else te.design_budget(*value)
                              for value in pair)
                   for key, pair in wanted_last.items()}
-        model = RandomModel(starts, budget=budget or None, osd_fits=fits or None,
-                            swap_ends=ends, **hooks)
+        model = RandomModel(starts, swap_writes=swaps, design_ends=ends, budget=budget or None,
+                            osd_fits=fits or None, **hooks)
+        model.handover_problems = problems
         if "overflow" not in hooks:
             model.ring_rule = RingRule(log, span)
             model.ring_rule.model = model
@@ -874,51 +1062,25 @@ def ctrl_writes(log):
 
 
 def check_collisions(outcome, plan):
-    """Fail a draw whose SWAP or FLUSH write fell where the outcome is open.
+    """Fail a SWAP write whose side of a window section 9.5 leaves open.
 
-    The model holds a window until its record's first accepted beat, while
-    a swap (section 9.5) and a flush (section 11.2) act on the cycle in
-    which that record's first beat is offered. Under backpressure the two
-    can lie far apart, and between them the model and the specification can
-    differ, so a SWAP or FLUSH write there is a draw collision as well.
+    The model decides every flush and every other swap from the cycles at
+    the ports (RandomModel). A SWAP write that falls in an open case is a
+    draw collision, a log without the record offers leaves every hand-over
+    undecided, and a swap that the design ended before a window that the
+    rule puts ahead of it is a fault of the design.
     """
-    log = outcome.log
-    if not outcome.models:
-        return
-    model = outcome.models[0]
-    closes = [(r.closed_at, stream, r.number) for stream, s in enumerate(model.all_streams)
-              for r in s.rounds if getattr(r, "closed_at", None) is not None]
-    spans = record_spans(log, te.records_in(log, (0, None)))
-    margin = HANDOVER_MARGIN_BP if plan.extra["summary"]["bp_changes"] else HANDOVER_MARGIN
-    stopped = True
-    for cycle, value in ctrl_writes(log):
-        was_stopped, stopped = stopped, bool(value & CTRL_FLUSH or not value & CTRL_ENABLE)
-        if was_stopped and stopped:
-            continue
-        if value & CTRL_SWAP:
-            near = [f"the close of round {number} of stream {stream} in cycle {close}"
-                    for close, stream, number in closes
-                    if -4 <= cycle - close <= SWAP_AFTER_CLOSE]
-            near += [f"record {index} offered in cycle {offer} and first taken in cycle {first}"
-                     for index, (offer, first) in enumerate(spans)
-                     if offer - 16 <= cycle <= first + margin]
-        elif stopped:
-            near = [f"record {index} offered in cycle {offer} and first taken in cycle {first}"
-                    for index, (offer, first) in enumerate(spans)
-                    if offer - margin <= cycle <= first]
-        else:
-            continue
-        if near:
-            outcome.fail(f"{outcome.name}: the draw placed CTRL {value:02x} in cycle {cycle} "
-                         f"beside {near[0]}, where the outcome is open (draw collision)")
-
-
-def record_spans(log, records):
-    """(cycle of the first offer, cycle of the first accepted beat) of every
-    record, the first beat for both in a log without offers."""
-    if len(log.offers) < len(records):
-        return [(r.first, r.first) for r in records]
-    return [(min(offer, r.first), r.first) for offer, r in zip(log.offers, records)]
+    for model in outcome.models:
+        for problem in getattr(model, "handover_problems", []):
+            outcome.fail(f"{outcome.name}: {problem}, so no flush or swap can be decided")
+        for request, stream, number, reason in getattr(model, "open_swaps", []):
+            outcome.fail(f"{outcome.name}: the draw placed a SWAP write in cycle {request}, "
+                         f"where section 9.5 leaves open whether it comes before window "
+                         f"{number} of stream {stream} ({reason}) (draw collision)")
+        for request, cycle, stream, number in getattr(model, "early_ends", []):
+            outcome.fail(f"{outcome.name}: the swap requested in cycle {request} had ended by "
+                         f"the CTRL read in cycle {cycle}, before window {number} of stream "
+                         f"{stream} started, but section 9.5 puts that window first")
 
 
 def check_plan(outcome, plan):
@@ -1246,6 +1408,7 @@ def test_checker_catches_each_fault():
 
     def outcome_of(change=None, plan=plan_of()):
         log = te.synthetic_log(img, source.beats)
+        log.offers = [r.first for r in te.records_in(log, (0, None))]
         last = max(r.last for r in te.records_in(log, (0, None)))
         log.reg_reads.append((last + 2, bx.REG_WINDOWS, 0, te.OKAY))
         log.logged.append((last + 2, bx.REG_WINDOWS, 4, te.OKAY, "Q"))
@@ -1277,37 +1440,93 @@ def test_checker_catches_each_fault():
     for change in (windows_read, late_record, swap_at_close):
         outcome, _, _, _ = outcome_of(change)
         assert outcome.failures, f"planted fault {change.__name__} was not caught"
-    outcome, _, _, _ = outcome_of(swap_at_close)
-    assert any("beside the close of round" in text for text in outcome.failures), (
-        outcome.report())
 
-    # a flush after a record was offered but before its first beat was taken
-    def flush_before_taken(log):
+    # hand-over of flushes and swaps at the boundaries of sections 9.5 and 11.2
+    def handover(change, delay=3000):
+        log = te.synthetic_log(img, source.beats, delay=delay)
         records = te.records_in(log, (0, None))
         log.offers = [r.first for r in records]
-        log.offers[1] -= 300
-        flush = records[1].first - 150
-        log.reg_writes += [(flush, bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH, 0xF, te.OKAY),
-                           (flush + 40, bx.REG_CTRL, CTRL_ENABLE, 0xF, te.OKAY)]
+        log.reg_reads, log.logged = [], []
+        change(log, records)
+        outcome = te.evaluate("random_checker", log, replay=observed_replay)
+        check_collisions(outcome, plan_of())
+        return outcome
 
-    def offers_at_firsts(log):
-        log.offers = [r.first for r in te.records_in(log, (0, None))]
+    def differs(outcome, index):
+        return [text for text in outcome.failures if f"record {index} (" in text]
 
-    # a swap in the same span
-    def swap_before_taken(log):
-        records = te.records_in(log, (0, None))
-        log.offers = [r.first for r in records]
-        log.offers[1] -= 300
-        log.reg_writes.append((records[1].first - 150, bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP,
-                               0xF, te.OKAY))
+    # A FLUSH write held to the end. Record 2 is sent when it is offered up to
+    # two cycles after the write, and the final window 3 is abandoned.
+    def flush_at(offset):
+        def change(log, records):
+            log.outputs = [beat for beat in log.outputs if beat[0] <= records[2].last]
+            log.offers = log.offers[:3]
+            log.reg_writes.append((log.offers[2] - offset, bx.REG_CTRL,
+                                   CTRL_ENABLE | CTRL_FLUSH, 0xF, te.OKAY))
+        return change
 
-    pressed = plan_of(backpressure=True)
-    outcome, _, _, _ = outcome_of(offers_at_firsts, pressed)
+    outcome = handover(flush_at(2))
     assert not outcome.failures, outcome.report()
-    for change in (flush_before_taken, swap_before_taken):
-        outcome, _, _, _ = outcome_of(change, pressed)
-        assert any("beside record 1 offered" in text and "draw collision" in text
+    outcome = handover(flush_at(3))
+    assert any("3 records, model 2" in text for text in outcome.failures), outcome.report()
+
+    # A swap to C 4 staged during the stream, requested after the closing
+    # beat of round 23, the last round of window 2. The records of the log
+    # come from a run without the swap, so they are the wrong outcome
+    # wherever the rule puts the swap before window 2.
+    other = te.make_image("gross", 12, 4, 0.30)
+    ideal_model = ideal.models[0]
+    close = ideal_model.all_streams[0].rounds[23].closing_beat
+    assert close is not None and ideal_model.windows[2].last_round == 23
+
+    def swap_at(request, reads=()):
+        def change(log, records):
+            cycle = log.go + 1
+            for address, data, strobe in other.writes:
+                log.table_writes.append(te.TableBurst(cycle, address, 0, 3, bx.INCR, 1,
+                                                      te.OKAY, [(cycle, data, strobe)]))
+                cycle += 1
+            for address, value in other.registers:
+                log.reg_writes.append((cycle, address, value, 0xF, te.OKAY))
+                cycle += 2
+            at = request(records)
+            log.reg_writes.append((at, bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP, 0xF, te.OKAY))
+            for offset, value in reads:
+                log.reg_reads.append((at + offset, bx.REG_CTRL, value, te.OKAY))
+        return change
+
+    def commits(outcome):
+        return [view.config.c for view in outcome.models[0].windows]
+
+    outcome = handover(swap_at(lambda records: close + SWAP_AFTER_CLOSE))
+    assert commits(outcome)[2] == 4 and differs(outcome, 2), outcome.report()
+    outcome = handover(swap_at(lambda records: close + SWAP_OPEN_AFTER_CLOSE + 1))
+    assert commits(outcome)[2:] == [6, 4] and not differs(outcome, 2), outcome.report()
+    assert not any("draw collision" in text for text in outcome.failures), outcome.report()
+    for open_cycle in (SWAP_AFTER_CLOSE + 1, SWAP_OPEN_AFTER_CLOSE):
+        outcome = handover(swap_at(lambda records: close + open_cycle))
+        assert any("leaves open whether it comes before window 2" in text
                    for text in outcome.failures), outcome.report()
+
+    # Records 6,000 cycles after their deadline start, so window 2 waits for
+    # window 1 and the first offer of record 1 decides
+    def before_offer(records):
+        return records[1].first - SWAP_BEFORE_OFFER
+
+    def after_offer(records):
+        return records[1].first - SWAP_BEFORE_OFFER + 1
+
+    outcome = handover(swap_at(before_offer), delay=6000)
+    assert commits(outcome)[2] == 4 and differs(outcome, 2), outcome.report()
+    outcome = handover(swap_at(after_offer), delay=6000)
+    assert commits(outcome)[2:] == [6, 4] and not differs(outcome, 2), outcome.report()
+    assert not any("draw collision" in text for text in outcome.failures), outcome.report()
+
+    # a design that ends that swap before window 2 starts
+    ended = ((1, CTRL_ENABLE | CTRL_SWAP), (2, CTRL_ENABLE))
+    outcome = handover(swap_at(after_offer, ended), delay=6000)
+    assert any("before window 2 of stream 0 started" in text
+               for text in outcome.failures), outcome.report()
 
     # code changes at the end of the run, with and without FLUSH
     def code_change(flush):
@@ -1370,7 +1589,7 @@ def test_swap_requests_clear_of_closes():
     rng = random.Random(1)
     for cycle in range(0, cycles[-1] + 400, 7):
         request = timeline.swap_after(cycle, rng)
-        near = [close for close in closes if -4 <= request - close <= SWAP_AFTER_CLOSE]
+        near = [close for close in closes if -4 <= request - close <= CLOSE_CLEARANCE]
         assert request >= cycle and not near, (
             f"SWAP write drawn for cycle {cycle} placed in cycle {request}, beside a round "
             f"close in cycle {near[:1]}")
