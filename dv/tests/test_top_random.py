@@ -112,6 +112,9 @@ FLUSH_KEEPS = 2
 # margins comes after it, and one between the request and the margins is open.
 FINAL_AFTER_REQUEST = 64
 FINAL_AFTER_OFFER = 16
+# A DRAIN, FLUSH or disable write up to this many cycles after the last beat
+# of a drain's final record may find the drain pending or completed
+DRAIN_OPEN = 2
 # Cycles a drawn SWAP write keeps after and before every cycle in which a
 # round can close, which keeps it off the open cycles after a closing beat and
 # off the closes without a beat
@@ -865,9 +868,12 @@ class RandomModel(top_osd.ObservedModel):
     window that the rule puts ahead of the swap goes to ``early_ends``.
     """
 
-    def __init__(self, record_starts, swap_writes=(), design_ends=(), **options):
+    def __init__(self, record_starts, swap_writes=(), design_ends=(), stops=(), lasts=None,
+                 **options):
         self.swap_writes = sorted(swap_writes)
         self.design_ends = sorted(design_ends)
+        self.stops = sorted(stops)
+        self.lasts = lasts or {}
         super().__init__(record_starts, **options)
 
     def reset(self):
@@ -879,6 +885,10 @@ class RandomModel(top_osd.ObservedModel):
         self.last_offer = {}
         self.open_swaps = []
         self.early_ends = []
+        self.open_drains = []
+        self.in_beat = False
+        self.final_leaving = None
+        self.drain_left = None
 
     def apply(self, txn):
         while self.end_index < len(self.design_ends) \
@@ -892,6 +902,51 @@ class RandomModel(top_osd.ObservedModel):
             if self.swap_pending and not self.swap_performed and self.busy_until is not None:
                 self._end_swap(cycle)
         super().apply(txn)
+
+    # A drain completes when its final record has left (section 5.3), not at
+    # the hand-over of its window, so a DRAIN written while that record
+    # leaves still has no effect.
+    def _window_done(self, reschedule=True):
+        _, view, final, _ = self.in_flight
+        if final:
+            last = getattr(view, "record_last", None)
+            self.final_leaving = last if last is not None else 1 << 60
+        super()._window_done(reschedule)
+        self.final_leaving = None
+
+    def _drain_done(self, stream):
+        if self.final_leaving is None:
+            super()._drain_done(stream)
+            return
+        stream.drain_point = None
+        self.drain_left = (stream, self.final_leaving)
+
+    def _advance(self, cycle):
+        super()._advance(cycle)
+        self._drain_left(cycle)
+
+    def _drain_left(self, cycle):
+        if self.drain_left is None:
+            return
+        stream, last = self.drain_left
+        if not self.drain_pending or stream is not self.stream:
+            self.drain_left = None
+        elif last < cycle:
+            self.drain_left = None
+            saved = self.now
+            self.now = max(saved, last)
+            super()._drain_done(stream)
+            self.now = saved
+
+    def _beat(self, txn):
+        self.in_beat = True
+        super()._beat(txn)
+        self.in_beat = False
+
+    def _close(self, round_):
+        if not round_.closed:
+            round_.beat_close = self.now if self.in_beat and not round_.erased else None
+        super()._close(round_)
 
     def _end_swap(self, cycle):
         stream = self.stream
@@ -912,10 +967,15 @@ class RandomModel(top_osd.ObservedModel):
         if offer is None:
             return 0 if known else 1 << 30
         view.offer = offer
+        view.record_last = self.lasts.get(offer)
         self.last_offer[stream_number] = (view.number, offer)
         return max(offer - FLUSH_KEEPS - 1 - self.now, 0)
 
     def _ctrl(self, value):
+        stopping = value & CTRL_FLUSH or not value & CTRL_ENABLE
+        if self.drain_left is not None and (value & CTRL_DRAIN or stopping) \
+                and self.drain_left[1] <= self.now <= self.drain_left[1] + DRAIN_OPEN:
+            self.open_drains.append((self.now, value, self.drain_left[1]))
         if value & CTRL_SWAP:
             self.swap_seen += 1
             if not self.swap_pending:
@@ -966,6 +1026,8 @@ class RandomModel(top_osd.ObservedModel):
         own, _ = self._offer(rounds[0].tag)
         if own is not None and request >= own:
             return "after", None
+        if any(self.now <= stop <= request for stop in self.stops):
+            return "after", None
         if previous is not None and request <= previous[1] - SWAP_BEFORE_OFFER:
             return "before", None
         if final:
@@ -976,7 +1038,7 @@ class RandomModel(top_osd.ObservedModel):
                     and (previous is None or request > previous[1] + FINAL_AFTER_OFFER):
                 return "after", None
             return "open", f"the final window of the drain requested in cycle {drain}"
-        close = getattr(last, "closing_beat", None)
+        close = getattr(last, "beat_close", None)
         if close is not None:
             if request <= close + SWAP_AFTER_CLOSE:
                 return "before", None
@@ -986,7 +1048,7 @@ class RandomModel(top_osd.ObservedModel):
         closed = getattr(last, "closed_at", None)
         if closed is not None and request < closed and not last.overflow:
             return "before", None
-        return "open", f"round {last.number} closed without a closing beat in cycle {closed}"
+        return "open", f"round {last.number} closed other than by a beat in cycle {closed}"
 
     def _perform_swap(self):
         before = (self.config.n, self.config.m) if self.config else None
@@ -1012,14 +1074,16 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
     problems = []
     if len(offers) < len(records):
         problems.append(f"{len(records)} records but {len(offers)} record offers logged")
-    starts = {}
+    starts, lasts = {}, {}
     for record, offer in zip(records, offers):
+        lasts[offer] = record.last
         if offer > record.first:
             problems.append(f"a record offered in cycle {offer} after its first beat was "
                             f"taken in cycle {record.first}")
         starts.setdefault(te.header(record.beats)["tag"], []).append(offer)
-    swaps = [cycle for cycle, value in ctrl_writes(log)
-             if value & CTRL_SWAP and te.inside(cycle, span)]
+    writes = [(cycle, value) for cycle, value in ctrl_writes(log) if te.inside(cycle, span)]
+    swaps = [cycle for cycle, value in writes if value & CTRL_SWAP]
+    stops = [cycle for cycle, value in writes if value & CTRL_FLUSH or not value & CTRL_ENABLE]
     ends = te.swap_ends(log, span)
     dut = [r for r in records if r.complete]
     wanted_last, fits = {}, {}
@@ -1028,8 +1092,8 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
         budget = {key: tuple(None if value is None else te.design_budget(*value)
                              for value in pair)
                   for key, pair in wanted_last.items()}
-        model = RandomModel(starts, swap_writes=swaps, design_ends=ends, budget=budget or None,
-                            osd_fits=fits or None, **hooks)
+        model = RandomModel(starts, swap_writes=swaps, design_ends=ends, stops=stops, lasts=lasts,
+                            budget=budget or None, osd_fits=fits or None, **hooks)
         model.handover_problems = problems
         if "overflow" not in hooks:
             model.ring_rule = RingRule(log, span)
@@ -1077,6 +1141,10 @@ def check_collisions(outcome, plan):
             outcome.fail(f"{outcome.name}: the draw placed a SWAP write in cycle {request}, "
                          f"where section 9.5 leaves open whether it comes before window "
                          f"{number} of stream {stream} ({reason}) (draw collision)")
+        for cycle, value, last in getattr(model, "open_drains", []):
+            outcome.fail(f"{outcome.name}: the draw placed CTRL {value:02x} in cycle {cycle}, "
+                         f"where the drain whose final record left in cycle {last} may be "
+                         f"pending or completed (draw collision)")
         for request, cycle, stream, number in getattr(model, "early_ends", []):
             outcome.fail(f"{outcome.name}: the swap requested in cycle {request} had ended by "
                          f"the CTRL read in cycle {cycle}, before window {number} of stream "
