@@ -163,8 +163,8 @@ it and the make target that measured each.
 | Host reads of the active row, check map and layer tables of both types after a window, with no window in decode, then a drain | every read answered with the image's word (section 9.3) | 6 of 6 answered OKAY with the image's words, 2 records | `test` (`test_top::test_tables_after_window`) |
 | Iteration admitted exactly at D - TAIL - I, layered and flooding | last slot by D - TAIL, last write by D - TAIL + P, next iteration refused | last slot at D - TAIL, last write exactly at D - TAIL + P (P 45), next iteration refused, in both schedules | `test` (`test_budget::test_iteration_at_budget_edge`) |
 | Code with eight columns in no check beside the default code, with OSD and with restarts | every record equal, every committed decision of those columns the sign of its prior | 2 of 2 pass, 480 decisions of those columns, 179 of them from negative priors | `test` (`test_top_osd::test_empty_columns`) |
-| Requests that meet: a swap beside a window start at one-cycle steps in four load states, DRAIN with FLUSH and the DRAIN bit, a flush from 3 cycles before to 3 after a record's first beat (also with the output stalled), a table beat beside SWAP and CRC_CLEAR, the read delay of a count | the one outcome of sections 5.3, 8.1, 9.5, 11.2 and 11.3 | 18 of 18 pass | `test` (`test_top_collide`) |
-| Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts (0 to 15), OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure up to 90 % and host events at random times (drain, flush, swap, a change of code, noise table, W and C in one swap under FLUSH, refused swaps, swaps of the check update, schedule and OSD, a drain and a flush under backpressure, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, every planned swap with its planned outcome, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | CI seeds 4, 5, 7 and 31 pass. The seeds of the seven strict expected failures on LATENCY_MAX and of the seven long seeds that failed before were traced to the faults of rows C-19 to C-21 and C-23 to C-28 of the design review, each now covered by a directed test in CI. On the wider draw, long seeds 1000 to 1015, 1023, 1030, 1032, 1035 and 1036 and bounded seeds 2000 to 2007 ran on the design before the fixes, and long seeds 1048 to 1063 and bounded seeds 2016 to 2027 on an intermediate commit. Every record and read matched except in the faults since fixed, seed 1000 (a draw collision) and seed 2017 (the latency bound), which are known issues. On the design as committed, seeds 1006 and 1009 pass and seeds 1000 and 2017 still fail. The other long seeds were not run again on it | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
+| Requests that meet: a swap beside a window start at one-cycle steps in four load states, DRAIN with FLUSH and the DRAIN bit, a flush from 3 cycles before to 3 after a record's first beat (also with the output stalled), a table beat beside SWAP and CRC_CLEAR, the read delay of a count, the tables written again right after a refused swap | the one outcome of sections 5.3, 8.1, 9.5, 11.2 and 11.3 | 19 of 19 pass | `test` (`test_top_collide`) |
+| Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts (0 to 15), OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure up to 90 % and host events at random times (drain, flush, swap, a change of code, noise table, W and C in one swap under FLUSH, refused swaps, swaps of the check update, schedule and OSD, a drain and a flush under backpressure, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, every planned swap with its planned outcome, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | CI seeds 4, 5, 7 and 31 pass. The seeds of the seven strict expected failures on LATENCY_MAX and of the seven long seeds that failed before were traced to the faults of rows C-19 to C-21 and C-23 to C-28 of the design review, each now covered by a directed test in CI. On the wider draw, long seeds 1000 to 1015, 1023, 1030, 1032, 1035 and 1036 and bounded seeds 2000 to 2007 ran on the design before the fixes, and long seeds 1048 to 1063 and bounded seeds 2016 to 2027 on an intermediate commit. Every record and read matched except in the faults since fixed, seed 1000 and seed 2017. Seed 1000 failed in the test, because the draw placed a SWAP write 40 cycles after a round close inside a burst, and the draw now keeps SWAP writes clear of every beat and IDLE timeout. After that change long seeds 1000 to 1015 pass. Seed 2017 (the latency bound) is a known issue | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 61 proof and cover tasks pass (the cycle budget with L_osd and the write phase among them), 32 of 32 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.6 % of lines, 97.0 % of branches, 70 of 70 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
@@ -178,7 +178,7 @@ it and the make target that measured each.
 | Failure rate of the ldpc package's BpLsdDecoder (2.4.1) on the same 20,000 windows | | 0.21 % (42 failures) | `quality` (`--part ldpc`) |
 | Engine RTL with OSD clear against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29, design before post-processing | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--osd 0 --part rtl`) |
 | Bit-exact vs float64 model failure rate with OSD clear, 20,000 windows at sigma 0.29, design before post-processing | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--osd 0 --part sweep`) |
-| Layout of `tol_crc32` at 2,604 ps, on an earlier design | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,411 ps WC and +1,637 ps BC, hold +50.1 ps WC and +41.4 ps BC, 248 um2 at 42 % | `pnr` |
+| Layout of `tol_crc32` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,343.3 ps WC and +1,601.0 ps BC, hold +115.0 ps WC and +55.1 ps BC, 1,649 cells, 248 um2 at 42 % | `pnr` |
 | Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 7,951 nets unrouted, 0 DRC, setup +277.0 ps WC and +696.7 ps BC, hold +31.2 ps WC and +32.3 ps BC, 7,476 cells, 1,076 um2 at 43 % | `pnr` |
 | Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 14,455 nets unrouted, 0 DRC, setup +205.5 ps WC and +1,112.7 ps BC, hold +31.0 ps WC and +31.8 ps BC, 12,276 cells, 1,464 um2 at 43 % | `pnr` |
 | Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 16,686 nets unrouted, 0 DRC, setup +610.5 ps WC and +885.5 ps BC, hold +61.0 ps WC and +42.9 ps BC, 16,055 cells, 2,248 um2 at 42 % | `pnr` |
@@ -355,7 +355,7 @@ CI runs both and reports them.
 | Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` on an earlier design gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). `make pnr` lays out `tol_osd` at its reduced size (VARS 16, CHECKS 16) with every criterion met (figures above). Release 1.0 is not met, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. The unit models are taken with a 10 ps edge at every input, so the timing of `tol_top` over them (+344.4 ps at SS, +67.0 ps at FF) holds for a layout with a balanced clock tree only. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). On the design as committed `tol_iterctl`, `tol_gkp_llr_lane`, `tol_decimate`, `tol_csr` and `tol_cnp_row` pass, `tol_osd` passed at its reduced size (VARS 16, CHECKS 16) on a design whose `tol_osd` has changed since in its assertions only, and `tol_crc32` and `tol_ingest` passed on earlier designs, `tol_ingest` before its drain stamp moved to the cycle of the DRAIN write. A block now routes on M2 to M5 only, because `tol_cnp` stopped at its power grid (`PDN-0006`) over the abstract of a `tol_cnp_row` routed on M2 to M7, whose routes obstruct M6 and M7 where the parent's grid must reach the row's M5 power pins. `tol_cnp_row` has not been laid out again on M2 to M5, so `tol_cnp` has no layout. `tol_window_store` on M2 to M5 left 34 % of its placement tiles overflowed and had not cleared its global routing congestion after 11 extra iterations (about 40 minutes), when the run was stopped (first attempt). A run of `tol_gkp_llr`'s own logic over its eight lane blocks got through placement, clock tree and global routing, and its detailed routing, with 3,317 violations after the first pass, had not finished when it was stopped. `tol_window_load`, `tol_window_fifo`, the own logic of `tol_window` and `tol_gkp_llr`, and the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have no layout on the current design. Each new block of `tol_gkp_llr` and `tol_window`, and their own logic over the blocks, synthesizes under 40,000 cells in the flow (section 9.1.2). |
+| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). On the design as committed `tol_iterctl`, `tol_gkp_llr_lane`, `tol_decimate`, `tol_csr` and `tol_cnp_row` pass, `tol_osd` passed at its reduced size (VARS 16, CHECKS 16) on a design whose `tol_osd` has changed since in its assertions only, and `tol_crc32` and `tol_ingest` passed on earlier designs, `tol_ingest` before its drain stamp moved to the cycle of the DRAIN write. A block now routes on M2 to M5 only, because `tol_cnp` stopped at its power grid (`PDN-0006`) over the abstract of a `tol_cnp_row` routed on M2 to M7, whose routes obstruct M6 and M7 where the parent's grid must reach the row's M5 power pins. `tol_cnp_row` has not been laid out again on M2 to M5, so `tol_cnp` has no layout. `tol_window_store` has no layout after two attempts on M2 to M5. At 40 % core use and a 2 um macro halo it left 34 % of its placement tiles overflowed after 11 extra iterations of global routing. At 25 % core use and a 4 um halo (115,259 um2 of core, the second attempt) its global routing overflow rose from 47,945 in 17,444 cells at the fifth extra iteration to 51,393 in 19,906 at the tenth, and the run was stopped. The macro placer spreads the 96 `fakeregfile_128x64` over the core with 8 um channels, the macros block M1 to M4 and leave only M5, which runs vertically, so every horizontal route must use the channels. A third attempt would need a macro placement that keeps the macros in columns beside a standard cell region, or a grid that lets the block route on M6 and M7. The own logic of `tol_window` over its blocks cannot be laid out without the store's abstract. A run of `tol_gkp_llr`'s own logic over its eight lane blocks got through placement, clock tree and global routing, and its detailed routing, with 3,317 violations after the first pass, had not finished when it was stopped. `tol_window_load`, `tol_window_fifo`, the own logic of `tol_window` and `tol_gkp_llr`, and the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have no layout on the current design. Each new block of `tol_gkp_llr` and `tol_window`, and their own logic over the blocks, synthesizes under 40,000 cells in the flow (section 9.1.2). |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
 | CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine and in 67.0 minutes on two cores on earlier commits (Use, above). The run of the committed design took 34 minutes on eight cores beside three layouts, and its processor seconds sum to about 8,940 s, or about 75 minutes on two cores if the cores stay busy. That is within the 120 minutes that CI is given, but above the aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. CI has not been run on two cores since. Most of the time is the top-level simulation of `test_top_osd`, `test_top`, `test_engine` and `test_top_collide` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
@@ -366,11 +366,10 @@ CI runs both and reports them.
 | Timing in `test_top_random` | The model of the random runs holds each window until the design's record of it offers its first beat, and performs a pending swap no later than the CTRL read that shows it ended, so a window's decode time and the swap point are checked only through the latency bound, on the windows of the bounded configuration with the output ready, and through the record contents. Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. SWAP and FLUSH writes are kept out of the span from a record's first offer to its first accepted beat. Ring overflow is decided by the rule of section 4.6 at the ring-head cycles that `tb_top` logs, and a round decided within four cycles of a head change fails as an open outcome. That margin, and three cycles per waiting round, were read from `tol_ingest_ring`, not measured. |
 | Ring after a drain's final window | After a drain's final window of W = 12 rounds the ring stays full until the next window has loaded beside them, about 130 cycles in the run traced, so a round that arrives in that time overflows and loses its data even with the output ready (section 4.6, `test_top_random::test_overflow_after_final`). |
 | Budget while a swap is pending | The queued windows of the budget are those of the active W and C, also while a swap is pending (section 6.6). While a swap to a smaller W is pending, the deadline of the window after it can come before that of any queued window the budget reserved for. |
-| Held-window models of other tests | `test_top_osd` and `test_top_collide` keep their own copies of the held-window model, without the swap end taken from the CTRL reads. A case there that writes tables right after a refused swap would fail in the test, as the random runs did before the fix. |
 | Runs of one plan in several workers | Without `--dist loadfile` every pytest worker simulates every seed or plan of a top-level file that it sees in the session. A lock on the run folder keeps such runs apart, so the log is intact, but each run is made twice. The Makefile and `.ci/run` use `--dist loadfile`. |
-| Length of `tol_window.sv` | The file is 926 lines after the split of the ring, past the limit of about 600 lines of logic, because it instantiates the store, the load stages and the FIFO of both types. The port widths of the new modules are computed again in each of them and in `tol_window`. |
+| Length of `tol_window.sv` | The file is 805 lines, 589 of them logic outside the assertions, after its start rule, drain point and window in decode moved to `tol_window_start`. The store, load stages and FIFO of both types stay instantiated in it directly, so that the layout has one level of blocks. `tol_window_queue` keeps its own copy of `slot_add`, and `tol_graph`, `tol_graph_tables` and `tol_bp_engine` compute the check-map blocks again instead of calling `tol_pkg::load_beats`. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
 | Random seeds not run | Long seeds 1016 to 1022, 1024 to 1029, 1031, 1033, 1034 and 1037 to 1047, and bounded seeds 2008 to 2015, have not been run on the wider draw, and of the seeds that were, only 1000, 1006, 1009 and 2017 ran on the design as committed. The aim of at least 100 further long seeds and 50 further bounded seeds on the design as committed has not been met. |
 | Latency of a drain's final window with restarts | `test_top_random::test_random_long_bounded[2017]` (with `TOL_RANDOM_BOUNDED_SEEDS` of 18 or more): in the bounded configuration, after a swap to flooding with 2 restarts and CFG_ITER.OSC 3, a drain's final window of 9 rounds (21 and 28 iterations, the Z type budget-limited) left its last beat 4,628 cycles after the DRAIN write with the output ready, against the 4,608 of sections 6.6 and 12 (LATENCY_MAX 4,627). Not yet traced. A final window commits all of its rounds, so its record is longer than that of an ordinary window, which TAIL may not cover. |
-| Draw collision in a random seed | `test_top_random::test_random_long[1000]` draws a SWAP write 40 cycles after a record's first offer, inside the span in which the swap's outcome is open for the model, so the seed fails in the test. The draw is meant to keep SWAP and FLUSH writes out of that span, and why it did not in this seed has not been found. |
+| Host writes beside a record's offer in the random runs | The draw keeps every SWAP write at least 100 cycles after and 32 cycles before every beat and IDLE timeout that can close a round (`test_top_random::test_swap_requests_clear_of_closes`), but it cannot keep a SWAP or FLUSH write away from a record's first offer, which depends on decode time and backpressure, and the flush, disable and drain-with-flush events are placed with no guard. A write that lands between a record's first offer and its first accepted beat fails the seed as a draw collision, a fault of the test. A guard written in the host script's own time also does not hold for a write that a long poll before it delays. |
 | Outcomes where requests meet | Every outcome where requests meet is specified in section 11.3 of `doc/interface.rst` and checked exactly in `test_top_collide` and `test_osd`. Two rules leave a choice: a SWAP write accepted in cycle C_k + 21 or C_k + 22 while a read of the noise copy in use delays the window start by up to two cycles, and a SWAP write after the close of a window's last round that a beat did not close (IDLE timeout, the next round opening, an erased round) and that does not meet O_(k-1) - 7, can each be performed before window k or after it (section 9.5). The C_k + 20 limit was measured only for rounds closed by their last beat, and the two-cycle allowance of the noise read was taken from section 9.3, not measured. |
