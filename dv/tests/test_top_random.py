@@ -938,6 +938,9 @@ class RandomModel(top_osd.ObservedModel):
             super()._drain_done(stream)
             self.now = saved
 
+    # A round closed while a beat is handled, by that beat or by the next
+    # round opening at it, carries the beat's cycle for section 9.5. Erased
+    # rounds are taken as closed other than by a beat.
     def _beat(self, txn):
         self.in_beat = True
         super()._beat(txn)
