@@ -140,6 +140,10 @@ RESTART_SHARE = 0.25
 # Share of the flush, disable and swap events placed at the end of a window's
 # readout, shortly before its record's first offer
 RECORD_SHARE = 0.5
+# Cycles drawn after BUSY reads 0 before such a write. With up to 12 cycles
+# the record's first offer came 26 to 37 cycles after the write, so 48 puts
+# the write on either side of it.
+READOUT_WAIT = 48
 # Largest CFG_LATENCY.BOUND drawn for many restarts
 RESTART_BOUND_MAX = 16000
 # Largest W of a short run with a code change, which decodes two streams
@@ -450,12 +454,12 @@ class Host:
                 and at + rounds * segment["period"] < segment["beats"][-1].cycle)
 
     def after_readout(self, at):
-        """Wait from cycle at for the end of a window's readout, which comes
-        shortly before its record's first offer, and a few cycles more."""
+        """Wait from cycle at for the end of a window's readout and up to
+        READOUT_WAIT cycles more."""
         self.script.until(at).poll(bx.REG_STATUS, STATUS_BUSY, STATUS_BUSY)
         self.script.poll(bx.REG_STATUS, STATUS_BUSY, 0)
         self.allow_wait()
-        self.script.wait(self.placer.randint(0, 12))
+        self.script.wait(self.placer.randint(0, READOUT_WAIT))
 
     def events(self, segment, timeline, times, kinds):
         rng, script = self.rng, self.script
