@@ -540,3 +540,48 @@ The following table lists every finding.
      - The log is closed on the falling edge after that cycle, with DONE
        still giving the cycle of the edge.
      - ``test_top_random.py::test_last_edge_logged``
+   * - C-29
+     - A drain's final window of 9 rounds (flooding, 2 restarts, OSC 3)
+       left its last record beat 4,628 cycles after the DRAIN write, against
+       the bound of 4,608. The budget ended an iteration by D - TAIL, but
+       the window needed 200 cycles from that iteration's last accepted slot
+       to its last record beat: the write phase (45), the decision (10), the
+       header and the readout of both engines (89) and the record (56).
+       TAIL = 160 left out the write phase, and the final window's readout
+       takes 3 requests per type for each of its 3 rounds beyond C.
+     - high
+     - An iteration is admitted only when its last write lands by the
+       limit (now + I + P, and 2 I + 2 P + SETTLE for a restart), and the
+       limit of a final window takes T = TAIL + 2 ceil(N/64) (R - C) in
+       place of TAIL (interface section 6.6).
+     - ``test_top_budget.py::test_tail_at_budget_stop[final]``,
+       ``[final_full]``, ``[ordinary]``,
+       ``test_budget.py::test_iteration_at_budget_edge``, with ``TOL_LONG=1``
+       ``test_top_random.py::test_random_long_bounded[2017]``, the budget
+       proof (``make formal``)
+   * - C-30
+     - While a swap to a smaller W was pending, the budget reserved time
+       only for the queued windows of the active W and C. Window 0 at W 12,
+       C 6 stopped by the budget with a swap to W 4, C 2 pending left the
+       two windows after it at 4,717 and 4,692 cycles, against the bound of
+       4,608.
+     - high
+     - While a swap is pending, the queued windows also include those that
+       a valid staged W and C form from rounds already closed, with the
+       staged BOUND and ZERO, and the earlier limit of the two is taken
+       (interface section 6.6). ``tol_csr`` gives ``tol_window`` the staged
+       configuration, and ``tol_window`` runs a second window queue over it.
+     - ``test_top_budget.py::test_swap_to_smaller_window``
+   * - C-31
+     - A final window of W = 12 rounds kept all of its slots until the next
+       window had loaded, although only its last round is read again. With
+       the next window's rounds the ring was full from the creation of that
+       window's last round to the end of its load. In the run traced, round
+       24 began 6 cycles after round 23 ended and the ring head moved 134
+       cycles after that end, and round 24 overflowed with the output ready.
+     - medium
+     - A final window keeps only its last round once it has loaded (section
+       4.6), and its first tag is taken when it starts, because its other
+       slots can take new rounds while it decodes.
+     - ``test_top_random.py::test_overflow_after_final``, formal
+       ``window.range`` (``a_closed``)

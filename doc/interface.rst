@@ -411,12 +411,18 @@ sample is erased.
 
 The ring holds 24 rounds per type. Rounds are numbered r = 0, 1, 2, ... from
 the start of a stream, erased rounds included, and enter the ring in that
-order. The ring holds a round until the window that follows its commit has
-loaded, because that window needs the round's syndrome bits. A round that must
-be created while the ring has no free slot, or while earlier overflowed rounds
-still wait, is overflowed. Its beats are dropped, one OVERFLOW is counted for
-the round, and the round enters the ring as an erased round when a slot frees,
-so the numbering stays contiguous.
+order. A round committed by an ordinary window is held until the window that
+follows has loaded, because that window needs the syndrome bits of the round
+before its first. The final window of a drain frees its rounds when it has
+loaded itself, except its last round, which is held until the next window has
+loaded. Once a final window that ends at round D - 1 has loaded, the ring
+therefore has room for rounds D - 1 to D + 22 until the next window has
+loaded, whatever the length of the final window.
+
+A round that must be created while the ring has no free slot, or while
+earlier overflowed rounds still wait, is overflowed. Its beats are dropped, one
+OVERFLOW is counted for the round, and the round enters the ring as an erased
+round when a slot frees, so the numbering stays contiguous.
 
 STATUS.BACKLOG is the number of closed rounds in the ring after the last round
 of the window in decode.
@@ -626,53 +632,76 @@ An iteration starts at cycle ``now`` only when
 
 ::
 
-    now + I <= min(D - TAIL, min over queued windows q (D_q - TAIL - q ZERO))
-               - BACKLOG * STEP
+    now + I + P <= min(D - T, min over queued windows q (D_q - T - q ZERO))
+                   - BACKLOG * STEP
 
 where D is the window's deadline, D_q the deadline of the q-th window queued
-behind it (q = 1, 2, ...), I the iteration length, TAIL = CFG_BUDGET.TAIL,
-ZERO = CFG_COST.ZERO, STEP = CFG_BUDGET.STEP and BACKLOG is STATUS.BACKLOG. I
-is the larger of CFG_COST.ITER and the longest iteration measured since the
-last swap (REG ITER_LEN). A window that cannot run its first iteration commits
+behind it (q = 1, 2, ...), I the iteration length, P the write phase, T the
+tail of the window, ZERO = CFG_COST.ZERO, STEP = CFG_BUDGET.STEP and BACKLOG
+is STATUS.BACKLOG. I is the larger of CFG_COST.ITER and the longest iteration
+measured since the last swap (REG ITER_LEN). P is the longest time measured
+since the last swap from the cycle in which an iteration's last slot is
+accepted to the cycle of its last write, and I + 44 until one has been
+measured. An iteration that begins at cycle b accepts its last slot by b + I
+and writes last by b + I + P, so an iteration admitted by the rule writes
+last by its right side. A window that cannot run its first iteration commits
 the hard decisions of its priors and is flagged budget-limited, as is a window
 in which the budget stopped an iteration or restart that would otherwise have
 run.
 
+The tail T covers the time from the window's last write to the last beat of
+its record, which is taken by the decision, the readout of both engines and
+the record. A window that commits C rounds has T = TAIL = CFG_BUDGET.TAIL.
+The final window of a drain commits R rounds, and its readout takes
+ceil(N/64) more requests per type for each round beyond C, so
+
+::
+
+    T = TAIL + 2 ceil(N/64) max(R - C, 0)
+
+where C and N are those of the window's configuration, and a sum above
+65,535 is taken as 65,535.
+
 The queued windows are the ordinary windows that the active W and C form
 behind the decoding window from rounds already closed. Window q starts q C
 rounds after the decoding window, and D_q is the deadline that its last round
-gives it (section 12). A swap that is pending does not change them, because
-whether it is accepted is decided only at the swap point (section 9.5). An
-accepted swap can then give the windows that follow another geometry and
-other deadlines.
+gives it (section 12).
+
+While a swap is pending, the windows that follow the decoding window can
+instead be those of the staged W and C, because whether the swap is accepted
+is decided only at the swap point (section 9.5). A smaller staged W closes
+them earlier, and their deadlines can then come before any of the active
+geometry. The queued windows then also include the ordinary windows that the
+staged W and C form from rounds already closed. Staged window q starts at the
+first round after those the decoding window commits, plus (q - 1) times the
+staged C, and its term is D_q - T - q ZERO with D_q taken with the staged
+CFG_LATENCY.BOUND and ZERO the staged CFG_COST.ZERO. A staged geometry that
+the swap would refuse (W outside 2 to W_MAX, C outside 1 to W-1, or W + C
+above 23) adds no window. The staged registers are taken as they stood at
+most 30 cycles before the test.
 
 A restart decided at cycle ``now`` is made only when
 
 ::
 
-    now + 2 I + P + SETTLE <= min(D - TAIL, min over queued windows q (D_q - TAIL - q ZERO))
-                              - BACKLOG * STEP
+    now + 2 I + 2 P + SETTLE <= min(D - T, min over queued windows q (D_q - T - q ZERO))
+                                - BACKLOG * STEP
 
-with the same right side as above. P is the write phase, the longest time
-measured since the last swap from the cycle in which an iteration's last slot
-is accepted to the cycle of its last write, and I + 44 until one has been
-measured. An iteration that begins at cycle b accepts its last slot by b + I,
-so its last write lands by b + I + P, and an iteration admitted by the rule
-above writes last by D - TAIL + P. SETTLE is 26 cycles (``RESTART_SETTLE`` in
-``tol_pkg``). The restart first drains the engine: the iteration in flight at
-the decision is finished (at most I), its last layer writes back (at most P),
-then the pipeline settles, the decimated prior is fixed and the layer walk
-restarts (at most SETTLE). The remaining I is the
-first iteration of the new run, so that iteration always starts unless the
-right side has fallen during the drain. I and P follow the pipeline because
+with the same right side as above. SETTLE is 26 cycles (``RESTART_SETTLE``
+in ``tol_pkg``). The restart first drains the engine: the iteration in flight
+at the decision is finished (at most I), its last layer writes back (at most
+P), then the pipeline settles, the decimated prior is fixed and the layer
+walk restarts (at most SETTLE). The remaining I + P is the first iteration
+of the new run, so that iteration always starts unless the right side has
+fallen during the drain. I and P follow the pipeline because
 they are measured, and ``tol_iterctl`` asserts in simulation that no restart
 takes longer than I + P + SETTLE from its decision to the next begin, so a
 longer settle shows up as an assertion failure, not as a late window.
 
 With CFG_ALGO.OSD set, both tests keep room for post-processing (section
 6.7) behind the work they admit. An iteration then starts only when
-``now + I <= limit - L_osd`` and a restart is made only when
-``now + 2 I + P + SETTLE <= limit - L_osd``, where limit is the right side
+``now + I + P <= limit - L_osd`` and a restart is made only when
+``now + 2 I + 2 P + SETTLE <= limit - L_osd``, where limit is the right side
 above and L_osd is given in section 6.7. ZERO does not include
 post-processing. With OSD clear both tests are exactly as above.
 

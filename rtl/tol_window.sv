@@ -17,6 +17,8 @@ module tol_window #(
     // The engines read the other fields of the configuration.
     /* verilator lint_off UNUSEDSIGNAL */
     input  tol_pkg::dec_cfg_t                              i_cfg,
+    // Only the window and budget fields of the staged configuration are read.
+    input  tol_pkg::dec_cfg_t                              i_staged_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  [  tol_pkg::CYCLE_W-1:0] i_cycle,
     output logic                  [    tol_pkg::SEQ_W-1:0] o_ring_head,
@@ -277,6 +279,9 @@ module tol_window #(
 
   assign release_pulse = (state_r == WIN_READ_Z) && !read_busy[1];
 
+  // A loaded final window keeps only its last round in the ring, for the
+  // syndrome bits of the next window. Its other slots can take new rounds
+  // while it decodes, so the first tag is taken at the start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
       state_r  <= WIN_IDLE;
@@ -285,7 +290,7 @@ module tol_window #(
     end else begin
       state_r <= state_nxt;
       if (loaded) begin
-        head_r <= window_base;
+        head_r <= window_final ? ring_end - 1'b1 : window_base;
       end
       if (release_pulse) begin
         number_r <= number_r + 1'b1;
@@ -294,6 +299,14 @@ module tol_window #(
   end
 
   assign loaded = (state_r == WIN_LOAD) && !load_busy[0] && !load_busy[1] && !walk_busy;
+
+  logic [TAG_W-1:0] window_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (window_start) begin
+      window_tag_r <= tag_r[base_slot];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_run) begin
@@ -354,7 +367,7 @@ module tol_window #(
   always_ff @(posedge i_clk) begin
     if (both_done) begin
       hdr_r.window       <= number_r;
-      hdr_r.first_tag    <= tag_r[window_slot];
+      hdr_r.first_tag    <= window_tag_r;
       hdr_r.committed    <= window_commit;
       hdr_r.length       <= window_length;
       hdr_r.final_window <= window_final;
@@ -609,6 +622,37 @@ module tol_window #(
   // ===========================================================================
   // Queue limit
   // ===========================================================================
+  // While a swap is pending, the windows that a valid staged geometry would
+  // form after the decoding window are queued as well, because the swap can
+  // still be accepted. The staged fields are registered first, so the scan
+  // over them starts from flops.
+  logic [ROUND_W-1:0] staged_w_r;
+  logic [ROUND_W-1:0] staged_c_r;
+  logic [       15:0] staged_bound_r;
+  logic [       15:0] staged_zero_r;
+  logic               staged_valid;
+  logic               staged_run_r;
+  logic [CYCLE_W-1:0] active_limit;
+  logic [CYCLE_W-1:0] staged_limit;
+  logic [CYCLE_W-1:0] queue_limit_r;
+  logic               staged_earlier;
+
+  assign staged_valid = (staged_w_r >= ROUND_W'(2)) && (32'(staged_w_r) <= W_MAX)
+      && (staged_c_r != '0) && (staged_c_r < staged_w_r)
+      && (32'(staged_w_r) + 32'(staged_c_r) <= ROUNDS - 1);
+
+  always_ff @(posedge i_clk) begin
+    staged_w_r     <= i_staged_cfg.w;
+    staged_c_r     <= i_staged_cfg.c;
+    staged_bound_r <= i_staged_cfg.latency_bound;
+    staged_zero_r  <= i_staged_cfg.zero_cost;
+    if (!i_rst_n) begin
+      staged_run_r <= 1'b0;
+    end else begin
+      staged_run_r <= i_run && i_swap_pending && staged_valid;
+    end
+  end
+
   tol_window_queue u_queue (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -625,8 +669,36 @@ module tol_window #(
       .i_drain_valid(drain_valid),
       .i_drain_end  (drain_end),
       .i_deadline   (deadline),
-      .o_queue_limit(o_queue_limit)
+      .o_queue_limit(active_limit)
   );
+
+  tol_window_queue u_queue_staged (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_run        (staged_run_r),
+      .i_restart    (window_start),
+      .i_base       (base),
+      .i_base_slot  (base_slot),
+      .i_closed     (closed_r),
+      .i_stamp      (stamp_r),
+      .i_w          (staged_w_r),
+      .i_c          (staged_c_r),
+      .i_bound      (staged_bound_r),
+      .i_zero_cost  (staged_zero_r),
+      .i_drain_valid(drain_valid),
+      .i_drain_end  (drain_end),
+      .i_deadline   (deadline),
+      .o_queue_limit(staged_limit)
+  );
+
+  // deadlines are compared as differences, so the cycle counter may wrap
+  assign staged_earlier = $signed(staged_limit - active_limit) < 0;
+
+  always_ff @(posedge i_clk) begin
+    queue_limit_r <= staged_earlier ? staged_limit : active_limit;
+  end
+
+  assign o_queue_limit = queue_limit_r;
 
   // ===========================================================================
   // Swap point and status
@@ -690,7 +762,7 @@ module tol_window #(
   property p_window_order;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
       hdr_fire |-> (window_base == sva_next_r) && (o_hdr.window == sva_windows_r)
-          && (o_hdr.first_tag == tag_r[window_slot]);
+          && (window_final || (o_hdr.first_tag == tag_r[window_slot]));
   endproperty
   property p_window_ordinary;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
@@ -708,7 +780,8 @@ module tol_window #(
   endproperty
   property p_start_ring;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      o_start |-> (head_r == sva_next_r) && (closed_r - sva_next_r >= SEQ_W'(o_length));
+      o_start |-> (closed_r - sva_next_r >= SEQ_W'(o_length))
+          && (head_r == (window_final ? sva_next_r + SEQ_W'(o_length) - 1'b1 : sva_next_r));
   endproperty
   property p_grant_held;
     @(posedge i_clk) disable iff (!i_rst_n) o_swap_grant && !i_swap_done |=> o_swap_grant;
@@ -772,7 +845,7 @@ module tol_window #(
   endproperty
   property p_window_held;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run)
-      window_start && !first_window |-> (base_held != '0) && (32'(base_held) <= ROUNDS);
+      !first_window |-> (base_held != '0) && (32'(base_held) <= ROUNDS);
   endproperty
   property p_head_forward;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) loaded |-> (32'(window_held) < ROUNDS);

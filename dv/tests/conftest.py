@@ -26,14 +26,6 @@ import vsim
 
 KNOWN_ISSUES = {}
 
-# A drain's final window of the bounded configuration above the bound
-FINAL_BOUND = ("a drain's final window of the bounded configuration, flooding with 2 restarts "
-               "and OSC 3, L 9, left 4,628 cycles after the drain request with the output "
-               "ready, above 4,608 (sections 6.6 and 12)")
-KNOWN_ISSUES.update({
-    "test_top_random.py::test_random_long_bounded[2017]": FINAL_BOUND + ", seed 2017",
-})
-
 # A drawn SWAP write in a case that section 9.5 leaves open, a fault of the draw
 KNOWN_ISSUES.update({
     "test_top_random.py::test_random_long_bounded[2000]":
