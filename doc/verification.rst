@@ -184,7 +184,11 @@ that runs them.
        another code without FLUSH must be refused (section 9.5), and heavy
        backpressure is drawn with a drain and a flush while it lasts. Every
        record and read is compared with the model, every planned swap must
-       have its planned outcome in the model, and the record counts and
+       have its planned outcome in the model, which decides each SWAP and
+       FLUSH outcome by sections 9.5 and 11.2 from the record offers and
+       closing beats seen at the ports (half of the flush, disable and swap
+       events are placed right at the end of a readout, beside the next
+       record's first offer), and the record counts and
        stream counters read mid-run, the latency bound on the windows of
        the bounded configuration with the output ready, the final
        LATENCY_MAX, and GF(2) on every converged and OSD-corrected window

@@ -363,11 +363,11 @@ CI runs both and reports them.
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,594 cycles at the ports and LATENCY_MAX 4,603 (`test_top_modes::test_worst_case[50]`, reported, not checked). The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Latency with other tables | In a former draw of the random test (the weight-8 pairs, W 6, C 3, cap 4, 2 restarts, BETA 7) a drain's final window left 4,640 cycles after its deadline start with CFG_LATENCY.BOUND at 4,608 and the output ready (reported, not checked). The bound is specified for the default configuration only. The budget has since taken the write phase and a final window's readout of its rounds beyond C into its tail (row C-29 of `doc/design_review.rst`), the cause traced in a like case of the bounded configuration, but that former draw cannot be run again. |
-| Timing in `test_top_random` | The model of the random runs holds each window until the design's record of it offers its first beat, and performs a pending swap no later than the CTRL read that shows it ended, so a window's decode time and the swap point are checked only through the latency bound, on the windows of the bounded configuration with the output ready, and through the record contents. Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. SWAP and FLUSH writes are kept out of the span from a record's first offer to its first accepted beat. Ring overflow is decided by the rule of section 4.6 at the ring-head cycles that `tb_top` logs, and a round decided within four cycles of a head change fails as an open outcome. That margin, and three cycles per waiting round, were read from `tol_ingest_ring`, not measured. |
+| Timing in `test_top_random` | The model of the random runs decides each SWAP and FLUSH outcome from the cycles seen at the ports: a window is held until 3 cycles before its record's first offer (section 11.2), and a pending swap goes before window k when its write meets C_k + 20 or O_(k-1) - 7 (section 9.5). The cases that section 9.5 leaves open fail the seed as a draw collision, a fault of the test: a write at C_k + 21 or C_k + 22, a last round closed other than by a beat (IDLE timeout, drain, erased round) until the record is offered, and a drain's final window within margins that are a reading of section 5.3, not figures of it. Bounded seed 2000 is such a case (known issue below). Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. Ring overflow is decided by the rule of section 4.6 at the ring-head cycles that `tb_top` logs, and a round decided within four cycles of a head change fails as an open outcome. That margin, and three cycles per waiting round, were read from `tol_ingest_ring`, not measured. |
 | Ring under a burst while a window decodes | With the default configuration, one round per 384 cycles and a burst of 8 rounds right after window 0 starts (sigma 0.30, output ready), rounds 24 and 25 overflowed: the budget cut window 0 after 17 iterations, but its slots were freed only at cycle 9,175, after those rounds had started at 8,694 and 9,078 (a probe outside the suite, not a test, run before the budget took the write phase into its need). The requirement that the iteration budget shrinks instead of the input overflowing is therefore not met for bursts of that size. The budget takes the backlog as STEP cycles per waiting round (section 6.6), which does not follow the free slots of the ring. A loaded final window now keeps only its last round (row C-31 of `doc/design_review.rst`), so the overflow after a drain's final window is fixed. |
 | Runs of one plan in several workers | Without `--dist loadfile` every pytest worker simulates every seed or plan of a top-level file that it sees in the session. A lock on the run folder keeps such runs apart, so the log is intact, but each run is made twice. The Makefile and `.ci/run` use `--dist loadfile`. |
 | Length of `tol_window.sv` | The file is 805 lines, 589 of them logic outside the assertions, after its start rule, drain point and window in decode moved to `tol_window_start`. The store, load stages and FIFO of both types stay instantiated in it directly, so that the layout has one level of blocks. `tol_window_queue` keeps its own copy of `slot_add`, and `tol_graph`, `tol_graph_tables` and `tol_bp_engine` compute the check-map blocks again instead of calling `tol_pkg::load_beats`. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
 | Random seeds not run | Long seeds 1016 to 1022, 1024 to 1029, 1031, 1033, 1034 and 1037 to 1047, and bounded seeds 2008 to 2015, have not been run on the wider draw, and of the seeds that were, only 1000, 1006, 1009 and 2017 ran on the design as committed. The aim of at least 100 further long seeds and 50 further bounded seeds on the design as committed has not been met. |
-| Host writes beside a record's offer in the random runs | The draw keeps every SWAP write at least 100 cycles after and 32 cycles before every beat and IDLE timeout that can close a round (`test_top_random::test_swap_requests_clear_of_closes`), but it cannot keep a SWAP or FLUSH write away from a record's first offer, which depends on decode time and backpressure, and the flush, disable and drain-with-flush events are placed with no guard. A write that lands between a record's first offer and its first accepted beat fails the seed as a draw collision, a fault of the test. A guard written in the host script's own time also does not hold for a write that a long poll before it delays. |
+| Draw collision in a bounded random seed | `test_top_random::test_random_long_bounded[2000]` (with `TOL_LONG=1`) draws a SWAP write 412 cycles after round 11, the last round of window 0, which entered as an erased round, so no closing beat fixes on which side of the window the swap falls (section 9.5). The seed fails in the test as a draw collision. The draw keeps SWAP writes clear of every beat and IDLE timeout, but not of a window whose last round is erased. |
 | Outcomes where requests meet | Every outcome where requests meet is specified in section 11.3 of `doc/interface.rst` and checked exactly in `test_top_collide` and `test_osd`. Two rules leave a choice: a SWAP write accepted in cycle C_k + 21 or C_k + 22 while a read of the noise copy in use delays the window start by up to two cycles, and a SWAP write after the close of a window's last round that a beat did not close (IDLE timeout, the next round opening, an erased round) and that does not meet O_(k-1) - 7, can each be performed before window k or after it (section 9.5). The C_k + 20 limit was measured only for rounds closed by their last beat, and the two-cycle allowance of the noise read was taken from section 9.3, not measured. |
