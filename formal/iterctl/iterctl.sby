@@ -5,16 +5,20 @@
 [tasks]
 settle       settle
 settle_osd   settle
+tail         tail
 cover        cover
 
 [options]
 settle: mode bmc
 settle: depth 40
+tail: mode prove
+tail: depth 4
 cover: mode cover
 cover: depth 40
 
 [engines]
 settle: abc bmc3
+tail: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -24,6 +28,7 @@ prep -top tol_iterctl_formal
 [file check.svh]
 settle:      `define CHECK_SETTLE
 settle_osd:  `define OSD_ON
+tail:        `define CHECK_TAIL
 cover:       `define COVER_OSD
 cover:       `define OSD_ON
 

@@ -366,8 +366,49 @@ module tol_iterctl_formal #(
     end
   end
 
+  // ===========================================================================
+  // Tail of the window
+  // ===========================================================================
+  // Two cycles into a run the budget check works on T = TAIL + 2 ceil(N/64)
+  // (R - C), saturated to 16 bits, which is worked out here from the
+  // configuration and the commit count. The check's tail input is read by
+  // hierarchical reference, and the budget proof shows that an admitted
+  // iteration writes last by D - T for any tail it is given. The property is
+  // stated for every cycle of the run rather than at the start of each
+  // iteration, because bmc3 took 15 s a step by step 17 on the latter.
+  logic [1:0] run_age_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_run) begin
+      run_age_r <= '0;
+    end else if (run_age_r != '1) begin
+      run_age_r <= run_age_r + 1'b1;
+    end
+  end
+
+  logic [                 5:0] words_ref;
+  logic [tol_pkg::ROUND_W-1:0] extra_rounds_ref;
+  logic [                16:0] tail_sum_ref;
+  logic [                15:0] tail_ref;
+
+  // 2 ceil(N/64) once for every round committed beyond C
+  always_comb begin
+    words_ref        = 6'((12'(i_cfg.n) + 12'd63) >> 6);
+    extra_rounds_ref = (i_commit > i_cfg.c) ? i_commit - i_cfg.c : '0;
+    tail_sum_ref     = 17'(i_cfg.tail_cost);
+    for (int unsigned r = 0; r < (1 << tol_pkg::ROUND_W); r++) begin
+      if (r < 32'(extra_rounds_ref)) begin
+        tail_sum_ref = tail_sum_ref + 17'({words_ref, 1'b0});
+      end
+    end
+    tail_ref = tail_sum_ref[16] ? 16'hFFFF : tail_sum_ref[15:0];
+  end
+
   always_comb begin
     if (i_rst_n && i_run && !init_r) begin
+`ifdef CHECK_TAIL
+      a_tail : assert ((run_age_r < 2'd2) || (u_dut.u_budget.i_tail == tail_ref));
+`endif
 `ifdef CHECK_SETTLE
       a_settle : assert (32'(quiet_age_r) <= K_END);
 `endif

@@ -481,6 +481,14 @@ bank idle. The write-phase fault of `tol_iterctl_measure` is caught by the
 strengthening assertion on the stored acceptance cycle. In one run with
 `sby` on a copy without the strengthening of the cycles and the running
 maximum, its base case failed `a_write_phase` itself at step 9.
+The tail fault of `tol_iterctl` is caught by the task `iterctl.tail`.
+`a_settle` only bounds how long a quiet controller waits, and a tail that is
+too small only admits more iterations, so it cannot fail there. The RTL's own
+`a_iter_fits` reads the design's tail register and misses it in simulation
+too. `a_tail` checks that the tail input of the budget check equals TAIL + 2
+ceil(N/64) (R - C), worked out in the harness, from the third cycle of a run
+on (k-induction with yices at depth 4), and the budget proof holds for every
+tail it is given.
 
 | Fault | Task | Change | Failed assertion |
 |---|---|---|---|
@@ -511,7 +519,11 @@ maximum, its base case failed `a_write_phase` itself at step 9.
 | budget_restart_run | budget.restart_fits | a restart's room leaves out the first iteration of the new run | `a_restart_fits` |
 | budget_osd_write | budget.osd_fits | L_osd leaves out the write phase | `a_osd_fits` |
 | budget_write_phase | budget.write_phase | the write phase is measured from the issued flag, one cycle after the last slot | `a_issue_cycle0`, `a_issue_cycle1`, `a_write_phase` (strengthening first) |
+| budget_iter_write | budget.iter_flag | an iteration's need leaves out the write phase | `a_iter_flag` |
+| budget_restart_write | budget.restart_flag | the restart drain leaves out its second write phase | `a_restart_flag` |
+| budget_osd_drain_write | budget.restart_flag | the restart drain with post-processing leaves out its third write phase | `a_restart_flag` |
 | iterctl_osd_wait | iterctl.settle_osd | the post-processing decision waits for a restart | `a_settle` |
+| iterctl_tail | iterctl.tail | the tail of a final window leaves out its extra rounds | `a_tail` |
 | osd_rhs_xor | osd.solve_v4c6 | the right-hand side is not xored with the pivot row's | `a_flips_solve` |
 | osd_pivot_reuse | osd.solve_v4c6 | a pivot row stays a candidate for later columns | `a_flips_solve` |
 | osd_flip_rhs | osd.solve_v4c6 | every pivot column is flipped, whatever its right-hand side | `a_flips_solve` |
