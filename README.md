@@ -185,6 +185,7 @@ it and the make target that measured each.
 | Layout of `tol_ingest` at 2,604 ps, hold repaired to a 20 ps margin | every net routed, 0 DRC, no negative slack | 0 of 13,097 nets unrouted, 0 DRC, setup +689.3 ps WC and +990.7 ps BC, hold +31.4 ps WC and +14.5 ps BC, 11,848 cells, 2,647 um2 at 42 %, 8 macros | `pnr` |
 | Layout of `tol_cnp_row` at 2,604 ps, routed on M2 to M7 | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,105.0 ps WC and +1,482.1 ps BC, hold +52.0 ps WC and +22.8 ps BC, 25,197 cells, 3,917 um2 at 42 % | `pnr` |
 | Layout of `tol_gkp_llr_lane` at 2,604 ps, a block routed on M2 to M5 | every net routed, 0 DRC, no negative slack | 0 of 9,524 nets unrouted, 0 DRC, setup +836.8 ps WC and +1,374.8 ps BC, hold +30.5 ps WC and +29.0 ps BC, 9,607 cells, 1,240 um2 at 41 % | `pnr` |
+| Layout of `tol_window_fifo` at 2,604 ps, a block routed on M2 to M5, on the RTL before the width functions of `tol_pkg` (proved equivalent to the committed module) | every net routed, 0 DRC, no negative slack | 0 of 21,115 nets unrouted, 0 DRC, setup +794.4 ps WC and +1,342.5 ps BC, hold +80.4 ps WC and +51.5 ps BC, 19,686 cells, 3,065 um2 at 42 % | `pnr` |
 | Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 748,192 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
