@@ -128,8 +128,9 @@ properties are:
 1. `o_valid` is high exactly when the inputs have not changed for the last
    four cycles and the current one, and the inputs the pipeline sampled are
    then the current ones,
-2. while `o_valid` is high, `o_iter_ok` equals now + I + R <= limit,
-   `o_restart_ok` equals now + 2 I + P + SETTLE + R <= limit and `o_osd_ok`
+2. while `o_valid` is high, `o_iter_ok` equals now + I + P + R <= limit,
+   `o_restart_ok` equals now + 2 I + 2 P + SETTLE + R <= limit (three write
+   phases with post-processing) and `o_osd_ok`
    equals now + L_osd <= limit, with the limit of section 6.6 of the
    specification computed from the inputs the pipeline sampled, L_osd = I +
    P + OSD_SETTLE + OSD_COST, and the reserve R = L_osd when OSD is set and
@@ -296,12 +297,13 @@ and the cover tasks show what that depth reaches.
 | cover | `tol_csr` | small | an accepted swap flips the active copy | | cover, depth 20 | PASS |
 | settle | `tol_iterctl` | NCP 2 | with the engine quiet, an iteration begins or done comes within 24 cycles | `a_settle` | bounded, depth 40 | PASS |
 | settle_osd | `tol_iterctl` | NCP 2, OSD set | as settle, with post-processing | `a_settle` | bounded, depth 40 | PASS |
+| tail | `tol_iterctl` | NCP 2 | from the third cycle of a run, the tail input of the budget check equals TAIL + 2 ceil(N/64) (R - C), saturated to 16 bits | `a_tail` | unbounded, k-induction depth 4 | PASS |
 | cover | `tol_iterctl` | NCP 2 | a window budget-limited with OSD set (step 10) and a window that ran post-processing (step 16) | | cover, depth 40 | PASS |
 | valid | `tol_iterctl_budget` | design widths | `o_valid` exactly after five cycles of steady inputs, with the sampled inputs equal to the current ones | | unbounded, k-induction depth 6 | PASS |
-| iter_flag | `tol_iterctl_budget` | design widths | `o_iter_ok` equals now + I <= limit | `a_iter_flag` | unbounded, k-induction depth 6 | PASS |
-| restart_flag | `tol_iterctl_budget` | design widths | `o_restart_ok` equals now + 2 I + P + SETTLE <= limit | `a_restart_flag` | unbounded, k-induction depth 6 | PASS |
-| iter_fits | `tol_iterctl_budget` | design widths | an allowed iteration ends by D - TAIL | `a_iter_fits` | unbounded, k-induction depth 6 | PASS |
-| restart_fits | `tol_iterctl_budget` | design widths | an allowed restart ends its drain and next iteration by D - TAIL | `a_restart_fits` | unbounded, k-induction depth 6 | PASS |
+| iter_flag | `tol_iterctl_budget` | design widths | `o_iter_ok` equals now + I + P <= limit | `a_iter_flag` | unbounded, k-induction depth 6 | PASS |
+| restart_flag | `tol_iterctl_budget` | design widths | `o_restart_ok` equals now + 2 I + 2 P + SETTLE <= limit | `a_restart_flag` | unbounded, k-induction depth 6 | PASS |
+| iter_fits | `tol_iterctl_budget` | design widths | an allowed iteration writes last by the deadline less the tail input | `a_iter_fits` | unbounded, k-induction depth 6 | PASS |
+| restart_fits | `tol_iterctl_budget` | design widths | an allowed restart ends its drain and next iteration by the deadline less the tail input | `a_restart_fits` | unbounded, k-induction depth 6 | PASS |
 | osd_flag | `tol_iterctl_budget` | design widths | `o_osd_ok` equals now + L_osd <= limit | `a_osd_flag` | unbounded, k-induction depth 6 | PASS |
 | osd_fits | `tol_iterctl_budget` | design widths | an allowed post-processing run ends by D - TAIL | `a_osd_fits` | unbounded, k-induction depth 6 | PASS |
 | write_phase | `tol_iterctl_measure` | NCP 2, design widths | the write phase covers the span from the acceptance of every iteration's last slot to its last write | | unbounded, k-induction depth 12 | PASS |
