@@ -276,7 +276,7 @@ bind tol_window tol_cover_window u_tol_cover (
     .i_rst_n        (i_rst_n),
     .i_run          (i_run),
     .i_drain_backlog(is_drain && (i_cfg.w == 12) && (i_cfg.c == 1) && (o_backlog != '0)),
-    .i_drain_late   (is_drain && (state_r == WIN_IDLE) && (available < SEQ_W'(i_cfg.w)))
+    .i_drain_late   (is_drain && (state_r == WIN_IDLE) && (u_start.available < SEQ_W'(i_cfg.w)))
 );
 
 // =============================================================================
