@@ -26,14 +26,6 @@ import vsim
 
 KNOWN_ISSUES = {}
 
-# A drawn SWAP write in a case that section 9.5 leaves open, a fault of the draw
-KNOWN_ISSUES.update({
-    "test_top_random.py::test_random_long_bounded[2000]":
-        "draw collision: a SWAP write 412 cycles after round 11, the last round of window 0, "
-        "entered as an erased round, so no closing beat fixes its side of the window "
-        "(section 9.5), seed 2000",
-})
-
 # Files with the longest build and run first, so xdist starts them first. The
 # first two go to the two workers of a two-core machine, so the longest
 # simulations (test_top_osd) and the other heavy testbench (test_engine)

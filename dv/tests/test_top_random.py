@@ -123,6 +123,15 @@ SWAP_CLEAR_BEFORE = 32
 # Clearance after a close that test_swap_requests_clear_of_closes holds the
 # guard to
 CLOSE_CLEARANCE = 64
+# Faults after which a round can close other than by a beat, and the host
+# events after which windows form from new rounds
+UNCLOSED_FAULTS = ("missing", "late", "out_of_order", "corrupt_tag", "tag_jump", "tag_restart",
+                   "tag_rapid", "partial", "dup_beat", "malformed_type", "malformed_align",
+                   "malformed_range")
+RESTART_EVENTS = ("drain", "flush", "disable", "backpressure_drain_flush", "resize")
+# Cycles past CFG_LATENCY.BOUND after which the record of a window is taken
+# as offered
+OFFER_MARGIN = 1000
 QUIET = 8
 STATUS_BUSY = 1 << 7
 # Cycles a table read may take with no window in decode
@@ -324,6 +333,7 @@ class Timeline:
     """Beat cycles of the stimulus, for placing host events."""
 
     def __init__(self, beats, idle=0):
+        self.idle = idle
         self.cycles = sorted(b.cycle for b in beats)
         self.closes = [a for a, b in zip(self.cycles, self.cycles[1:]) if b - a > 24]
         self.closes.append(self.cycles[-1])
@@ -365,6 +375,110 @@ class Timeline:
             if low == high:
                 return cycle
             cycle = events[high - 1] + SWAP_CLEAR_AFTER
+
+
+def round_cycles(segment):
+    """First and last beat cycle of every round of a segment's stream, None
+    for a round without a beat."""
+    tags = [(segment["tag_start"] + r) % stim.TAG_MOD for r in range(segment["rounds"])]
+    for fault in segment["faults"]:
+        if fault.name == "tag_jump":
+            tags[fault.round:] = [(t + (fault.value or 5)) % stim.TAG_MOD
+                                  for t in tags[fault.round:]]
+        elif fault.name == "tag_restart":
+            tags[fault.round:] = [(r - fault.round) % stim.TAG_MOD
+                                  for r in range(fault.round, len(tags))]
+    number = {tag: r for r, tag in enumerate(tags)}
+    spans = [None] * len(tags)
+    for beat in segment["beats"]:
+        r = number.get(stim.split_tuser(beat.tuser)["tag"])
+        if r is None:
+            continue
+        low, high = spans[r] or (beat.cycle, beat.cycle)
+        spans[r] = (min(low, beat.cycle), max(high, beat.cycle))
+    return spans
+
+
+def release_of(at, kind, detail):
+    """Cycle after which a drain, flush or disable lets new windows form."""
+    if kind in ("flush", "disable"):
+        return at + detail
+    if kind == "backpressure_drain_flush":
+        return detail[2] + detail[3]
+    return at
+
+
+def unclosed_spans(segment, idle, gap, events):
+    """Cycles from which a window's last round can close other than by a
+    beat until that window's record can be offered.
+
+    Window ends are counted for every W and C of the stream from its first
+    round, from the rounds around each drain or flush release and past the
+    erased rounds of a tag jump within GAP. A fault round that ends a window
+    closes by the end of the next round or at the IDLE timeout after it. A
+    tag jump or restart round is taken as a window end, and so is every
+    fault round after a corrupted or rapid tag, whose numbering is unknown.
+    """
+    spans = round_cycles(segment)
+    cycles = sorted(b.cycle for b in segment["beats"])
+    configs = [segment["config"]] + segment["swaps"]
+    offer = max(cfg["latency"] for cfg in configs) + OFFER_MARGIN
+
+    # offsets of the window numbering, by the round they take effect from
+    changes = []
+    for at, kind, detail in events:
+        if kind in RESTART_EVENTS and kind != "resize":
+            release = release_of(at, kind, detail)
+            first = sum(1 for span in spans if span and span[0] <= release)
+            changes.append((first - 1, "restart", first))
+    for fault in segment["faults"]:
+        if fault.name == "tag_jump" and (fault.value or 5) <= gap:
+            changes.append((fault.round, "shift", fault.value or 5))
+        elif fault.name in ("tag_jump", "tag_restart"):
+            changes.append((fault.round - 1, "restart", fault.round))
+    changes.sort()
+    unknown = min([f.round for f in segment["faults"] if f.name in ("corrupt_tag", "tag_rapid")],
+                  default=len(spans))
+    forced = {f.round for f in segment["faults"] if f.name in ("tag_jump", "tag_restart")}
+
+    def ends_window(r):
+        offsets = {0}
+        for round_, change, value in changes:
+            if round_ > r:
+                break
+            if change == "shift":
+                offsets = {offset - value for offset in offsets}
+            else:
+                offsets = {value - 1, value, value + 1}
+        return any(r - offset >= cfg["w"] - 1 and (r - offset - cfg["w"] + 1) % cfg["c"] == 0
+                   for offset in offsets for cfg in configs)
+
+    result = []
+    for r in sorted({f.round for f in segment["faults"] if f.name in UNCLOSED_FAULTS}):
+        if r < unknown and r not in forced and not ends_window(r):
+            continue
+        later = [span[0] for span in spans[r:] if span]
+        earliest = min(later) if later else cycles[-1] + 1
+        before = [c for c in cycles if c < earliest]
+        start = before[-1] if before else earliest
+        closing = [span[1] for span in spans[r:r + 2] if span] or [cycles[-1]]
+        result.append((start, max(closing) + idle + 1 + offer))
+    return result
+
+
+def overlaps(spans, low, high):
+    return any(start - SWAP_CLEAR_BEFORE <= high and low < end for start, end in spans)
+
+
+def swap_request(timeline, spans, cycle, rng):
+    """A SWAP write cycle at or after cycle, clear of every round close and
+    outside every span of unclosed_spans."""
+    cycle = timeline.swap_after(cycle, rng)
+    while True:
+        inside = [end for start, end in spans if start - SWAP_CLEAR_BEFORE <= cycle < end]
+        if not inside:
+            return cycle
+        cycle = timeline.clear_of_closes(max(inside))
 
 
 def draw_stream(rng, code, rounds, sigma, gap, period, long_runs, start):
@@ -551,11 +665,14 @@ class Host:
         script.until(at)
         script.stage(img)
         self.staged += 1
-        if self.at_record(segment, self.now() + 300):
+        spans = unclosed_spans(segment, timeline.idle, self.ingest[0] & 0xF, self.done)
+        horizon = (self.config["w"] + 2) * segment["period"]
+        if self.at_record(segment, self.now() + 300) \
+                and not overlaps(spans, self.now() + 300, self.now() + 300 + horizon):
             self.after_readout(self.now() + 300)
             request = self.now()
         else:
-            request = timeline.swap_after(self.now() + 300, self.rng)
+            request = swap_request(timeline, spans, self.now() + 300, self.rng)
             script.until(request)
         script.reg(bx.REG_CTRL, CTRL_ENABLE | CTRL_SWAP)
         script.poll(bx.REG_CTRL, CTRL_SWAP, 0)
@@ -1694,6 +1811,46 @@ def test_swap_requests_clear_of_closes():
         assert request >= cycle and not near, (
             f"SWAP write drawn for cycle {cycle} placed in cycle {request}, beside a round "
             f"close in cycle {near[:1]}")
+
+
+def test_swap_requests_clear_of_unclosed_windows():
+    """A drawn SWAP write keeps off a window whose last round is erased
+    until that window's record can be offered.
+
+    Round 11 of the stream, the last round of window 0 with W = 12 and C =
+    6, is sent after round 12, so it enters as an erased round at the first
+    beat of round 12, and the record of window 0 is offered up to BOUND
+    cycles later (section 6.6). Round 3 is missing but ends no window, so
+    the writes drawn around it are those of swap_after.
+    """
+    rounds, idle, tag_start = 16, 256, 100
+    faults = (stim.Fault("missing", 3), stim.Fault("late", 11, lag=1))
+    source = te.stream("gross", rounds, stim.SEEDS["nominal"], 0.30, faults=faults,
+                       round_period=te.PERIOD, tag_start=tag_start)
+    config = dict(w=12, c=6, latency=BOUND)
+    segment = dict(beats=source.beats, faults=faults, rounds=rounds, tag_start=tag_start,
+                   config=config, swaps=[])
+    timeline = Timeline(source.beats, idle)
+    spans = unclosed_spans(segment, idle, 8, [])
+
+    def cycles_of(number):
+        tag = tag_start + number
+        return [b.cycle for b in source.beats if stim.split_tuser(b.tuser)["tag"] == tag]
+
+    erased_close = min(cycles_of(12))
+    previous_end = max(cycles_of(10))
+    checked = 0
+    for cycle in range(0, timeline.cycles[-1] + 400, 7):
+        request = swap_request(timeline, spans, cycle, random.Random(cycle))
+        plain = timeline.swap_after(cycle, random.Random(cycle))
+        open_case = erased_close - SWAP_CLEAR_BEFORE <= request <= erased_close + BOUND
+        assert request >= cycle and not open_case, (
+            f"SWAP write drawn for cycle {cycle} placed in cycle {request}, beside or after "
+            f"the close of the erased round 11 in cycle {erased_close} and before its record")
+        if plain < previous_end - SWAP_CLEAR_BEFORE:
+            assert request == plain, (cycle, request, plain)
+            checked += 1
+    assert checked > 100 and min(cycles_of(3), default=None) is None
 
 
 # =============================================================================
