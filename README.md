@@ -148,7 +148,7 @@ it and the make target that measured each.
 | LLR error against SciPy float64, 65,536 codes x 32 sigmas | 0.25 | 0.134 worst | `test` (`test_gkp_llr`) |
 | Window latency, default table, W 12, C 6, cap 24, layered | 4,608 cycles | up to 3,781 (3,819 with 70 % output backpressure, 4,038 after a corrupt tag) | `test` (`test_top`) |
 | Window latency, flooding, sum-product | 4,608 cycles | up to 4,218 | `test` (`test_top`, `test_top_modes`) |
-| Window latency, restarts 3 with nothing converging | 4,608 cycles | up to 4,592 | `test` (`test_top_modes::test_restarts`) |
+| Window latency, restarts 3 with nothing converging (CFG_ITER.OSC 2) | 4,608 cycles | up to 4,539 | `test` (`test_top_modes::test_restarts`) |
 | Window latency, governor with a queued window (DR-09) | 4,608 cycles | up to 4,592 | `test` (`test_top_modes::test_governor_queued`) |
 | Worst-case run: restarts 15, nothing converging, corrupt tags, a burst and a drain, output ready | 4,608 cycles | 4,572 at the ports, LATENCY_MAX 4,594 | `test` (`test_top_modes::test_worst_case[0]`) |
 | Governor at one round per 384 cycles, sigma 0.36 | no overflow | BACKLOG up to 7, iterations 24 down to 14, no overflow, latency up to 3,756 | `test` (`test_top_modes::test_governor_rate`) |
@@ -161,7 +161,10 @@ it and the make target that measured each.
 | Top-level post-processing against the model, both schedules, restarts, limits, erased rounds, drain, flush and swap, column weight 9 | every record equal, every corrected window's committed detectors satisfied (galois) | 14 of 14 pass, and the 2 cases of `test_top_osd_edges` (runs of two iterations, column words read back) pass | `test` (`test_top_osd`) |
 | Window starts behind load beats that meet on one bank: a weight-8 column block beside the default code in both schedules and with backpressure, one check per group, the largest code with 18 checks of a beat on one bank, OSD set with rounds back to back | every record equal, latency within 4,608 cycles at the default configuration | 5 of 5 pass | `test` (`test_top_loads`) |
 | Host reads of the active row, check map and layer tables of both types after a window, with no window in decode, then a drain | every read answered with the image's word (section 9.3) | 6 of 6 answered OKAY with the image's words, 2 records | `test` (`test_top::test_tables_after_window`) |
-| Iteration admitted exactly at D - TAIL - I, layered and flooding | last slot by D - TAIL, last write by D - TAIL + P, next iteration refused | last slot at D - TAIL, last write exactly at D - TAIL + P (P 45), next iteration refused, in both schedules | `test` (`test_budget::test_iteration_at_budget_edge`) |
+| Iteration admitted exactly at D - T - I - P, layered, flooding and a drain's final window of 9 rounds, with the window's tail T = TAIL + 2 ceil(N/64) (R - C) | last write by D - T, the same iteration refused one cycle earlier, next iteration refused | pass in all three, with T 160, 160 and 178 and P 45 | `test` (`test_budget::test_iteration_at_budget_edge`) |
+| Window stopped by the budget, with the output ready: an ordinary window, a drain's final window of 9 rounds and one of 12 rounds | 4,608 cycles | 4,482, 4,573 and 4,517 | `test` (`test_top_budget::test_tail_at_budget_stop`) |
+| A swap to W 4, C 2 pending while window 0 at W 12, C 6 is stopped by the budget, output ready | 4,608 cycles for every window | 3,993, 4,228 and 4,365 | `test` (`test_top_budget::test_swap_to_smaller_window`) |
+| Rounds 12 to 35 at 60-cycle spacing after a drain's final window of rounds 0 to 11 | only round 35 overflows, ring head at round 11 before round 12 | round 35 only, OVERFLOW 1 | `test` (`test_top_random::test_overflow_after_final`) |
 | Code with eight columns in no check beside the default code, with OSD and with restarts | every record equal, every committed decision of those columns the sign of its prior | 2 of 2 pass, 480 decisions of those columns, 179 of them from negative priors | `test` (`test_top_osd::test_empty_columns`) |
 | Requests that meet: a swap beside a window start at one-cycle steps in four load states, DRAIN with FLUSH and the DRAIN bit, a flush from 3 cycles before to 3 after a record's first beat (also with the output stalled), a table beat beside SWAP and CRC_CLEAR, the read delay of a count, the tables written again right after a refused swap | the one outcome of sections 5.3, 8.1, 9.5, 11.2 and 11.3 | 19 of 19 pass | `test` (`test_top_collide`) |
 | Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts (0 to 15), OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure up to 90 % and host events at random times (drain, flush, swap, a change of code, noise table, W and C in one swap under FLUSH, refused swaps, swaps of the check update, schedule and OSD, a drain and a flush under backpressure, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, every planned swap with its planned outcome, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | CI seeds 4, 5, 7 and 31 pass. The seeds of the seven strict expected failures on LATENCY_MAX and of the seven long seeds that failed before were traced to the faults of rows C-19 to C-21 and C-23 to C-28 of the design review, each now covered by a directed test in CI. On the wider draw, long seeds 1000 to 1015, 1023, 1030, 1032, 1035 and 1036 and bounded seeds 2000 to 2007 ran on the design before the fixes, and long seeds 1048 to 1063 and bounded seeds 2016 to 2027 on an intermediate commit. Every record and read matched except in the faults since fixed, seed 1000 and seed 2017. Seed 1000 failed in the test, because the draw placed a SWAP write 40 cycles after a round close inside a burst, and the draw now keeps SWAP writes clear of every beat and IDLE timeout. After that change long seeds 1000 to 1015 pass. Seed 2017 (the latency bound) is a known issue | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
