@@ -182,7 +182,7 @@ it and the make target that measured each.
 | Engine RTL with OSD clear against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29, design before post-processing | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--osd 0 --part rtl`) |
 | Bit-exact vs float64 model failure rate with OSD clear, 20,000 windows at sigma 0.29, design before post-processing | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--osd 0 --part sweep`) |
 | Layout of `tol_crc32` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,343.3 ps WC and +1,601.0 ps BC, hold +115.0 ps WC and +55.1 ps BC, 1,649 cells, 248 um2 at 42 % | `pnr` |
-| Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 7,951 nets unrouted, 0 DRC, setup +277.0 ps WC and +696.7 ps BC, hold +31.2 ps WC and +32.3 ps BC, 7,476 cells, 1,076 um2 at 43 % | `pnr` |
+| Layout of `tol_iterctl` at 2,604 ps, with the write phase and the final window's tail in its budget | every net routed, 0 DRC, no negative slack | 0 of 8,594 nets unrouted, 0 DRC, setup +339.5 ps WC and +725.6 ps BC, hold +27.5 ps WC and +26.8 ps BC, 8,088 cells, 1,148 um2 at 43 % | `pnr` |
 | Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 14,455 nets unrouted, 0 DRC, setup +205.5 ps WC and +1,112.7 ps BC, hold +31.0 ps WC and +31.8 ps BC, 12,276 cells, 1,464 um2 at 43 % | `pnr` |
 | Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 16,686 nets unrouted, 0 DRC, setup +610.5 ps WC and +885.5 ps BC, hold +61.0 ps WC and +42.9 ps BC, 16,055 cells, 2,248 um2 at 42 % | `pnr` |
 | Layout of `tol_ingest` at 2,604 ps, hold repaired to a 20 ps margin | every net routed, 0 DRC, no negative slack | 0 of 13,097 nets unrouted, 0 DRC, setup +689.3 ps WC and +990.7 ps BC, hold +31.4 ps WC and +14.5 ps BC, 11,848 cells, 2,647 um2 at 42 %, 8 macros | `pnr` |
