@@ -359,8 +359,8 @@ CI runs both and reports them.
 | Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` on an earlier design gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). `make pnr` lays out `tol_osd` at its reduced size (VARS 16, CHECKS 16) with every criterion met (figures above). Release 1.0 is not met, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. The unit models are taken with a 10 ps edge at every input, so the timing of `tol_top` over them (+344.4 ps at SS, +67.0 ps at FF) holds for a layout with a balanced clock tree only. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). On the design as committed `tol_iterctl`, `tol_gkp_llr_lane`, `tol_decimate`, `tol_csr` and `tol_cnp_row` pass, `tol_osd` passed at its reduced size (VARS 16, CHECKS 16) on a design whose `tol_osd` has changed since in its assertions only, and `tol_crc32` and `tol_ingest` passed on earlier designs, `tol_ingest` before its drain stamp moved to the cycle of the DRAIN write. A block now routes on M2 to M5 only, because `tol_cnp` stopped at its power grid (`PDN-0006`) over the abstract of a `tol_cnp_row` routed on M2 to M7, whose routes obstruct M6 and M7 where the parent's grid must reach the row's M5 power pins. `tol_cnp_row` has not been laid out again on M2 to M5, so `tol_cnp` has no layout. `tol_window_store` has no layout after two attempts on M2 to M5. At 40 % core use and a 2 um macro halo it left 34 % of its placement tiles overflowed after 11 extra iterations of global routing. At 25 % core use and a 4 um halo (115,259 um2 of core, the second attempt) its global routing overflow rose from 47,945 in 17,444 cells at the fifth extra iteration to 51,393 in 19,906 at the tenth, and the run was stopped. The macro placer spreads the 96 `fakeregfile_128x64` over the core with 8 um channels, the macros block M1 to M4 and leave only M5, which runs vertically, so every horizontal route must use the channels. A third attempt would need a macro placement that keeps the macros in columns beside a standard cell region, or a grid that lets the block route on M6 and M7. The own logic of `tol_window` over its blocks cannot be laid out without the store's abstract. A run of `tol_gkp_llr`'s own logic over its eight lane blocks got through placement, clock tree and global routing, and its detailed routing, with 3,317 violations after the first pass, had not finished when it was stopped. `tol_window_load`, `tol_window_fifo`, the own logic of `tol_window` and `tol_gkp_llr`, and the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have no layout on the current design. Each new block of `tol_gkp_llr` and `tol_window`, and their own logic over the blocks, synthesizes under 40,000 cells in the flow (section 9.1.2). |
-| Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_decimate` and `tol_csr` were run with the former SDC. |
+| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). On the design as committed `tol_crc32`, `tol_iterctl`, `tol_ingest`, `tol_gkp_llr_lane`, `tol_decimate` and `tol_cnp_row` pass, and `tol_window_fifo` passes on the RTL before the width functions of `tol_pkg`, which were proved equivalent. `tol_csr` passed before it gave `tol_window` its staged configuration, and `tol_osd` passed at its reduced size (VARS 16, CHECKS 16) on a design whose `tol_osd` has changed since in its assertions only. Hold is now repaired to a 20 ps margin, because `tol_ingest` left -1.1 ps of hold at BC at a register file's data pin with repair to zero (first run on the current design), and the second run passed. A block routes on M2 to M5 only, because `tol_cnp` stopped at its power grid (`PDN-0006`) over the abstract of a `tol_cnp_row` routed on M2 to M7. `tol_cnp_row` has not been laid out again on M2 to M5, so `tol_cnp` has no layout. `tol_window_store` has no layout after two attempts on M2 to M5. At 40 % core use and a 2 um macro halo it left 34 % of its placement tiles overflowed after 11 extra iterations of global routing. At 25 % core use and a 4 um halo (115,259 um2 of core) its global routing overflow rose from 47,945 at the fifth extra iteration to 51,393 at the tenth, and the run was stopped. The macro placer spreads the 96 `fakeregfile_128x64` over the core with 8 um channels, the macros block M1 to M4 and leave only M5, which runs vertically, so every horizontal route must use the channels. A third attempt would need a macro placement that keeps the macros in columns beside a standard cell region, or a grid that lets the block route on M6 and M7. Without the store's abstract the own logic of `tol_window` cannot be laid out. A run of `tol_gkp_llr`'s own logic over its eight lane blocks got through placement, clock tree and global routing, and its detailed routing, with 3,317 violations after the first pass, had not finished when it was stopped (one attempt). `tol_window_load`, the own logic of `tol_gkp_llr`, and the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have no layout on the current design. |
+| Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_ingest`, `tol_decimate`, `tol_csr`, `tol_gkp_llr_lane`, `tol_cnp_row` and `tol_window_fifo` in the table ran with this SDC. |
 | CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine and in 67.0 minutes on two cores on earlier commits (Use, above). The run of the committed design took 34 minutes on eight cores beside three layouts, and its processor seconds sum to about 8,940 s, or about 75 minutes on two cores if the cores stay busy. That is within the 120 minutes that CI is given, but above the aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. CI has not been run on two cores since. Most of the time is the top-level simulation of `test_top_osd`, `test_top`, `test_engine` and `test_top_collide` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
