@@ -1241,19 +1241,25 @@ or fail), also when the flow or an earlier unit failed, and ``make pnr``
 fails after the last unit if any unit failed.
 
 The following table gives the figures of the units that passed, as printed
-by the check of ``make pnr``. ``tol_iterctl``, ``tol_gkp_llr_lane``,
-``tol_decimate``, ``tol_csr`` and ``tol_cnp_row`` were laid out on the design
-as committed, ``tol_cnp_row`` routed on M2 to M7 before the blocks were
-limited to M5 (section 9.1.3). ``tol_crc32`` and ``tol_ingest`` were laid
-out on earlier designs, ``tol_ingest`` before its drain stamp moved to the
-cycle of the DRAIN write, and ``tol_osd`` on a design whose ``tol_osd`` has
-changed since in its assertions only. The machine was shared with
+by the check of ``make pnr``. ``tol_crc32``, ``tol_iterctl`` and ``tol_ingest``
+were laid out on the design as committed with hold repaired to a 20 ps margin,
+``tol_gkp_llr_lane``, ``tol_decimate`` and ``tol_cnp_row`` on earlier commits
+whose RTL of these units is that of the design as committed, ``tol_cnp_row``
+routed on M2 to M7 before the blocks were limited to M5 (section 9.1.3).
+``tol_window_fifo`` was laid out on the RTL before the port widths moved into
+``tol_pkg`` functions, which was proved equivalent to the committed module
+(section 9.1.3). ``tol_csr`` was laid out before it gave ``tol_window`` the
+staged configuration, and ``tol_osd`` on a design whose ``tol_osd`` has
+changed since in its assertions only. The first run of ``tol_ingest`` on the
+current design, with hold repaired to zero, left -1.1 ps of hold at BC from
+a flop to a data pin of a ``fakeregfile_32x46``, whose hold time is 50 ps.
+The machine was shared with
 simulations, syntheses and other layouts during the runs, so the run times
 are those of a loaded machine.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 11 11 11 11 11 11 11 11
+   :widths: 15 9 9 9 9 9 9 9 9 13
 
    * - Figure
      - ``tol_crc32``
@@ -1263,24 +1269,27 @@ are those of a loaded machine.
      - ``tol_csr``
      - ``tol_ingest``
      - ``tol_cnp_row``
+     - ``tol_window_fifo``
      - ``tol_osd`` (VARS 16, CHECKS 16)
    * - Cells after synthesis
      - 1,649
-     - 7,476
+     - 8,088
      - 9,607
      - 12,276
      - 16,055
-     - 11,731
+     - 11,848
      - 25,197
+     - 19,686
      - 34,715
    * - Instances after layout (with buffers, tap and fill cells)
      - 4,577
-     - 19,909
+     - 21,279
      - 23,774
      - 30,535
      - 42,784
-     - 33,519
+     - 34,062
      - 65,466
+     - 55,225
      - 84,758
    * - Macros
      - 0
@@ -1291,50 +1300,56 @@ are those of a loaded machine.
      - 8
      - 0
      - 0
+     - 0
    * - Design area, utilization
      - 248 um2, 42 %
-     - 1,076 um2, 43 %
+     - 1,148 um2, 43 %
      - 1,240 um2, 41 %
      - 1,464 um2, 43 %
      - 2,248 um2, 42 %
-     - 2,639 um2, 42 %
+     - 2,647 um2, 42 %
      - 3,917 um2, 42 %
+     - 3,065 um2, 42 %
      - 4,398 um2, 40 %
    * - Setup WNS and TNS at WC
-     - +1,411.1 ps, 0
-     - +277.0 ps, 0
+     - +1,343.3 ps, 0
+     - +339.5 ps, 0
      - +836.8 ps, 0
      - +205.5 ps, 0
      - +610.5 ps, 0
-     - +677.8 ps, 0
+     - +689.3 ps, 0
      - +1,105.0 ps, 0
+     - +794.4 ps, 0
      - +913.0 ps, 0
    * - Hold WNS and TNS at WC
-     - +50.1 ps, 0
-     - +31.2 ps, 0
+     - +115.0 ps, 0
+     - +27.5 ps, 0
      - +30.5 ps, 0
      - +31.0 ps, 0
      - +61.0 ps, 0
-     - +19.9 ps, 0
+     - +31.4 ps, 0
      - +52.0 ps, 0
+     - +80.4 ps, 0
      - +24.8 ps, 0
    * - Setup WNS and TNS at BC
-     - +1,636.5 ps, 0
-     - +696.7 ps, 0
+     - +1,601.0 ps, 0
+     - +725.6 ps, 0
      - +1,374.8 ps, 0
      - +1,112.7 ps, 0
      - +885.5 ps, 0
-     - +998.8 ps, 0
+     - +990.7 ps, 0
      - +1,482.1 ps, 0
+     - +1,342.5 ps, 0
      - +1,449.9 ps, 0
    * - Hold WNS and TNS at BC
-     - +41.4 ps, 0
-     - +32.3 ps, 0
+     - +55.1 ps, 0
+     - +26.8 ps, 0
      - +29.0 ps, 0
      - +31.8 ps, 0
      - +42.9 ps, 0
-     - +4.5 ps, 0
+     - +14.5 ps, 0
      - +22.8 ps, 0
+     - +51.5 ps, 0
      - +27.0 ps, 0
    * - Router DRC violations
      - 0
@@ -1345,34 +1360,39 @@ are those of a loaded machine.
      - 0
      - 0
      - 0
+     - 0
    * - Unrouted signal nets
      - 0 of 1,821
-     - 0 of 7,951
+     - 0 of 8,594
      - 0 of 9,524
      - 0 of 14,455
      - 0 of 16,686
-     - 0 of 13,050
+     - 0 of 13,097
      - 0 of 25,252
+     - 0 of 21,115
      - 0 of 33,215
    * - Run time of the flow steps
-     - 12.0 min
-     - 19.2 min
+     - 9.5 min
+     - 28.5 min
      - 21.0 min
      - 54.2 min
      - 59.7 min
-     - 62.3 min
+     - 73.8 min
      - 83.1 min
+     - 78.7 min
      - 72.2 min
    * - Peak memory of a step
-     - 1.62 GB
-     - 2.86 GB
+     - 1.36 GB
+     - 3.13 GB
      - 3.16 GB
      - 8.28 GB
      - 5.54 GB
-     - 4.98 GB
+     - 4.73 GB
      - 8.12 GB
+     - 6.79 GB
      - 10.69 GB
    * - Check
+     - pass
      - pass
      - pass
      - pass
@@ -1390,9 +1410,10 @@ from the ideal edge, its hold repair had stopped at the flow's buffer limit
 queue is tiled on eight ``fakeregfile_32x46`` macros. ``tol_cnp_row`` passes
 with no hold buffer inserted at clock tree synthesis or global routing.
 ``tol_osd`` was laid out at its reduced size. ``tol_gkp_llr``'s own logic,
-the blocks and own logic of ``tol_window``, ``tol_cnp``, ``tol_vnp``,
-``tol_graph``, ``tol_msgmem`` and ``tol_commit``, and ``tol_top`` as a whole,
-have no layout on the current design.
+``tol_window_store`` (two attempts, section 9.1.3), ``tol_window_load``, the
+own logic of ``tol_window``, ``tol_cnp``, ``tol_vnp``, ``tol_graph``,
+``tol_msgmem`` and ``tol_commit``, and ``tol_top`` as a whole, have no layout
+on the current design.
 
 9.1.1 Port delays and the clock tree
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
