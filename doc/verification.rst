@@ -1753,7 +1753,18 @@ obstructions on M6 and M7 at the first row). ``tol_gkp_llr_lane`` passed on
 M2 to M5. ``tol_window_store``, with its 101 RAM macros, left 34 % of its
 placement tiles overflowed on M2 to M5, and its global routing had not
 cleared the congestion after 11 extra iterations (about 40 minutes), when
-the run was stopped. That was its first attempt. ``tol_gkp_llr``'s own logic over its eight
+the run was stopped. That was its first attempt. The second ran with the
+core sized for 25 % utilization and a 4 um macro halo (115,259 um2 of core),
+and its global routing overflow rose from 47,945 in 17,444 congested cells
+at the fifth extra iteration to 51,393 in 19,906 at the tenth, so it was
+stopped. Every congested cell had no capacity left in its direction. The
+macro placer spread the 96 ``fakeregfile_128x64`` over the whole core in
+rows and columns with 8 um channels, and as the macros block M1 to M4 and
+leave only the vertical M5 above them, every horizontal route has to pass
+through a channel. The store is listed as a miss. A third attempt would
+need a placement that keeps the macros in columns beside a standard cell
+region, or a block grid that lets the store route on M6 and M7.
+``tol_gkp_llr``'s own logic over its eight
 lane blocks got through placement, clock tree and global routing, and its
 detailed routing, with 3,317 violations after the first pass, had not
 finished when the run was stopped. ``tol_cnp_row`` has not been
