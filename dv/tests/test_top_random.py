@@ -1083,14 +1083,16 @@ class RandomModel(top_osd.ObservedModel):
             return
         self._perform_swap()
 
-    def _offer(self, tag):
-        starts = self.record_starts.get(tag, [])
+    def _offer(self, tag, stream):
+        # An offer before the stream started is a record of an earlier stream
+        # that repeated the tag, so it never stands for a window of this one.
+        starts = [offer for offer in self.record_starts.get(tag, []) if offer >= stream.start]
         later = [offer for offer in starts if offer >= self.now]
         return (later[0] if later else None), bool(starts)
 
     def _cycles(self, stream_number, window):
         view = self.in_flight[1]
-        offer, known = self._offer(view.tags[0] if view.tags else None)
+        offer, known = self._offer(view.tags[0] if view.tags else None, self.in_flight[3])
         if offer is None:
             return 0 if known else 1 << 30
         view.offer = offer
@@ -1150,7 +1152,7 @@ class RandomModel(top_osd.ObservedModel):
         previous = self.last_offer.get(stream.number)
         if previous is not None and previous[0] != stream.window - 1:
             previous = None
-        own, _ = self._offer(rounds[0].tag)
+        own, _ = self._offer(rounds[0].tag, stream)
         if own is not None and request >= own:
             return "after", None
         if any(self.now <= stop <= request for stop in self.stops):
@@ -1995,3 +1997,37 @@ def test_parser_stops_at_bad_line(tmp_path, damage):
 def write_log(path, text):
     path.write_bytes(text.encode("latin-1"))
     return path
+
+
+def test_abandoned_window_with_an_earlier_tag():
+    """A window abandoned by ENABLE 0 leaves no record in the model.
+
+    The second stream repeats the tags of the first, so the first tag of
+    its final window also opens a record of the first stream. That older
+    record must not stand for the abandoned window (section 11.2).
+    """
+    img = te.make_image("gross", 12, 6, 0.30)
+    source = te.stream("gross", 24, stim.SEEDS["nominal"], 0.30)
+    log = te.synthetic_log(img, source.beats)
+    log.offers = [r.first for r in te.records_in(log, (0, None))]
+    log.reg_reads, log.logged = [], []
+    kept = len(log.offers)
+    tags = list(dict.fromkeys(beat.tuser & 0xFFFF for beat in source.beats))
+    again = [beat for beat in source.beats if beat.tuser & 0xFFFF in tags[:3]]
+
+    # flush, a new stream of three rounds, its drain and ENABLE 0 soon after
+    cycle = log.done["cycle"] + 10
+    log.reg_writes += [(cycle, bx.REG_CTRL, CTRL_ENABLE | CTRL_FLUSH, 0xF, te.OKAY),
+                       (cycle + 40, bx.REG_CTRL, CTRL_ENABLE, 0xF, te.OKAY)]
+    offset = cycle + 100 - again[0].cycle
+    log.beats += [(offset + beat.cycle, beat.tdata, beat.tuser, beat.tlast) for beat in again]
+    drain = log.beats[-1][0] + 100
+    log.reg_writes += [(drain, bx.REG_CTRL, CTRL_ENABLE | CTRL_DRAIN, 0xF, te.OKAY),
+                       (drain + 20, bx.REG_CTRL, 0, 0xF, te.OKAY)]
+    log.done["cycle"] = drain + 4 * BOUND
+
+    outcome = te.evaluate("random_abandoned", log, replay=observed_replay)
+    model = outcome.models[0]
+    started = [view for view in model.started if view.stream == 1]
+    assert started and started[0].tags[0] == tags[0], [v.tags[:1] for v in model.started]
+    assert len(model.records) == kept and not outcome.failures, outcome.report()
