@@ -26,6 +26,14 @@ import vsim
 
 KNOWN_ISSUES = {}
 
+# A drawn SWAP write in a case that section 9.5 leaves open, a fault of the draw
+KNOWN_ISSUES.update({
+    "test_top_random.py::test_random_long[1067]":
+        "draw collision: a SWAP write at cycle 167580 while window 2 of stream 2 (rounds 5 to 11) "
+        "decodes, whose last round closed without a beat at 157367, so section 9.5 leaves its "
+        "side of the window open (with TOL_RANDOM_SEEDS of 68 or more), seed 1067",
+})
+
 # Files with the longest build and run first, so xdist starts them first. The
 # first two go to the two workers of a two-core machine, so the longest
 # simulations (test_top_osd) and the other heavy testbench (test_engine)
