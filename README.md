@@ -373,5 +373,6 @@ CI runs both and reports them.
 | Length of `tol_window.sv` | The file is 805 lines, 589 of them logic outside the assertions, after its start rule, drain point and window in decode moved to `tol_window_start`. The store, load stages and FIFO of both types stay instantiated in it directly, so that the layout has one level of blocks. `tol_window_queue` keeps its own copy of `slot_add`, and `tol_graph`, `tol_graph_tables` and `tol_bp_engine` compute the check-map blocks again instead of calling `tol_pkg::load_beats`. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
 | Random seeds not run | Long seeds 1016 to 1022, 1024 to 1029, 1031, 1033, 1034 and 1037 to 1047, and bounded seeds 2008 to 2015, have not been run on the wider draw, and of the seeds that were, only 1000, 1006, 1009 and 2017 ran on the design as committed. The aim of at least 100 further long seeds and 50 further bounded seeds on the design as committed has not been met. |
-| Draw collision in a bounded random seed | `test_top_random::test_random_long_bounded[2000]` (with `TOL_LONG=1`) draws a SWAP write 412 cycles after round 11, the last round of window 0, which entered as an erased round, so no closing beat fixes on which side of the window the swap falls (section 9.5). The seed fails in the test as a draw collision. The draw keeps SWAP writes clear of every beat and IDLE timeout, but not of a window whose last round is erased. |
+| Draw collisions in the random runs | `test_top_random::test_random_long[1067]` (with `TOL_RANDOM_SEEDS` of 68 or more) draws a SWAP write at cycle 167,580 while window 2 of stream 2 (rounds 5 to 11) decodes, whose last round closed without a beat at cycle 157,367, so section 9.5 leaves the side of the window open and the seed fails in the test as a draw collision. The draw keeps SWAP writes clear of every beat and IDLE timeout, and off a window whose last round closes without a beat until its record can be offered, but that guard estimates the offer as within CFG_LATENCY + 1,000 cycles of the close, tracks the window alignment after a drain or flush to within one round, does not see rounds erased by ring overflow, and covers SWAP writes only, not the FLUSH and disable writes placed at the end of a readout. A case it lets through fails as a draw collision, never as a pass. |
+| Record match of the held-window models | The random runs' model matches a window to the record offers of its own stream only, since a window of a later stream that starts with a tag of an earlier one was once matched to the earlier record and not abandoned by a disable (seed 1067 on an earlier draw, `test_top_random::test_abandoned_window_with_an_earlier_tag`). A tag that repeats within one stream can still be matched to an earlier record of the same stream, and the shared `topenv.ObservedModel` of `test_top_osd` and the other top-level tests keeps the former rule. |
 | Outcomes where requests meet | Every outcome where requests meet is specified in section 11.3 of `doc/interface.rst` and checked exactly in `test_top_collide` and `test_osd`. Two rules leave a choice: a SWAP write accepted in cycle C_k + 21 or C_k + 22 while a read of the noise copy in use delays the window start by up to two cycles, and a SWAP write after the close of a window's last round that a beat did not close (IDLE timeout, the next round opening, an erased round) and that does not meet O_(k-1) - 7, can each be performed before window k or after it (section 9.5). The C_k + 20 limit was measured only for rounds closed by their last beat, and the two-cycle allowance of the noise read was taken from section 9.3, not measured. |
