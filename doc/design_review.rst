@@ -585,3 +585,25 @@ The following table lists every finding.
        slots can take new rounds while it decodes.
      - ``test_top_random.py::test_overflow_after_final``, formal
        ``window.range`` (``a_closed``)
+   * - C-32
+     - The model of the random runs held a window until a record offer with
+       the window's first tag, from any stream. A final window of one round
+       of a later stream, started with the tag of an earlier stream's
+       record and abandoned by a disable, was taken as done at once, so the
+       model had one record, one window and one OSD failure more than the
+       design (a long random seed).
+     - low
+     - The model matches a window only to the record offers of its own
+       stream. The design was right (section 11.2).
+     - ``test_top_random.py::test_abandoned_window_with_an_earlier_tag``
+   * - C-33
+     - The queue limit of ``tol_window`` came from a register after the
+       staged queue was added, so at a window start or a flush it showed
+       the former limit for one cycle, where the unit tests require the
+       new window's deadline.
+     - low
+     - The active queue's limit passes straight on while no staged geometry
+       runs, and the registered minimum of both queues is used only while a
+       swap is pending.
+     - ``test_frontend_unit.py::test_window_flush_points``,
+       ``test_window_queue_limit``
