@@ -1231,14 +1231,7 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
         model.run(te.transactions(log, span))
         end = span[1] if span[1] is not None else log.done["cycle"]
         model.finish(max(model.now, end - 1))
-        wanted, limited = {}, {}
-        for record, view in te.pair_windows(dut, model.windows):
-            h = te.header(record.beats)
-            if h["budget_x"] or h["budget_z"]:
-                wanted[(view.stream, view.number)] = (
-                    (h["iter_x"], h["restart_x"]) if h["budget_x"] else None,
-                    (h["iter_z"], h["restart_z"]) if h["budget_z"] else None)
-                limited[(view.stream, view.number)] = te.osd_starts(h)
+        wanted, limited = te.budget_from_design(dut, model.windows)
         if wanted == wanted_last and limited == fits:
             break
         wanted_last, fits = wanted, limited

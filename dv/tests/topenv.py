@@ -827,6 +827,20 @@ def osd_starts(h):
                  for p, name in enumerate("xz"))
 
 
+def budget_from_design(records, views):
+    """Iteration and restart counts of the budget-limited windows and their
+    OSD starts, keyed by (stream, window), for the model's budget input."""
+    wanted, starts = {}, {}
+    for record, view in pair_windows(records, views):
+        h = header(record.beats)
+        if h["budget_x"] or h["budget_z"]:
+            wanted[(view.stream, view.number)] = (
+                (h["iter_x"], h["restart_x"]) if h["budget_x"] else None,
+                (h["iter_z"], h["restart_z"]) if h["budget_z"] else None)
+            starts[(view.stream, view.number)] = osd_starts(h)
+    return wanted, starts
+
+
 def replay_with_budget(log, span, timed=False, passes=6, **hooks):
     """Replay, taking the iteration counts of budget-limited windows from
     the design as the model's budget input (see the model's notes), and
@@ -1765,14 +1779,7 @@ def replay_with_design_budget(log, span, timed=False, passes=6, **hooks):
                              for value in pair)
                   for key, pair in wanted_last.items()}
         model = replay(log, span, timed, budget or None, osd_fits=fits or None, **hooks)
-        wanted, starts = {}, {}
-        for record, view in pair_windows(dut, model.windows):
-            h = header(record.beats)
-            if h["budget_x"] or h["budget_z"]:
-                wanted[(view.stream, view.number)] = (
-                    (h["iter_x"], h["restart_x"]) if h["budget_x"] else None,
-                    (h["iter_z"], h["restart_z"]) if h["budget_z"] else None)
-                starts[(view.stream, view.number)] = osd_starts(h)
+        wanted, starts = budget_from_design(dut, model.windows)
         if wanted == wanted_last and starts == fits:
             break
         wanted_last, fits = wanted, starts
@@ -1881,14 +1888,7 @@ def observed_replay(log, span, timed=False, passes=6, **hooks):
         model.run(transactions(log, span))
         end = span[1] if span[1] is not None else log.done["cycle"]
         model.finish(max(model.now, end - 1))
-        wanted, limited = {}, {}
-        for record, view in pair_windows(dut, model.windows):
-            h = header(record.beats)
-            if h["budget_x"] or h["budget_z"]:
-                wanted[(view.stream, view.number)] = (
-                    (h["iter_x"], h["restart_x"]) if h["budget_x"] else None,
-                    (h["iter_z"], h["restart_z"]) if h["budget_z"] else None)
-                limited[(view.stream, view.number)] = osd_starts(h)
+        wanted, limited = budget_from_design(dut, model.windows)
         if wanted == wanted_last and limited == fits:
             break
         wanted_last, fits = wanted, limited
