@@ -14,7 +14,9 @@ cd "$(dirname "$0")/.."
 root=$(pwd)
 out=$(realpath -m "${1:-build/formal}")
 jobs=${FORMAL_JOBS:-2}
-limit=${FORMAL_TIMEOUT:-900}
+# iterctl.settle_osd took 317 s alone at a load of 13 to 19 and passed the
+# 900 s limit beside the suite and three layouts, so a task gets 1,800 s
+limit=${FORMAL_TIMEOUT:-1800}
 units=${FORMAL_UNITS:-}
 export TMPDIR=/tmp
 

@@ -34,7 +34,7 @@ parameters of that testbench, and are checked by `make lint`.
 `formal/faults.tsv`. It prints one line per task, with its result, the proof
 kind and the time, and exits non-zero when a proof does not end in PASS, a
 fault does not end in FAIL on an assertion that its row of section 9
-accepts, a tool is missing or a task errs or times out (900 s per task,
+accepts, a tool is missing or a task errs or times out (1,800 s per task,
 because the two bounded `tol_ingest` tasks took 223 s and more than 240 s on
 a machine loaded by the rest of CI). Two tasks run in parallel
 (`FORMAL_JOBS`), and one in CI on a machine of fewer than eight cores.
