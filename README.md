@@ -167,7 +167,7 @@ it and the make target that measured each.
 | Rounds 12 to 35 at 60-cycle spacing after a drain's final window of rounds 0 to 11 | only round 35 overflows, ring head at round 11 before round 12 | round 35 only, OVERFLOW 1 | `test` (`test_top_random::test_overflow_after_final`) |
 | Code with eight columns in no check beside the default code, with OSD and with restarts | every record equal, every committed decision of those columns the sign of its prior | 2 of 2 pass, 480 decisions of those columns, 179 of them from negative priors | `test` (`test_top_osd::test_empty_columns`) |
 | Requests that meet: a swap beside a window start at one-cycle steps in four load states, DRAIN with FLUSH and the DRAIN bit, a flush from 3 cycles before to 3 after a record's first beat (also with the output stalled), a table beat beside SWAP and CRC_CLEAR, the read delay of a count, the tables written again right after a refused swap | the one outcome of sections 5.3, 8.1, 9.5, 11.2 and 11.3 | 19 of 19 pass | `test` (`test_top_collide`) |
-| Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts (0 to 15), OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure up to 90 % and host events at random times (drain, flush, swap, a change of code, noise table, W and C in one swap under FLUSH, refused swaps, swaps of the check update, schedule and OSD, a drain and a flush under backpressure, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, every planned swap with its planned outcome, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | CI seeds 4, 5, 7 and 31 pass. With `TOL_LONG=1`, on the design at the start of this work, long seeds 1016 to 1022, 1024 to 1029, 1031, 1033, 1034 and 1037 to 1047 and bounded seeds 2008 to 2015 and 2028 to 2040 passed except long seed 1046, a draw collision that passes on the guarded draw. After the SWAP guard and the width functions of `tol_pkg`, bounded seeds 2041 to 2064 passed except 2043, whose final window left 4,628 cycles as seed 2017 did and which passes after the budget change. After the budget change, bounded seeds 2065 to 2077 and long seeds 1064 to 1086 passed except long seed 1067, whose model held a window that the design rightly abandoned (row C-32 of the design review). On the port-decided swap and flush model, long seeds 1000 to 1015 and bounded seeds 2000 to 2007 passed, bounded seed 2000 after the guard for windows whose last round closes without a beat. Seeds 1000 and 2017, the known issues before this work, pass. The seeds were not run again on the design as committed, and long seeds 1087 to 1163 were not run | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
+| Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts (0 to 15), OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure up to 90 % and host events at random times (drain, flush, swap, a change of code, noise table, W and C in one swap under FLUSH, refused swaps, swaps of the check update, schedule and OSD, a drain and a flush under backpressure, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, every planned swap with its planned outcome, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | CI seeds 4, 5, 7 and 31 pass. With `TOL_LONG=1`, on commit 65d2cd1, long seeds 1016 to 1022, 1024 to 1029, 1031, 1033, 1034 and 1037 to 1047 and bounded seeds 2008 to 2015 and 2028 to 2040 passed except long seed 1046, a draw collision that passes on the guarded draw. On commit 53966ab, with the SWAP guard and the width functions of `tol_pkg`, bounded seeds 2041 to 2064 passed except 2043, whose final window left 4,628 cycles as seed 2017 did and which passes after the budget change. On commit a89bf64, with the budget change, bounded seeds 2065 to 2077 and long seeds 1064 to 1086 passed except long seed 1067, whose model held a window that the design rightly abandoned (row C-32 of the design review). On the port-decided swap and flush model, long seeds 1000 to 1015 and bounded seeds 2000 to 2007 passed, bounded seed 2000 after the guard for windows whose last round closes without a beat. Seeds 1000 and 2017, formerly known issues, pass. The seeds were not run again on the design as committed, and long seeds 1087 to 1163 were not run | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
 | Proofs and deliberate proof faults | all as expected | 61 proof and cover tasks pass (the cycle budget with L_osd and the write phase among them), 32 of 32 faults caught | `formal` |
 | Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.6 % of lines, 97.0 % of branches, 70 of 70 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
@@ -372,7 +372,7 @@ CI runs both and reports them.
 | Runs of one plan in several workers | Without `--dist loadfile` every pytest worker simulates every seed or plan of a top-level file that it sees in the session. A lock on the run folder keeps such runs apart, so the log is intact, but each run is made twice. The Makefile and `.ci/run` use `--dist loadfile`. |
 | Length of `tol_window.sv` | The file is 805 lines, 589 of them logic outside the assertions, after its start rule, drain point and window in decode moved to `tol_window_start`. The store, load stages and FIFO of both types stay instantiated in it directly, so that the layout has one level of blocks. `tol_window_queue` keeps its own copy of `slot_add`, and `tol_graph`, `tol_graph_tables` and `tol_bp_engine` compute the check-map blocks again instead of calling `tol_pkg::load_beats`. |
 | Flooding issue rate | A flooding iteration waits for the previous count, so it takes 165 cycles on the default table instead of 144. |
-| Random seeds not run | The aim of at least 100 further long seeds and 50 further bounded seeds on the design as committed is not met. Of the further seeds, long seeds 1064 to 1086 and bounded seeds 2028 to 2077 ran, on three successive designs of this work (random-run row above), and none of them ran on the design as committed, which changed after them in the ring rule of a final window, the queue limit output and the draw. Long seeds 1087 to 1163 were not run. |
+| Random seeds not run | The aim of at least 100 further long seeds and 50 further bounded seeds on the design as committed is not met. Of the further seeds, long seeds 1064 to 1086 and bounded seeds 2028 to 2077 ran, on the three commits of the random-run row above, and none of them ran on the design as committed, which changed after them in the ring rule of a final window, the queue limit output and the draw. Long seeds 1087 to 1163 were not run. |
 | Draw collisions in the random runs | `test_top_random::test_random_long[1067]` (with `TOL_RANDOM_SEEDS` of 68 or more) draws a SWAP write at cycle 167,580 while window 2 of stream 2 (rounds 5 to 11) decodes, whose last round closed without a beat at cycle 157,367, so section 9.5 leaves the side of the window open and the seed fails in the test as a draw collision. The draw keeps SWAP writes clear of every beat and IDLE timeout, and off a window whose last round closes without a beat until its record can be offered, but that guard estimates the offer as within CFG_LATENCY + 1,000 cycles of the close, tracks the window alignment after a drain or flush to within one round, does not see rounds erased by ring overflow, and covers SWAP writes only, not the FLUSH and disable writes placed at the end of a readout. A case it lets through fails as a draw collision, never as a pass. |
 | Record match of the held-window models | The random runs' model matches a window to the record offers of its own stream only, since a window of a later stream that starts with a tag of an earlier one was once matched to the earlier record and not abandoned by a disable (seed 1067 on an earlier draw, `test_top_random::test_abandoned_window_with_an_earlier_tag`). A tag that repeats within one stream can still be matched to an earlier record of the same stream, and the shared `topenv.ObservedModel` of `test_top_osd` and the other top-level tests keeps the former rule. |
 | Outcomes where requests meet | Every outcome where requests meet is specified in section 11.3 of `doc/interface.rst` and checked exactly in `test_top_collide` and `test_osd`. Two rules leave a choice: a SWAP write accepted in cycle C_k + 21 or C_k + 22 while a read of the noise copy in use delays the window start by up to two cycles, and a SWAP write after the close of a window's last round that a beat did not close (IDLE timeout, the next round opening, an erased round) and that does not meet O_(k-1) - 7, can each be performed before window k or after it (section 9.5). The C_k + 20 limit was measured only for rounds closed by their last beat, and the two-cycle allowance of the noise read was taken from section 9.3, not measured. |
