@@ -1151,6 +1151,19 @@ minutes on the eight-core machine while three layouts ran beside it:
 ``make formal`` 447 s beside the suite (93 of 93 as expected) and ``make
 mutants`` 747 s (2,792 s). It has not been run on two cores.
 
+``.ci/run`` of commit 40d756a, with the budget's write phase and final-window
+tail, the staged queue, the ring rule of a final window and the port-decided
+swap and flush model of the random runs, ran for 43 minutes on the eight-core
+machine beside two layouts and other simulations: ``make test`` 1,592 s
+(5,813 s of processor time, 436 passed, 115 skipped), ``make mutants`` 912 s
+(3,459 s, 49 killed, 2 proved equivalent, 1 waived, of 52) and ``make
+formal`` 1,448 s (1,004 s). Formal gave 97 of 98 as expected, because
+``iterctl.settle_osd`` passed the former time-out of 900 s per task, so that
+run failed. With the time-out at 1,800 s ``iterctl.settle_osd`` passed in
+485 s in a run of the ``tol_iterctl`` tasks. The processor seconds sum to
+about 10,390 s, or about 87 minutes on two cores, above the 60 minutes of
+section 8.5.
+
 8.5 Rules for new tests
 -----------------------
 

@@ -169,10 +169,10 @@ it and the make target that measured each.
 | Requests that meet: a swap beside a window start at one-cycle steps in four load states, DRAIN with FLUSH and the DRAIN bit, a flush from 3 cycles before to 3 after a record's first beat (also with the output stalled), a table beat beside SWAP and CRC_CLEAR, the read delay of a count, the tables written again right after a refused swap | the one outcome of sections 5.3, 8.1, 9.5, 11.2 and 11.3 | 19 of 19 pass | `test` (`test_top_collide`) |
 | Random runs, each seed drawing a code, W, C, schedule, check update, cap, restarts (0 to 15), OSD, governor, ingest settings, noise level, stream faults, gaps, bursts, backpressure up to 90 % and host events at random times (drain, flush, swap, a change of code, noise table, W and C in one swap under FLUSH, refused swaps, swaps of the check update, schedule and OSD, a drain and a flush under backpressure, register, counter and table reads, clears, CRC_CLEAR) | every record and compared read equal, every planned swap with its planned outcome, windows of the bounded configuration with the output ready within 4,608 cycles, LATENCY_MAX within the measured range | CI seeds 4, 5, 7 and 31 pass. With `TOL_LONG=1`, on commit 65d2cd1, long seeds 1016 to 1022, 1024 to 1029, 1031, 1033, 1034 and 1037 to 1047 and bounded seeds 2008 to 2015 and 2028 to 2040 passed except long seed 1046, a draw collision that passes on the guarded draw. On commit 53966ab, with the SWAP guard and the width functions of `tol_pkg`, bounded seeds 2041 to 2064 passed except 2043, whose final window left 4,628 cycles as seed 2017 did and which passes after the budget change. On commit a89bf64, with the budget change, bounded seeds 2065 to 2077 and long seeds 1064 to 1086 passed except long seed 1067, whose model held a window that the design rightly abandoned (row C-32 of the design review). On the port-decided swap and flush model, long seeds 1000 to 1015 and bounded seeds 2000 to 2007 passed, bounded seed 2000 after the guard for windows whose last round closes without a beat. Seeds 1000 and 2017, formerly known issues, pass. The seeds were not run again on the design as committed, and long seeds 1087 to 1163 were not run | `test` (`test_top_random`), long seeds with `TOL_LONG=1` |
 | Engine cycles for 24 layered iterations, start to done | | 3,520 (144-cycle iterations, 0 dependency stalls) | `test` (`test_engine`) |
-| Proofs and deliberate proof faults | all as expected | 61 proof and cover tasks pass (the cycle budget with L_osd and the write phase among them), 32 of 32 faults caught | `formal` |
-| Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.6 % of lines, 97.0 % of branches, 70 of 70 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
+| Proofs and deliberate proof faults | all as expected | 62 proof and cover tasks pass (the cycle budget with L_osd, the write phase and the final window's tail among them), 36 of 36 faults caught. In the CI run below `iterctl.settle_osd` passed the former time-out of 900 s, and it passed in 485 s in a run of `tol_iterctl`'s tasks | `formal` |
+| Line and branch coverage of `rtl/` over the whole suite, cover points of the plan | 90 % each, every point hit | 98.7 % of lines, 96.9 % of branches, 70 of 70 points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
 | Line and branch coverage of `tol_osd*.sv`, OSD cover points | 90 % each, every point hit | 100.0 % of lines (533 of 533), 100.0 % of branches (159 of 159), 17 of 17 OSD points | `coverage` (data of `test` with `TOL_COVERAGE=1`) |
-| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 52 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 14 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived. M50 to M53 on the cycle budget's new terms: 4 killed (`run_mutants.py --rows M50,M51,M52,M53`) | `mutants` (the new rows with `run_mutants.py --rows`) |
+| Mutants (deliberate test bugs) | every row killed, at most 2 waived | 52 rows. M01 to M33: 31 killed in the CI run below, M05 proved equivalent by eqy. M34 to M49 on the post-processing lines: 14 killed (M44 and M47 by `test_top_osd_edges`), M49 proved equivalent by eqy, M38 waived. M50 to M53 on the cycle budget's new terms: 4 killed. In the CI run below 49 killed, 2 proved equivalent and 1 waived | `mutants` |
 | Protocol models | all as expected | 16 of 16 runs as expected, longest 91 s | `model` |
 | Noise point with OSD enabled, float64 model failing 1 % of windows, 4,000 windows at each of sigma 0.284, 0.290 and 0.296 | | sigma 0.2937 (0.10, 0.55 and 1.45 %), 0.294 taken | `quality` (`--search`) |
 | Engine RTL with OSD enabled against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.294 | every record equal | 1,000 of 1,000 equal with their OSD fields on an earlier design (commit 423d119), in three runs over sweep windows 0 to 149, 150 to 349 and 350 to 499, 688 to 4,080 cycles, no stall, OSD run in 813 windows and correcting 128 | `quality` (`--part rtl`, `--rtl-from`) |
@@ -192,18 +192,24 @@ it and the make target that measured each.
 | Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 748,192 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-`.ci/run` on a clean clone of commit eb7b81c, with an empty `HOME` and an
-empty compiler cache, passed in 34 minutes on the eight-core machine while
-three layouts and a simulation ran beside it (7 GB free at its start):
-`make lint` in 116 s, `make elab` in 21 s, `make formal` in 447 s beside the
-suite (93 of 93 as expected), `make test` in 1,320 s on coverage builds
-(428 passed, 115 skipped), `make coverage` in 4 s (98.6 % of lines, 97.0 %
-of branches, 70 of 70 points, `tol_osd` at 100 % of both) and `make
-mutants` in 747 s (45 killed, 2 proved equivalent, M38 waived, of 48). The
-skipped tests are the soak, the long top-level variants and the long random
-seeds, which need `TOL_LONG=1`. The commits after eb7b81c change the
-documents, the layout list of the Makefile and the list of known issues of
-the long random seeds only. On the idle eight-core machine `.ci/run` of an
+`.ci/run` on a clean clone of commit 40d756a, with an empty `HOME`, ran for
+43 minutes on the eight-core machine while two layouts and other simulations
+ran beside it: `make lint` in 161 s, `make elab` in 40 s, `make test` in
+1,592 s on coverage builds (436 passed, 115 skipped), `make coverage` in 6 s
+(98.7 % of lines, 96.9 % of branches, 70 of 70 points, `tol_osd` at 100 % of
+both) and `make mutants` in 912 s (49 killed, 2 proved equivalent, M38
+waived, of 52). `make formal` gave 97 of 98 as expected in 1,448 s, because
+`iterctl.settle_osd` passed the time-out of 900 s per task under that load,
+so CI failed on formal. The time-out is now 1,800 s, and `make formal` of
+`tol_iterctl` alone (`FORMAL_UNITS=iterctl`) then passed with 7 of 7 as
+expected, `iterctl.settle_osd` in 485 s. The processor seconds of that run
+sum to about 10,390 s. The skipped tests are the soak, the long top-level
+variants and the long random seeds, which need `TOL_LONG=1`. The commits
+after 40d756a change the documents, the formal time-out, the random runs'
+match of a window to its own stream's records with its check, one known
+issue and a shared function of the held-window models, and `test_top_random`,
+`test_top_collide`, `test_top_budget`, `test_top_osd_edges` and parts of
+`test_top_osd` and `test_top_modes` passed again on them. On the idle eight-core machine `.ci/run` of an
 earlier commit passed in 19.0 minutes. The latency figures of release 1.0
 above come from earlier runs of the same tests, and every run checks every
 window against the same bound.
@@ -361,7 +367,7 @@ CI runs both and reports them.
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). On the design as committed `tol_crc32`, `tol_iterctl`, `tol_ingest`, `tol_gkp_llr_lane`, `tol_decimate` and `tol_cnp_row` pass, and `tol_window_fifo` passes on the RTL before the width functions of `tol_pkg`, which were proved equivalent. `tol_csr` passed before it gave `tol_window` its staged configuration, and `tol_osd` passed at its reduced size (VARS 16, CHECKS 16) on a design whose `tol_osd` has changed since in its assertions only. Hold is now repaired to a 20 ps margin, because `tol_ingest` left -1.1 ps of hold at BC at a register file's data pin with repair to zero (first run on the current design), and the second run passed. A block routes on M2 to M5 only, because `tol_cnp` stopped at its power grid (`PDN-0006`) over the abstract of a `tol_cnp_row` routed on M2 to M7. `tol_cnp_row` has not been laid out again on M2 to M5, so `tol_cnp` has no layout. `tol_window_store` has no layout after two attempts on M2 to M5. At 40 % core use and a 2 um macro halo it left 34 % of its placement tiles overflowed after 11 extra iterations of global routing. At 25 % core use and a 4 um halo (115,259 um2 of core) its global routing overflow rose from 47,945 at the fifth extra iteration to 51,393 at the tenth, and the run was stopped. The macro placer spreads the 96 `fakeregfile_128x64` over the core with 8 um channels, the macros block M1 to M4 and leave only M5, which runs vertically, so every horizontal route must use the channels. A third attempt would need a macro placement that keeps the macros in columns beside a standard cell region, or a grid that lets the block route on M6 and M7. Without the store's abstract the own logic of `tol_window` cannot be laid out. A run of `tol_gkp_llr`'s own logic over its eight lane blocks got through placement, clock tree and global routing, and its detailed routing, with 3,317 violations after the first pass, had not finished when it was stopped (one attempt). `tol_window_load`, the own logic of `tol_gkp_llr`, and the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have no layout on the current design. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_ingest`, `tol_decimate`, `tol_csr`, `tol_gkp_llr_lane`, `tol_cnp_row` and `tol_window_fifo` in the table ran with this SDC. |
-| CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine and in 67.0 minutes on two cores on earlier commits (Use, above). The run of the committed design took 34 minutes on eight cores beside three layouts, and its processor seconds sum to about 8,940 s, or about 75 minutes on two cores if the cores stay busy. That is within the 120 minutes that CI is given, but above the aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. CI has not been run on two cores since. Most of the time is the top-level simulation of `test_top_osd`, `test_top`, `test_engine` and `test_top_collide` and the mutant rows that run top-level tests. |
+| CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine and in 67.0 minutes on two cores on earlier commits (Use, above). The last run (commit 40d756a) took 43 minutes on eight cores beside two layouts and other simulations, and its processor seconds sum to about 10,390 s, or about 87 minutes on two cores if the cores stay busy. That is within the 120 minutes that CI is given, but above the aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. CI has not been run on two cores since. Most of the time is the top-level simulation of `test_top_osd`, `test_top`, `test_engine` and `test_top_collide` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,594 cycles at the ports and LATENCY_MAX 4,603 (`test_top_modes::test_worst_case[50]`, reported, not checked). The specification bounds the latency with the output ready only. |
