@@ -149,8 +149,8 @@ it and the make target that measured each.
 | Window latency, default table, W 12, C 6, cap 24, layered | 4,608 cycles | up to 3,781 (3,819 with 70 % output backpressure, 4,038 after a corrupt tag) | `test` (`test_top`) |
 | Window latency, flooding, sum-product | 4,608 cycles | up to 4,218 | `test` (`test_top`, `test_top_modes`) |
 | Window latency, restarts 3 with nothing converging (CFG_ITER.OSC 2) | 4,608 cycles | up to 4,539 | `test` (`test_top_modes::test_restarts`) |
-| Window latency, governor with a queued window (DR-09) | 4,608 cycles | up to 4,592 | `test` (`test_top_modes::test_governor_queued`) |
-| Worst-case run: restarts 15, nothing converging, corrupt tags, a burst and a drain, output ready | 4,608 cycles | 4,572 at the ports, LATENCY_MAX 4,594 | `test` (`test_top_modes::test_worst_case[0]`) |
+| Window latency, governor with a queued window (DR-09) | 4,608 cycles | up to 4,539 | `test` (`test_top_modes::test_governor_queued`) |
+| Worst-case run: restarts 15, nothing converging, corrupt tags, a burst and a drain, output ready | 4,608 cycles | 4,572 at the ports, LATENCY_MAX 4,572 | `test` (`test_top_modes::test_worst_case[0]`) |
 | Governor at one round per 384 cycles, sigma 0.36 | no overflow | BACKLOG up to 7, iterations 24 down to 14, no overflow, latency up to 3,756 | `test` (`test_top_modes::test_governor_rate`) |
 | Drain split at the edges of section 5.3 (Q - C = 1, 34, 2, 33) | final at C + 1, ordinary at C + 34 | final at C + 1, ordinary at C + 34, no failure | `test` (`test_top::test_drain_split_edges`) |
 | Noise table read wait, beats at one per cycle, both types and one type only | 216 cycles (section 9.3) | 216 at most, items at most 2 cycles late | `test` (`test_noise_read`) |
@@ -370,7 +370,7 @@ CI runs both and reports them.
 | CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine and in 67.0 minutes on two cores on earlier commits (Use, above). The last run (commit 40d756a) took 43 minutes on eight cores beside two layouts and other simulations, and its processor seconds sum to about 10,390 s, or about 87 minutes on two cores if the cores stay busy. That is within the 120 minutes that CI is given, but above the aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. CI has not been run on two cores since. Most of the time is the top-level simulation of `test_top_osd`, `test_top`, `test_engine` and `test_top_collide` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
-| Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,594 cycles at the ports and LATENCY_MAX 4,603 (`test_top_modes::test_worst_case[50]`, reported, not checked). The specification bounds the latency with the output ready only. |
+| Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,594 cycles at the ports and LATENCY_MAX 4,594 (`test_top_modes::test_worst_case[50]`, reported, not checked). The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Latency with other tables | In a former draw of the random test (the weight-8 pairs, W 6, C 3, cap 4, 2 restarts, BETA 7) a drain's final window left 4,640 cycles after its deadline start with CFG_LATENCY.BOUND at 4,608 and the output ready (reported, not checked). The bound is specified for the default configuration only. The budget has since taken the write phase and a final window's readout of its rounds beyond C into its tail (row C-29 of `doc/design_review.rst`), the cause traced in a like case of the bounded configuration, but that former draw cannot be run again. |
 | Timing in `test_top_random` | The model of the random runs decides each SWAP and FLUSH outcome from the cycles seen at the ports: a window is held until 3 cycles before its record's first offer (section 11.2), and a pending swap goes before window k when its write meets C_k + 20 or O_(k-1) - 7 (section 9.5). The cases that section 9.5 leaves open fail the seed as a draw collision, a fault of the test: a write at C_k + 21 or C_k + 22, a last round closed other than by a beat (IDLE timeout, drain, erased round) until the record is offered, and a drain's final window within margins that are a reading of section 5.3, not figures of it. Bounded seed 2000 is such a case (known issue below). Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. Ring overflow is decided by the rule of section 4.6 at the ring-head cycles that `tb_top` logs, and a round decided within four cycles of a head change fails as an open outcome. That margin, and three cycles per waiting round, were read from `tol_ingest_ring`, not measured. |
