@@ -1254,15 +1254,14 @@ or fail), also when the flow or an earlier unit failed, and ``make pnr``
 fails after the last unit if any unit failed.
 
 The following table gives the figures of the units that passed, as printed
-by the check of ``make pnr``. ``tol_crc32``, ``tol_iterctl`` and ``tol_ingest``
+by the check of ``make pnr``. ``tol_crc32``, ``tol_iterctl``, ``tol_csr`` and ``tol_ingest``
 were laid out on the design as committed with hold repaired to a 20 ps margin,
 ``tol_gkp_llr_lane``, ``tol_decimate`` and ``tol_cnp_row`` on earlier commits
 whose RTL of these units is that of the design as committed, ``tol_cnp_row``
 routed on M2 to M7 before the blocks were limited to M5 (section 9.1.3).
 ``tol_window_fifo`` was laid out on the RTL before the port widths moved into
 ``tol_pkg`` functions, which was proved equivalent to the committed module
-(section 9.1.3). ``tol_csr`` was laid out before it gave ``tol_window`` the
-staged configuration, and ``tol_osd`` on a design whose ``tol_osd`` has
+(section 9.1.3), and ``tol_osd`` on a design whose ``tol_osd`` has
 changed since in its assertions only. The first run of ``tol_ingest`` on the
 current design, with hold repaired to zero, left -1.1 ps of hold at BC from
 a flop to a data pin of a ``fakeregfile_32x46``, whose hold time is 50 ps.
@@ -1289,7 +1288,7 @@ are those of a loaded machine.
      - 8,088
      - 9,607
      - 12,276
-     - 16,055
+     - 16,071
      - 11,848
      - 25,197
      - 19,686
@@ -1299,7 +1298,7 @@ are those of a loaded machine.
      - 21,279
      - 23,774
      - 30,535
-     - 42,784
+     - 42,992
      - 34,062
      - 65,466
      - 55,225
@@ -1319,7 +1318,7 @@ are those of a loaded machine.
      - 1,148 um2, 43 %
      - 1,240 um2, 41 %
      - 1,464 um2, 43 %
-     - 2,248 um2, 42 %
+     - 2,268 um2, 42 %
      - 2,647 um2, 42 %
      - 3,917 um2, 42 %
      - 3,065 um2, 42 %
@@ -1329,7 +1328,7 @@ are those of a loaded machine.
      - +339.5 ps, 0
      - +836.8 ps, 0
      - +205.5 ps, 0
-     - +610.5 ps, 0
+     - +553.1 ps, 0
      - +689.3 ps, 0
      - +1,105.0 ps, 0
      - +794.4 ps, 0
@@ -1339,7 +1338,7 @@ are those of a loaded machine.
      - +27.5 ps, 0
      - +30.5 ps, 0
      - +31.0 ps, 0
-     - +61.0 ps, 0
+     - +63.5 ps, 0
      - +31.4 ps, 0
      - +52.0 ps, 0
      - +80.4 ps, 0
@@ -1349,7 +1348,7 @@ are those of a loaded machine.
      - +725.6 ps, 0
      - +1,374.8 ps, 0
      - +1,112.7 ps, 0
-     - +885.5 ps, 0
+     - +865.0 ps, 0
      - +990.7 ps, 0
      - +1,482.1 ps, 0
      - +1,342.5 ps, 0
@@ -1359,7 +1358,7 @@ are those of a loaded machine.
      - +26.8 ps, 0
      - +29.0 ps, 0
      - +31.8 ps, 0
-     - +42.9 ps, 0
+     - +43.0 ps, 0
      - +14.5 ps, 0
      - +22.8 ps, 0
      - +51.5 ps, 0
@@ -1379,7 +1378,7 @@ are those of a loaded machine.
      - 0 of 8,594
      - 0 of 9,524
      - 0 of 14,455
-     - 0 of 16,686
+     - 0 of 16,941
      - 0 of 13,097
      - 0 of 25,252
      - 0 of 21,115
@@ -1389,7 +1388,7 @@ are those of a loaded machine.
      - 28.5 min
      - 21.0 min
      - 54.2 min
-     - 59.7 min
+     - 55.9 min
      - 73.8 min
      - 83.1 min
      - 78.7 min
@@ -1399,7 +1398,7 @@ are those of a loaded machine.
      - 3.13 GB
      - 3.16 GB
      - 8.28 GB
-     - 5.54 GB
+     - 5.64 GB
      - 4.73 GB
      - 8.12 GB
      - 6.79 GB
@@ -1423,7 +1422,9 @@ from the ideal edge, its hold repair had stopped at the flow's buffer limit
 queue is tiled on eight ``fakeregfile_32x46`` macros. ``tol_cnp_row`` passes
 with no hold buffer inserted at clock tree synthesis or global routing.
 ``tol_osd`` was laid out at its reduced size. ``tol_gkp_llr``'s own logic,
-``tol_window_store`` (two attempts, section 9.1.3), ``tol_window_load``, the
+``tol_window_store`` (two attempts, section 9.1.3), ``tol_window_load`` (a
+first run stopped in detailed routing with 3,883 violations after its second
+pass), the
 own logic of ``tol_window``, ``tol_cnp``, ``tol_vnp``, ``tol_graph``,
 ``tol_msgmem`` and ``tol_commit``, and ``tol_top`` as a whole, have no layout
 on the current design.
