@@ -198,6 +198,15 @@ def test_iteration_at_budget_edge(name):
     writes = [cycle for kind, cycle in events if kind == "W"]
     errors = []
 
+    def check_model(where, iterations, restarts, converged, limited):
+        result = te.expected_of(case, table, *window, iterations)
+        got = (min(result.iterations, 255), result.restarts, int(result.converged),
+               int(result.budget_limited))
+        if (iterations, restarts, converged, limited) != got:
+            errors.append(f"{where}: iterations {iterations} restarts {restarts} converged "
+                          f"{converged} limited {limited}, model {got}")
+
+
     # admitted at the edge, the next one refused
     if phase != measured:
         errors.append(f"{where}: P {phase} at the edge, {measured} in the far window")
@@ -221,12 +230,7 @@ def test_iteration_at_budget_edge(name):
                       f"D - T = {limit}")
 
     # same result as the model with the design's count
-    result = te.expected_of(case, table, *window, iterations)
-    got = (min(result.iterations, 255), result.restarts, int(result.converged),
-           int(result.budget_limited))
-    if (iterations, restarts, converged, limited) != got:
-        errors.append(f"{where}: iterations {iterations} restarts {restarts} converged "
-                      f"{converged} limited {limited}, model {got}")
+    check_model(where, iterations, restarts, converged, limited)
     print(f"{where}: I {iteration} P {phase} T {tail} D - T {limit} begins {begins} last "
           f"slot {accepted[-1:]} last write {writes[-1:]} done {finish}")
 
@@ -246,12 +250,7 @@ def test_iteration_at_budget_edge(name):
     if writes and writes[-1] > limit:
         errors.append(f"{where}: last write at {writes[-1]}, {writes[-1] - limit} cycles "
                       f"after D - T = {limit}")
-    result = te.expected_of(case, table, *window, iterations)
-    got = (min(result.iterations, 255), result.restarts, int(result.converged),
-           int(result.budget_limited))
-    if (iterations, restarts, converged, limited) != got:
-        errors.append(f"{where}: iterations {iterations} restarts {restarts} converged "
-                      f"{converged} limited {limited}, model {got}")
+    check_model(where, iterations, restarts, converged, limited)
     print(f"{where}: D - T {limit} begins {begins} last write {writes[-1:]} done {finish}")
     assert not errors, "\n".join(errors)
 
