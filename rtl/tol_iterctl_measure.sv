@@ -101,8 +101,10 @@ module tol_iterctl_measure #(
 
   assign count_done = rows_any_r && rows_last_r;
 
+  // An iteration cut short by a restart never reaches its last layer, so the
+  // count is also cleared when the next run starts.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || flush) begin
+    if (!i_rst_n || flush || new_run) begin
       row_acc_r <= '0;
     end else if (rows_any_r) begin
       row_acc_r <= rows_last_r ? '0 : row_sum;
@@ -252,5 +254,26 @@ module tol_iterctl_measure #(
   assign o_change_info = change_info;
   assign o_iter_len    = iter_len_r;
   assign o_write_len   = write_len_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+`ifndef SYNTHESIS
+  // a running count holds rows of the iteration now counted and no other
+  logic [ITER_W-1:0] sva_acc_iter_r;
+
+  always_ff @(posedge i_clk) begin
+    if (rows_any_r) begin
+      sva_acc_iter_r <= rows_iter_r;
+    end
+  end
+
+  property p_count_one_iteration;
+    @(posedge i_clk) disable iff (!i_rst_n || flush)
+      (rows_any_r && (row_acc_r != '0)) |-> (rows_iter_r == sva_acc_iter_r);
+  endproperty
+  a_count_one_iteration :
+  assert property (p_count_one_iteration);
+`endif
 
 endmodule
