@@ -135,6 +135,9 @@ CASES = [
          flushes=(Flush(1, ON_SLOT, 100), Flush(3, ON_SLOT, 60, hold=20))),
     Case("flush_odd_slots", code="cube8", w=3, sigma=0.35, windows=5, seed=26,
          flushes=(Flush(1, ON_REPLAY, 5), Flush(3, ON_SLOT, 4, hold=12))),
+    # restarts decided while the next iteration is in flight, which they abort
+    Case("restart_abort", code="single4", w=3, sigma=0.45, windows=16, cap=6, restarts=9,
+         osc=2, seed=1),
 ]
 
 
@@ -144,8 +147,12 @@ CASES = [
 _TABLES = {}
 
 
+# four qubits under one check of each type
+SINGLE4 = codes.Code("single4", np.ones((1, 4)), np.ones((1, 4)), "one check per type")
+
+
 def code_of(case):
-    code = codes.get(case.code)
+    code = SINGLE4 if case.code == "single4" else codes.get(case.code)
     if case.permute:
         code = codes.permute_checks(code, seed=case.permute)
     return code
