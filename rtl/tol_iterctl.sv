@@ -123,6 +123,7 @@ module tol_iterctl #(
   logic                [   ITER_W-1:0] best_iter_r;
   logic                                best_over_r;
   logic                                best_captured_r;
+  logic                                best_last_r;
   logic                                prior_intact_r;
   logic                                capture_r;
   tol_pkg::state_src_e                 capture_src_r;
@@ -594,6 +595,7 @@ module tol_iterctl #(
       best_iter_r     <= '0;
       best_over_r     <= 1'b0;
       best_captured_r <= 1'b0;
+      best_last_r     <= 1'b0;
       prior_intact_r  <= 1'b1;
       capture_r       <= 1'b0;
       capture_src_r   <= tol_pkg::SRC_PRIOR;
@@ -618,6 +620,10 @@ module tol_iterctl #(
         end
       end
 
+      if (decide) begin
+        best_last_r <= dec_best;
+      end
+
       if (decide && dec_best) begin
         best_valid_r    <= 1'b1;
         best_count_r    <= head.count;
@@ -636,6 +642,7 @@ module tol_iterctl #(
       end
 
       if (new_run) begin
+        best_last_r    <= 1'b0;
         prior_intact_r <= 1'b0;
       end
     end
@@ -657,11 +664,30 @@ module tol_iterctl #(
     end
   end
 
+  // Reliability source of post-processing, taken once the sweep has written
+  // the best bits. Only a state credited by the window's last decision, with
+  // no restart after it, keeps the value that supplied its sign. Any other
+  // state takes the newest posterior, which is the prior of the last run when
+  // that run has begun no iteration.
+  tol_pkg::state_src_e post_source;
+
+  always_comb begin
+    if (!best_valid_r || best_last_r) begin
+      post_source = best_source;
+    end else if (run_begun_r == '0) begin
+      post_source = tol_pkg::SRC_PRIOR;
+    end else begin
+      post_source = tol_pkg::SRC_BEST;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       source_r <= tol_pkg::SRC_PRIOR;
     end else if (osd_go) begin
       source_r <= best_source;
+    end else if (sweep_done) begin
+      source_r <= post_source;
     end else if (state_r == ST_FINISH) begin
       source_r <= swept_r ? tol_pkg::SRC_BEST : best_source;
     end
@@ -858,6 +884,57 @@ module tol_iterctl #(
   property p_lag;
     @(posedge i_clk) disable iff (!i_rst_n || !i_run) begin_run |-> (outstanding <= ITER_W'(1'b1));
   endproperty
+
+  // Post-processing keeps the reliability of the value that supplied the
+  // sweep's sign only for a state credited by the window's last decision
+  // with no restart after it, and otherwise reads the newest posterior.
+  int unsigned         sva_decisions_r;
+  int unsigned         sva_credit_r;
+  logic                sva_restarted_r;
+  logic                sva_run_began_r;
+  tol_pkg::state_src_e sva_sweep_source_r;
+  logic                sva_credit_last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_start) begin
+      sva_decisions_r <= 0;
+      sva_credit_r    <= 0;
+      sva_restarted_r <= 1'b0;
+      sva_run_began_r <= 1'b0;
+    end else begin
+      if (decide) begin
+        sva_decisions_r <= sva_decisions_r + 1;
+      end
+      if (decide && dec_best) begin
+        sva_credit_r    <= sva_decisions_r + 1;
+        sva_restarted_r <= 1'b0;
+      end
+      if (new_run) begin
+        sva_restarted_r <= 1'b1;
+        sva_run_began_r <= 1'b0;
+      end
+      if (begin_run) begin
+        sva_run_began_r <= 1'b1;
+      end
+    end
+    if (sweep_start_r) begin
+      sva_sweep_source_r <= o_iter_info.best_src;
+    end
+  end
+
+  assign sva_credit_last = (sva_credit_r == sva_decisions_r) && !sva_restarted_r;
+
+  property p_post_kept;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run || i_start)
+      ((state_r == ST_OSD) && (!best_valid_r || sva_credit_last))
+        |-> (source_r == sva_sweep_source_r);
+  endproperty
+  property p_post_newest;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_run || i_start)
+      ((state_r == ST_OSD) && best_valid_r && !sva_credit_last)
+        |-> (source_r == (sva_run_began_r ? tol_pkg::SRC_BEST : tol_pkg::SRC_PRIOR));
+  endproperty
+
   // An iteration begins only when its last write lands by the deadline less
   // the window's tail. Once the
   // engine is quiet and the budget inputs are steady, the controller begins
@@ -934,6 +1011,10 @@ module tol_iterctl #(
   assert property (p_sweep_quiet);
   a_osd_done_awaited :
   assert property (p_osd_done_awaited);
+  a_post_kept :
+  assert property (p_post_kept);
+  a_post_newest :
+  assert property (p_post_newest);
 `endif
 
 endmodule

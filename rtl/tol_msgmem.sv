@@ -486,9 +486,10 @@ module tol_msgmem #(
   // Post-processing answers and writes in flight
   // ===========================================================================
   // The word of the one granted lane is taken first, then its decision and
-  // reliability. The reliability is the magnitude of the value the readout
-  // sign came from, or for a best bit the newest copy's magnitude when its
-  // sign agrees and 0 when it does not.
+  // reliability. The reliability is the magnitude of the value that
+  // i_post_source selects when its sign agrees with the best bit, and 0 when
+  // it does not. SRC_BEST selects the newest copy. A copy or prior that
+  // supplied the sweep's sign always agrees.
   logic                                     ret_post;
   logic                                     post_sel_valid_r;
   tol_pkg::post_word_t                      post_sel_r;
@@ -518,8 +519,7 @@ module tol_msgmem #(
       tol_pkg::SRC_BEST:  post_value = post_sel_r.epoch[0] ? post_sel_r.copy1 : post_sel_r.copy0;
     endcase
     post_magnitude = post_value[tol_pkg::LLR_W-1] ? (~post_value + 1'b1) : post_value;
-    if ((i_post_source == tol_pkg::SRC_BEST)
-        && (post_value[tol_pkg::LLR_W-1] != post_sel_r.best)) begin
+    if (post_value[tol_pkg::LLR_W-1] != post_sel_r.best) begin
       post_rel = '0;
     end else if (post_magnitude[tol_pkg::LLR_W-1]) begin
       post_rel = 9'(tol_pkg::LLR_MAX);
