@@ -33,7 +33,7 @@ import vsim
 ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from tolmodel import codes, compiler, decoder, fixed, image, stim  # noqa: E402
+from tolmodel import codes, compiler, decoder, fixed, image, osd, stim  # noqa: E402
 from tolmodel.bitexact import window_inputs  # noqa: E402
 
 BUILD_NAME = "engine"
@@ -280,7 +280,7 @@ def binary(ptype):
     return _BINARIES[ptype]
 
 
-def run_case(case):
+def run_case(case, options=()):
     table = table_of(case)
     windows = window_set(case, table)
     program, reads, readback = program_of(case, table, windows)
@@ -291,7 +291,8 @@ def run_case(case):
     # cycle watchdog: a hung engine fails in simulation, not on the wall clock
     watchdog = 20_000 + 20_000 * len(windows)
     code, output = vsim.run(binary(case.ptype), [f"program={program_path}", f"log={log_path}",
-                                                 f"max_cycles={watchdog}"], timeout=1800)
+                                                 f"max_cycles={watchdog}", *options],
+                            timeout=1800)
     (OUT / f"{case.name}.out").write_text(output)
     assert code == 0, f"tb_engine failed ({code}):\n{output[-3000:]}"
     assert "%Error" not in output and "Assertion failed" not in output, output[-3000:]
@@ -416,3 +417,92 @@ def marked(case, known=None):
 @pytest.mark.parametrize("case", [marked(case) for case in CASES])
 def test_engine(case):
     check_case(case)
+
+
+# =============================================================================
+# Post-processing reliability
+# =============================================================================
+# Windows of toric8 at W 2 and C 1 with CFG_ALGO.OSD set, in each of which
+# one window's OSD cluster is ordered differently by the newest posterior
+# and by the copy or prior that holds the committed state, so that the two
+# give different flips. In the first two the committed state was credited
+# before the window's last decision (layered, a tie between the two
+# iterations; flooding, the priors credited by iteration 0 of nine), and
+# section 6.7 takes the newest posterior. In the third a flooding state is
+# credited by the last iteration, and the copy that holds it gives the
+# reliability.
+@dataclass(frozen=True)
+class OsdCase:
+    case: Case
+    window: int
+    older: bool
+
+
+OSD_CASES = [
+    OsdCase(Case("osd_layered_older", code="toric8", w=2, cap=2, sigma=0.5, windows=4,
+                 seed=285), window=0, older=True),
+    OsdCase(Case("osd_flooding_priors", code="toric8", w=2, flooding=True, alpha=9, beta=5,
+                 cap=9, sigma=0.45, windows=4, seed=9), window=1, older=True),
+    OsdCase(Case("osd_flooding_last", code="toric8", w=2, flooding=True, alpha=9, beta=5,
+                 cap=2, sigma=0.45, windows=4, seed=466), window=0, older=False),
+]
+
+
+def decoded_osd(case, table, prior, det, cap=None):
+    graph = decoder.WindowGraph(decoder.engine_table_from_compiled(table), length_of(case))
+    config = decoder.DecodeConfig(sum_product=case.sum_product, flooding=case.flooding,
+                                  alpha=case.alpha, beta=case.beta,
+                                  cap=case.cap if cap is None else cap,
+                                  restarts=case.restarts, osc=case.osc, osd=True)
+    return graph, decoder.decode(graph, prior, det, config)
+
+
+def post_processed(case, table, prior, det, reliability="model"):
+    """The model's window after OSD.
+
+    reliability "held" takes the values that hold the committed state,
+    found by decoding again up to the iteration that credited it, and
+    "newest" the newest posterior, in place of the rule of the model.
+    """
+    graph, result = decoded_osd(case, table, prior, det)
+    if reliability == "held":
+        credited = result.counts.index(result.best_count)
+        result.source = decoded_osd(case, table, prior, det, cap=credited + 1)[1].source
+    elif reliability == "newest":
+        result.source = None
+    commit = length_of(case) if length_of(case) < case.w else case.w // 2
+    osd.post_process(graph, result, det, commit, osd.columns_of_h(table.h))
+    return result
+
+
+@pytest.mark.parametrize("item", OSD_CASES, ids=[item.case.name for item in OSD_CASES])
+def test_osd_reliability(item):
+    case = item.case
+    table, windows, reads, _, lines = run_case(case, options=["osd=1"])
+    done = [line for line in lines if line[0] == "D"]
+    bits = [int(line[1], 16) for line in lines if line[0] == "B"]
+    flags = [tuple(int(v) for v in line[1:]) for line in lines if line[0] == "O"]
+    assert len(done) == len(flags) == len(windows), "one record and OSD result per window"
+
+    # the case still separates the two reliabilities
+    prior, det = windows[item.window]
+    expected = post_processed(case, table, prior, det)
+    other = post_processed(case, table, prior, det, "held" if item.older else "newest")
+    assert (expected.source is None) == item.older and not expected.converged
+    assert expected.restarts == 0
+    assert sorted(expected.osd.flips) != sorted(other.osd.flips), \
+        "the case no longer depends on the reliability source"
+
+    errors = []
+    results = [post_processed(case, table, *window) for window in windows]
+    for k, (flag, result) in enumerate(zip(flags, results)):
+        want = tuple(int(v) for v in (result.osd.satisfied, result.osd.corrected,
+                                      result.osd.failed, result.osd.reason))
+        if flag != want:
+            errors.append(f"window {k}: OSD flags {flag}, model {want}")
+    errors += compare_windows(table, length_of(case), [f"window {k}" for k in range(len(done))],
+                              reads, done, bits, lambda index, _: results[index])
+    print(f"{case.name} window {item.window}: model flips {expected.osd.flips}, "
+          f"with the other reliability {other.osd.flips}")
+    assert not errors, "\n".join(errors)
+
