@@ -465,6 +465,9 @@ module tol_csr_table #(
   logic               hold_r;
   logic               hold_read_r;
   logic               prefer_read_r;
+  logic               rd_held;
+  logic               rd_copy;
+  logic               rd_copy_r;
 
   assign wr_request = wfifo_valid && wfifo_head.ok;
   assign pick_read  = hold_r ? hold_read_r : (rd_request && (!wr_request || prefer_read_r));
@@ -474,13 +477,18 @@ module tol_csr_table #(
   assign rd_fire    = bus_fire && pick_read;
   assign wfifo_pop  = wfifo_valid && (!wfifo_head.ok || (bus_fire && !pick_read));
 
+  // A waiting read keeps the physical copy of its first offer, because a swap
+  // performed while it waits would otherwise change the request under its valid.
+  assign rd_held    = hold_r && hold_read_r;
+  assign rd_copy    = rd_held ? rd_copy_r : (rd_addr_r[TAB_COPY_BIT] ~^ i_active_copy);
+
   always_comb begin
     o_tab_valid = '0;
     if (bus_valid && i_rst_n) begin
       o_tab_valid[bus_owner] = 1'b1;
     end
     if (pick_read) begin
-      o_tab = table_request(1'b0, rd_addr_r[TAB_COPY_BIT] ~^ i_active_copy, rd_addr_r, '0, '0);
+      o_tab = table_request(1'b0, rd_copy, rd_addr_r, '0, '0);
     end else begin
       o_tab = wfifo_head.req;
     end
@@ -491,9 +499,11 @@ module tol_csr_table #(
       hold_r        <= 1'b0;
       hold_read_r   <= 1'b0;
       prefer_read_r <= 1'b0;
+      rd_copy_r     <= 1'b0;
     end else begin
       hold_r      <= bus_valid && !bus_fire;
       hold_read_r <= pick_read;
+      rd_copy_r   <= rd_copy;
       if (bus_fire) begin
         prefer_read_r <= !pick_read;
       end
@@ -563,6 +573,13 @@ module tol_csr_table #(
   assert property (p_bus_hold);
   a_one_owner :
   assert property (p_one_owner);
+
+  // no write can wait across a swap, so every write on the bus targets the shadow
+  property p_write_shadow;
+    @(posedge i_clk) disable iff (!i_rst_n) wr_request |-> (wfifo_head.req.copy != i_active_copy);
+  endproperty
+  a_write_shadow :
+  assert property (p_write_shadow);
 `endif
 
 endmodule
