@@ -225,7 +225,10 @@ module tol_csr #(
   logic        [    IRQ_NUM-1:0]       irq_clear;
   logic                                latency_clear;
 
-  assign drain_pending = drain_local_r || i_drain_pending;
+  // The window and the local request clear their drain state one cycle after
+  // i_drain_done or after o_run falls, so every view of the pending drain
+  // (STATUS, CTRL and a new DRAIN) takes the end from those cycles directly.
+  assign drain_pending = (drain_local_r || i_drain_pending) && o_run && !i_drain_done;
   assign swap_pending  = (swap_state_r != SWAP_IDLE);
 
   // ===========================================================================
@@ -315,10 +318,10 @@ module tol_csr #(
       drain_local_r <= 1'b0;
     end else begin
       drain_req_r <= drain_accept;
-      if (!o_run || i_drain_done) begin
-        drain_local_r <= 1'b0;
-      end else if (drain_accept) begin
+      if (drain_accept) begin
         drain_local_r <= 1'b1;
+      end else if (!o_run || i_drain_done) begin
+        drain_local_r <= 1'b0;
       end
     end
   end
@@ -632,6 +635,13 @@ module tol_csr #(
   assert property (p_noise_done_expected);
   a_copy_flips_on_accept :
   assert property (p_copy_flips_on_accept);
+
+  // the drain views end with i_drain_done only if the window's state ends a cycle later
+  property p_drain_clears;
+    @(posedge i_clk) disable iff (!i_rst_n) i_drain_done |=> !i_drain_pending;
+  endproperty
+  a_drain_clears :
+  assert property (p_drain_clears);
 `endif
 
 endmodule
