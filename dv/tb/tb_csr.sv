@@ -26,6 +26,16 @@ module tb_csr;
   //                                 lines follow
   //   ar id addr len size burst     AXI4 read burst
   //   awr                           the next aw and ar run concurrently
+  //   bg                            the next aw or ar runs in the background
+  //   join                          wait for the background burst
+  //   lre addr class early during late
+  //                                 read with events one cycle before, in
+  //                                 and one cycle after its handshake
+  //   lwr waddr data strb raddr gap write, then a read handshaken gap cycles
+  //                                 after it
+  //   recx gap op addr data strb    collect one record, then a write (op 1)
+  //                                 or read (op 0) handshaken gap cycles
+  //                                 after its last beat
   //   peek                          output levels
   //   cfg                           active configuration
   //   pulses                        pulse counts since the last pulses
@@ -120,6 +130,8 @@ module tb_csr;
   logic drain_req;
   logic drain_pending;
   logic drain_done;
+  logic tb_drain_done;
+  logic window_drain_pending;
   logic busy;
   logic [4:0] ring_level;
   logic [4:0] backlog;
@@ -246,7 +258,7 @@ module tb_csr;
       .o_rate_interval   (rate_interval),
       .o_rate_burst      (rate_burst),
       .o_drain_req       (drain_req),
-      .i_drain_pending   (drain_pending),
+      .i_drain_pending   (window_drain_pending),
       .i_drain_done      (drain_done),
       .i_busy            (busy),
       .i_ring_level      (ring_level),
@@ -348,6 +360,7 @@ module tb_csr;
   answer_t owner_queue[OWNERS][$];
   int unsigned owner_last_due[OWNERS];
   int unsigned ready_pct;
+  int unsigned ready_from;
 
   function automatic int owner_key(input int owner, input tab_req_t req);
     return (owner << 20) | (int'(req.copy) << 19) | (int'(req.typ) << 18) | (int'(req.sel) << 15)
@@ -391,7 +404,7 @@ module tb_csr;
             owner_queue[owner].push_back(answer);
           end
         end
-        tab_ready[owner] <= ($urandom_range(99) < ready_pct);
+        tab_ready[owner] <= (cycle + 1 >= ready_from) && ($urandom_range(99) < ready_pct);
         if ((owner_queue[owner].size() != 0) && (owner_queue[owner][0].due <= cycle + 1)) begin
           tab_rvalid[owner] <= 1'b1;
           tab_rdata[owner]  <= owner_queue[owner][0].data;
@@ -400,6 +413,31 @@ module tb_csr;
           tab_rvalid[owner] <= 1'b0;
         end
       end
+    end
+  end
+
+  // Every owner, tol_commit's mask port included, sees its request held
+  // unchanged from its first offer until it takes it.
+  logic     [OWNERS:0] offer_valid;
+  logic     [OWNERS:0] offer_ready;
+  logic     [OWNERS:0] waiting_r;
+  tab_req_t            waiting_tab_r;
+
+  assign offer_valid = {tab_mask_valid, tab_valid};
+  assign offer_ready = {tab_mask_ready, tab_ready};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      waiting_r <= '0;
+    end else begin
+      for (int owner = 0; owner <= OWNERS; owner++) begin
+        if (waiting_r[owner] && (!offer_valid[owner] || (tab != waiting_tab_r))) begin
+          $fwrite(log_file, "ERROR owner %0d request changed before it was taken at cycle %0d\n",
+                  owner, cycle);
+        end
+      end
+      waiting_r     <= offer_valid & ~offer_ready;
+      waiting_tab_r <= tab;
     end
   end
 
@@ -430,6 +468,33 @@ module tb_csr;
   end
 
   assign noise_swap_done = noise_manual || (noise_count == 0);
+
+  // drain_model 1 stands in for the drain state of tol_window: pending from
+  // the third cycle after the request, ended by the record that leaves while
+  // it is pending (with done in the cycle of o_record_done) and cleared in the
+  // cycle after done or after the stream stops.
+  logic       drain_model;
+  logic [2:0] drain_travel_r;
+  logic       model_pending_r;
+  logic       model_done;
+
+  assign model_done = drain_model && model_pending_r && commit_record_done;
+  assign drain_done = tb_drain_done || model_done;
+  assign window_drain_pending = drain_model ? model_pending_r : drain_pending;
+
+  always @(posedge clk) begin
+    if (!rst_n || !run) begin
+      drain_travel_r  <= '0;
+      model_pending_r <= 1'b0;
+    end else begin
+      drain_travel_r <= {drain_travel_r[1:0], drain_req};
+      if (drain_travel_r[2]) begin
+        model_pending_r <= 1'b1;
+      end else if (drain_done) begin
+        model_pending_r <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -487,7 +552,7 @@ module tb_csr;
     tb_osd_failed    = 1'b0;
     tb_latency_valid = 1'b0;
     tb_latency       = '0;
-    drain_done       = 1'b0;
+    tb_drain_done    = 1'b0;
     noise_manual     = 1'b0;
   endtask
 
@@ -502,7 +567,7 @@ module tb_csr;
     end else if (class_index == 34) begin
       rounds_inc = (count != 0);
     end else if (class_index == 35) begin
-      drain_done = (count != 0);
+      tb_drain_done = (count != 0);
     end else if (class_index == int'(EVENT_OSD_CORRECTED)) begin
       tb_osd_corrected = (count != 0);
     end else if (class_index == int'(EVENT_OSD_FAILED)) begin
@@ -627,6 +692,59 @@ module tb_csr;
     axil_b_response();
   endtask
 
+  task automatic axil_read_events(input logic [11:0] addr, input int class_index, input int early,
+                                  input int during, input int late);
+    set_event(class_index, early);
+    @(negedge clk);
+    clear_events();
+    set_event(class_index, during);
+    axil_araddr  = addr;
+    axil_arvalid = 1'b1;
+    settle();
+    if (!axil_arready) begin
+      $fwrite(log_file, "ERROR read not accepted in the event cycle\n");
+    end
+    @(negedge clk);
+    axil_arvalid = 1'b0;
+    clear_events();
+    set_event(class_index, late);
+    @(negedge clk);
+    clear_events();
+    axil_r_response();
+  endtask
+
+  // write handshaken in one cycle, read handshaken gap cycles later
+  task automatic axil_write_read(input logic [11:0] waddr, input logic [31:0] data,
+                                 input logic [3:0] strb, input logic [11:0] raddr, input int gap);
+    axil_awaddr  = waddr;
+    axil_wdata   = data;
+    axil_wstrb   = strb;
+    axil_awvalid = 1'b1;
+    axil_wvalid  = 1'b1;
+    axil_araddr  = raddr;
+    axil_arvalid = (gap == 0);
+    settle();
+    if (!(axil_awready && axil_wready && (axil_arready || (gap != 0)))) begin
+      $fwrite(log_file, "ERROR write not accepted in one cycle\n");
+    end
+    @(negedge clk);
+    axil_awvalid = 1'b0;
+    axil_wvalid  = 1'b0;
+    axil_arvalid = 1'b0;
+    if (gap != 0) begin
+      repeat (gap - 1) @(negedge clk);
+      axil_arvalid = 1'b1;
+      settle();
+      if (!axil_arready) begin
+        $fwrite(log_file, "ERROR read not accepted %0d cycles after the write\n", gap);
+      end
+      @(negedge clk);
+      axil_arvalid = 1'b0;
+    end
+    axil_r_response();
+    axil_b_response();
+  endtask
+
   task automatic axil_write_events(input logic [11:0] addr, input logic [31:0] data,
                                    input logic [3:0] strb, input int class_index, input int early,
                                    input int during, input int late);
@@ -740,6 +858,47 @@ module tb_csr;
     axi_rready = 1'b0;
   endtask
 
+  // One burst at a time runs in the background while the script goes on.
+  event        background_start;
+  logic        background_busy;
+  logic        background_read;
+  logic [ 3:0] background_id;
+  logic [19:0] background_addr;
+  logic [ 7:0] background_len;
+  logic [ 2:0] background_size;
+  logic [ 1:0] background_burst;
+
+  task automatic start_background(input logic read, input logic [31:0] id, input logic [31:0] addr,
+                                  input logic [31:0] len, input logic [31:0] size,
+                                  input logic [31:0] burst);
+    if (background_busy) begin
+      $fatal(1, "tb_csr: a background burst is still running");
+    end
+    background_read  = read;
+    background_id    = 4'(id);
+    background_addr  = 20'(addr);
+    background_len   = 8'(len);
+    background_size  = 3'(size);
+    background_burst = 2'(burst);
+    background_busy  = 1'b1;
+    ->background_start;
+    @(negedge clk);
+  endtask
+
+  initial begin
+    forever begin
+      @(background_start);
+      if (background_read) begin
+        axi_read_burst(background_id, background_addr, background_len, background_size,
+                       background_burst);
+      end else begin
+        axi_write_burst(background_id, background_addr, background_len, background_size,
+                        background_burst);
+      end
+      background_busy = 1'b0;
+    end
+  end
+
   // ===========================================================================
   // Commit stimulus
   // ===========================================================================
@@ -775,6 +934,63 @@ module tb_csr;
     $fwrite(log_file, "LAT %0d %0d\n", commit_latency, commit_stamp);
   endtask
 
+  // A register access handshaken exactly gap cycles after the last beat, with
+  // the output always ready so that the cycle of the last beat is known. The
+  // readies do not depend on the valids, so an access started in a cycle that
+  // has already settled is judged at once.
+  task automatic start_access(input int op, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, input logic wait_settle);
+    if (op == 1) begin
+      axil_awaddr  = addr;
+      axil_wdata   = data;
+      axil_wstrb   = strb;
+      axil_awvalid = 1'b1;
+      axil_wvalid  = 1'b1;
+    end else begin
+      axil_araddr  = addr;
+      axil_arvalid = 1'b1;
+    end
+    if (wait_settle) begin
+      settle();
+    end
+    if ((op == 1) ? !(axil_awready && axil_wready) : !axil_arready) begin
+      $fwrite(log_file, "ERROR access not accepted in its cycle\n");
+    end
+  endtask
+
+  task automatic collect_record_then(input int gap, input int op, input logic [11:0] addr,
+                                     input logic [31:0] data, input logic [3:0] strb);
+    logic done;
+    done = 1'b0;
+    while (!done) begin
+      m_tready = 1'b1;
+      settle();
+      if (m_tvalid) begin
+        $fwrite(log_file, "M %016h %0d %0d\n", m_tdata, m_tlast, cycle);
+        done = m_tlast;
+        if (done && (gap == 0)) begin
+          start_access(op, addr, data, strb, 1'b0);
+        end
+      end
+      @(negedge clk);
+    end
+    m_tready = 1'b0;
+    if (gap != 0) begin
+      repeat (gap - 1) @(negedge clk);
+      start_access(op, addr, data, strb, 1'b1);
+      @(negedge clk);
+    end
+    axil_awvalid = 1'b0;
+    axil_wvalid  = 1'b0;
+    axil_arvalid = 1'b0;
+    if (op == 1) begin
+      axil_b_response();
+    end else begin
+      axil_r_response();
+    end
+    $fwrite(log_file, "LAT %0d %0d\n", commit_latency, commit_stamp);
+  endtask
+
   // ===========================================================================
   // Script interpreter
   // ===========================================================================
@@ -782,6 +998,7 @@ module tb_csr;
     string command;
     int    status;
     logic  concurrent;
+    logic  background;
     if (!$value$plusargs("script=%s", script_name) || !$value$plusargs("log=%s", log_name)) begin
       $fatal(1, "tb_csr: +script= and +log= are required");
     end
@@ -810,6 +1027,11 @@ module tb_csr;
     ring_level      = '0;
     backlog         = '0;
     drain_pending   = 1'b0;
+    drain_model     = 1'b0;
+    ready_from      = 0;
+    background_busy = 1'b0;
+    background_read = 1'b0;
+    background      = 1'b0;
     noise_pending   = 1'b0;
     iter_len_x      = '0;
     iter_len_z      = '0;
@@ -857,6 +1079,22 @@ module tb_csr;
         logic [31:0] raddr, waddr, data, strb;
         status = $fscanf(script_file, " %h %h %h %h", raddr, waddr, data, strb);
         axil_read_write(12'(raddr), 12'(waddr), data, 4'(strb));
+      end else if (command == "lre") begin
+        logic [31:0] addr, class_index, early, during, late;
+        status = $fscanf(script_file, " %h %h %h %h %h", addr, class_index, early, during, late);
+        axil_read_events(12'(addr), int'(class_index), int'(early), int'(during), int'(late));
+      end else if (command == "lwr") begin
+        logic [31:0] waddr, data, strb, raddr, gap;
+        status = $fscanf(script_file, " %h %h %h %h %h", waddr, data, strb, raddr, gap);
+        axil_write_read(12'(waddr), data, 4'(strb), 12'(raddr), int'(gap));
+      end else if (command == "recx") begin
+        logic [31:0] gap, op, addr, data, strb;
+        status = $fscanf(script_file, " %h %h %h %h %h", gap, op, addr, data, strb);
+        collect_record_then(int'(gap), int'(op), 12'(addr), data, 4'(strb));
+      end else if (command == "bg") begin
+        background = 1'b1;
+      end else if (command == "join") begin
+        wait (!background_busy);
       end else if (command == "lwe") begin
         logic [31:0] addr, data, strb, class_index, early, during, late;
         status = $fscanf(script_file, " %h %h %h %h %h %h %h", addr, data, strb, class_index, early,
@@ -879,7 +1117,7 @@ module tb_csr;
             tb_latency_valid = 1'b1;
             tb_latency       = value;
           end
-          "drain_done":  drain_done = 1'b1;
+          "drain_done":  tb_drain_done = 1'b1;
           "rounds":      rounds_inc = 1'b1;
           "noise_done":  noise_manual = 1'b1;
           default:       $fatal(1, "tb_csr: unknown pulse %s", name);
@@ -906,6 +1144,8 @@ module tb_csr;
           "grant": grant_level = value[0];
           "noise_delay": noise_delay = int'($signed(value));
           "ready_pct": ready_pct = value;
+          "ready_hold": ready_from = cycle + value;
+          "drain_model": drain_model = value[0];
           default: $fatal(1, "tb_csr: unknown level %s", name);
         endcase
         @(negedge clk);
@@ -929,13 +1169,21 @@ module tb_csr;
             axi_read_burst(4'(rid), 20'(raddr), 8'(rlen), 3'(rsize), 2'(rburst));
           join
           concurrent = 1'b0;
+        end else if (background) begin
+          start_background(1'b0, id, addr, len, size, burst);
+          background = 1'b0;
         end else begin
           axi_write_burst(4'(id), 20'(addr), 8'(len), 3'(size), 2'(burst));
         end
       end else if (command == "ar") begin
         logic [31:0] id, addr, len, size, burst;
         status = $fscanf(script_file, " %h %h %h %h %h", id, addr, len, size, burst);
-        axi_read_burst(4'(id), 20'(addr), 8'(len), 3'(size), 2'(burst));
+        if (background) begin
+          start_background(1'b1, id, addr, len, size, burst);
+          background = 1'b0;
+        end else begin
+          axi_read_burst(4'(id), 20'(addr), 8'(len), 3'(size), 2'(burst));
+        end
       end else if (command == "preload") begin
         // 2^32 events cannot be simulated, so a counter is preloaded by force
         logic [31:0] class_index, value;

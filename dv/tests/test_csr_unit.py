@@ -197,6 +197,22 @@ class Script:
         self.add(f"lwe {addr:x} {data:x} {strb:x} {event_class:x} {early:x} {during:x} {late:x}")
         self.expect(f"B {OKAY}", what or "write with events")
 
+    def read_events(self, addr, value, event_class, early, during, late, what=""):
+        self.add(f"lre {addr:x} {event_class:x} {early:x} {during:x} {late:x}")
+        self.expect(f"R {value:08x} {OKAY}", what or "read with events")
+
+    def write_read(self, waddr, data, raddr, value, gap, what=""):
+        """A write, then a read handshaken gap cycles after it."""
+        self.add(f"lwr {waddr:x} {data:x} f {raddr:x} {gap:x}")
+        self.expect(f"R {value:08x} {OKAY}", what or f"read {gap} cycles after a write")
+        self.expect(f"B {OKAY}", what or "write before a read")
+
+    def background(self):
+        self.add("bg")
+
+    def join(self):
+        self.add("join")
+
     def event(self, event_class, count):
         self.add(f"ev {event_class:x} {count:x}")
 
@@ -479,12 +495,12 @@ def test_reset_values_and_access(binary):
     script.set("drain_pending", 1)
     script.set("iter_x", 0x90)
     script.set("iter_z", 0x1234)
-    script.read(STATUS, status_word(drain=1, busy=1, ring=0x13, backlog=0x0A, noise=1),
-                what="STATUS from the units")
-    script.read(CTRL, ENABLE | DRAIN, what="CTRL.DRAIN reads the pending drain")
+    script.read(STATUS, status_word(busy=1, ring=0x13, backlog=0x0A, noise=1),
+                what="STATUS from the units, no drain pending without a stream")
+    script.read(CTRL, ENABLE, what="CTRL.DRAIN reads 0 without a stream")
     script.read(ITER_LEN, 0x12340090, what="ITER_LEN")
     script.write(STATUS, 0xFFFFFFFF, what="STATUS write is ignored")
-    script.read(STATUS, status_word(drain=1, busy=1, ring=0x13, backlog=0x0A, noise=1),
+    script.read(STATUS, status_word(busy=1, ring=0x13, backlog=0x0A, noise=1),
                 what="STATUS after a write")
     script.set("busy", 0)
     script.set("ring_level", 0)
@@ -944,6 +960,83 @@ def test_swap(binary):
     assert not failures, "\n".join(failures)
 
 
+def test_table_request_across_swap(binary):
+    """A request waiting at its owner stays unchanged while a swap is performed.
+
+    Section 9.3 leaves free which copy a read beat waiting across the swap
+    returns. The beats offered after the swap read the new copies, and a write
+    that waits makes the swap wait, so it lands in the copy that becomes active.
+    """
+    rng = random.Random(23)
+    script = Script()
+    tables = Tables()
+    script.reset()
+    script.set("grant_mode", 1)
+    script.set("noise_delay", 2)
+    addresses = [table_address(0, 0, TAB_GROUP, 0), table_address(0, 1, TAB_CMAP, 2),
+                 table_address(0, 1, TAB_NOISE, 5)]
+
+    def fill_shadow():
+        for id_, addr in enumerate(addresses):
+            table_write(script, tables, id_, addr, random_beats(rng, 4, full=True))
+
+    def swap():
+        script.write(CRC_EXPECT, tables.crc_value())
+        script.write(CTRL, SWAP)
+        tables.swap_attempt(True)
+
+    fill_shadow()
+    stage_geometry(script, **GOOD_GEOMETRY)
+    swap()
+    script.idle(10)
+    fill_shadow()
+
+    for copy in (1, 0):
+        for addr in addresses:
+            addr |= copy << 19
+            script.write(CRC_EXPECT, tables.crc_value())
+            script.set("ready_hold", 40)
+            script.background()
+            script.add(f"ar 3 {addr:x} 3 3 {INCR:x}")
+            script.idle(3)
+            before = tables.read(addr, 4)
+            script.write(CTRL, SWAP, what="swap while a table read waits")
+            tables.swap_attempt(True)
+            after = tables.read(addr, 4)
+            script.join()
+            for beat in range(4):
+                allowed = {f"RB 3 {data:016x} {resp} {int(beat == 3)}"
+                           for data, resp in ([before[0], after[0]] if beat == 0
+                                              else [after[beat]])}
+
+                def check(line, allowed=allowed):
+                    return None if line in allowed else f"expected one of {sorted(allowed)}"
+                script.expect(check, f"copy {copy} read {addr:#07x} beat {beat} across a swap")
+            script.idle(10)
+            script.read(STATUS, status_word(tables_valid=1), what="swap complete")
+
+    # a shadow write waiting at its owner holds the swap back until it is taken
+    for id_, addr in enumerate(addresses):
+        beats = random_beats(rng, 2, full=True)
+        script.set("ready_hold", 80)
+        script.background()
+        script.add(f"aw {id_:x} {addr:x} 1 3 {INCR:x}")
+        for data, strb in beats:
+            script.add(f"d {data:x} {strb:x}")
+        script.idle(24)
+        resp = tables.write(addr, beats)
+        swap()
+        script.join()
+        script.expect(f"BB {id_} {resp}", f"shadow write {addr:#07x} waiting across a swap")
+        script.idle(10)
+        table_read(script, tables, 4, addr | 1 << 19, 2, what="the waiting write is active")
+
+    failures, owner_log = run(binary, "swap_wait", script)
+    if owner_log != tables.owner_writes:
+        failures.append(f"owner writes differ: {owner_log} != {tables.owner_writes}")
+    assert not failures, "\n".join(failures)
+
+
 # =============================================================================
 # Commit records
 # =============================================================================
@@ -1044,11 +1137,13 @@ def write_masks(script, tables, model, masks):
 
 
 def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), offset=50,
-                  middle=None, after=None, osd=(NO_OSD, NO_OSD)):
+                  middle=None, after=None, osd=(NO_OSD, NO_OSD), access=None):
     """One window through tol_commit.
 
     middle() adds commands halfway through its words, after() adds commands
     after its last word, while tol_commit computes the logical flips.
+    access = (gap, write, addr, data, expected line, what) makes a register
+    access handshaken gap cycles after the record's last beat.
     """
     words, beats = model.window(committed)
     tag = 0x100 + number
@@ -1067,7 +1162,11 @@ def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), 
         script.add(f"word {typ:x} {meas:x} {round_:x} {index:x} {value:x}")
     if after:
         after()
-    script.add("rec")
+    if access:
+        gap, write, addr, data, _, _ = access
+        script.add(f"recx {gap:x} {int(write):x} {addr:x} {data:x} f")
+    else:
+        script.add("rec")
     expected = header_beats(number, tag, committed, committed + 3, 0, 1,
                             (10 + number, 20 + number), (1, 2), conv, budget, osd) + beats
     last = {}
@@ -1081,6 +1180,8 @@ def commit_window(script, model, number, committed, conv=(1, 1), budget=(0, 0), 
                 return f"beat {int(data, 16):016x} {tlast}, expected {value:016x} {final}"
             return None
         script.expect(check, f"window {number} beat {beat}")
+    if access:
+        script.expect(access[4], access[5])
 
     def check_latency(line, start=start, last=last):
         _, latency, stamp = line.split()
@@ -1176,6 +1277,109 @@ def test_commit_record(binary):
     table_read(script, tables, 2, table_address(0, 1, TAB_MASK, NXW), 3, what="shadow masks")
 
     failures, _ = run(binary, "commit", script)
+    assert not failures, "\n".join(failures)
+
+
+def test_drain_end(binary):
+    """Every view of a pending drain ends together (sections 5.3, 8.1, 8.2, 11.2).
+
+    The testbench stands in for the window: its drain is pending from the third
+    cycle after the request and ends with the next record, in the cycle of
+    o_record_done, one cycle after the record's last beat.
+    """
+    rng = random.Random(31)
+    script = Script()
+    tables = Tables()
+    script.reset()
+    script.set("grant_mode", 1)
+    script.set("noise_delay", 1)
+    model = CommitModel(n=64, m=(20, 24), k=(2, 3), rng=rng)
+    write_masks(script, tables, model, model.new_masks())
+    stage_geometry(script, n=64, m_x=20, m_z=24, g_x=4, g_z=4, k_x=2, k_z=3, w=4, c=2)
+    script.write(CRC_EXPECT, tables.crc_value())
+    script.write(CTRL, SWAP)
+    tables.swap_attempt(True)
+    script.idle(10)
+    script.write(CTRL, ENABLE)
+    script.write(IRQ_STATUS, IRQ_ALL)
+    script.pulses(1, 1, 0, "swap of the mask tables")
+    script.set("drain_model", 1)
+    ready = status_word(tables_valid=1)
+    pending = status_word(tables_valid=1, drain=1)
+    drain_bits = 1 << IRQ_WINDOW | 1 << IRQ_DRAIN
+    number = 0
+
+    def drain():
+        script.write(CTRL, ENABLE | DRAIN)
+        script.idle(4)
+        script.read(STATUS, pending, what="drain pending")
+
+    def final_record(gap, write, addr, data, line, what):
+        nonlocal number
+        commit_window(script, model, number, committed=2, access=(gap, write, addr, data, line,
+                                                                   what))
+        number += 1
+
+    # a DRAIN accepted in the cycle after the final record's last beat is a new drain
+    drain()
+    final_record(1, 1, CTRL, ENABLE | DRAIN, f"B {OKAY}", "DRAIN after the last beat")
+    script.pulses(0, 0, 2, "the DRAIN after the last beat is a new drain")
+    script.read(STATUS, pending, what="the new drain is pending")
+    script.read(CTRL, ENABLE | DRAIN, what="CTRL.DRAIN of the new drain")
+    script.read(IRQ_STATUS, drain_bits, what="DRAIN bit of the first drain")
+    script.write(IRQ_STATUS, IRQ_ALL)
+
+    # a DRAIN in the cycle of the last beat has no effect
+    final_record(0, 1, CTRL, ENABLE | DRAIN, f"B {OKAY}", "DRAIN with the last beat")
+    script.pulses(0, 0, 0, "DRAIN with the last beat has no effect")
+    script.read(STATUS, ready, what="no drain after a DRAIN with the last beat")
+    script.read(IRQ_STATUS, drain_bits, what="DRAIN bit of the second drain")
+    script.write(IRQ_STATUS, IRQ_ALL)
+
+    # STATUS and CTRL in the cycles of the last beat and after it
+    for gap, addr, value, what in ((0, STATUS, pending, "STATUS with the last beat"),
+                                   (1, STATUS, ready, "STATUS after the last beat"),
+                                   (0, CTRL, ENABLE | DRAIN, "CTRL with the last beat"),
+                                   (1, CTRL, ENABLE, "CTRL after the last beat")):
+        drain()
+        final_record(gap, 0, addr, 0, f"R {value:08x} {OKAY}", what)
+    script.write(IRQ_STATUS, IRQ_ALL)
+
+    # the DRAIN and WINDOW bits are read from the second cycle after the last beat
+    for gap, value in ((1, 0), (2, drain_bits)):
+        drain()
+        final_record(gap, 0, IRQ_STATUS, 0, f"R {value:08x} {OKAY}",
+                     f"IRQ_STATUS {gap} cycles after the last beat")
+        script.write(IRQ_STATUS, IRQ_ALL)
+    script.pulses(0, 0, 6, "one request for each drain")
+
+    # a drain without a final window ends in the cycle of its done
+    drain()
+    script.write_events(CTRL, ENABLE | DRAIN, 0xF, EVENT_DRAIN_DONE, 0, 1, 0,
+                        what="DRAIN in the cycle of the done")
+    script.pulses(0, 0, 2, "a DRAIN in the cycle of the done is a new drain")
+    script.idle(4)
+    script.read(STATUS, pending, what="the drain after the done is pending")
+    script.read_events(STATUS, pending, EVENT_DRAIN_DONE, 0, 0, 1,
+                       what="STATUS in the cycle before the done")
+    drain()
+    script.read_events(STATUS, ready, EVENT_DRAIN_DONE, 0, 1, 0,
+                       what="STATUS in the cycle of the done")
+    script.read(IRQ_STATUS, 1 << IRQ_DRAIN, what="DRAIN bits of the drains without a record")
+    script.write(IRQ_STATUS, IRQ_ALL)
+
+    # a flush cancels the drain from the cycle after its write
+    for gap, addr, value in ((0, STATUS, pending), (1, STATUS, ready),
+                             (1, CTRL, ENABLE | FLUSH)):
+        drain()
+        script.write_read(CTRL, ENABLE | FLUSH, addr, value, gap,
+                          what=f"{'STATUS' if addr == STATUS else 'CTRL'} {gap} cycles after "
+                          "the FLUSH write")
+        script.write(CTRL, ENABLE)
+    script.read(IRQ_STATUS, 0, what="a cancelled drain sets no DRAIN bit")
+    script.pulses(0, 0, 4, "one request for each drain")
+
+    failures, _ = run(binary, "drain_end", script)
     assert not failures, "\n".join(failures)
 
 
