@@ -4,15 +4,18 @@
 
 [tasks]
 swap     swap
+bus_hold bus_hold
 cover    cover
 
 [options]
 swap: mode prove
+bus_hold: mode prove
 cover: mode cover
 cover: depth 20
 
 [engines]
 swap: abc pdr
+bus_hold: abc pdr
 cover: smtbmc yices
 
 [script]
@@ -21,6 +24,7 @@ prep -top tol_csr_formal
 
 [file check.svh]
 swap:    `define CHECK_SWAP
+bus_hold: `define CHECK_BUS_HOLD
 cover:   `define COVER_SWAP
 
 [files]

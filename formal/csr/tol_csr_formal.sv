@@ -265,6 +265,24 @@ module tol_csr_formal #(
   end
 
   // ===========================================================================
+  // Table bus
+  // ===========================================================================
+  // A request that its owner has not taken stays on the bus unchanged, with
+  // swaps performed and beats answered meanwhile.
+  logic              [3:0] offer_valid;
+  logic              [3:0] offer_ready;
+  logic              [3:0] waiting_r;
+  tol_pkg::tab_req_t       tab_r;
+
+  assign offer_valid = {tab_mask_valid, tab_z_valid, tab_x_valid, tab_noise_valid};
+  assign offer_ready = {i_tab_mask_ready, i_tab_z_ready, i_tab_x_ready, i_tab_noise_ready};
+
+  always_ff @(posedge i_clk) begin
+    waiting_r <= i_rst_n ? (offer_valid & ~offer_ready) : '0;
+    tab_r     <= tab;
+  end
+
+  // ===========================================================================
   // Swap point
   // ===========================================================================
   // The active copy and the latched configuration change only in the cycle
@@ -277,6 +295,11 @@ module tol_csr_formal #(
       end
       if (swap_done) begin
         a_done_granted : assert (grant_r);
+      end
+`endif
+`ifdef CHECK_BUS_HOLD
+      if (waiting_r != '0) begin
+        a_request_held : assert (((offer_valid & waiting_r) == waiting_r) && (tab == tab_r));
       end
 `endif
 `ifdef COVER_SWAP
