@@ -683,6 +683,41 @@ module tb_top #(
     axi_rready = 1'b0;
   endtask
 
+  // Each beat of the burst is logged by the port monitor.
+  task automatic axi_read_burst(input logic [19:0] addr, input logic [3:0] id,
+                                input int count);
+    bit ar_hs;
+    int beat;
+    axi_arid    = id;
+    axi_araddr  = addr;
+    axi_arlen   = 8'(count - 1);
+    axi_arsize  = 3'd3;
+    axi_arburst = 2'b01;
+    axi_arvalid = 1'b1;
+    axi_rready  = 1'b1;
+    forever begin
+      settle();
+      ar_hs = axi_arready;
+      next_fall();
+      if (ar_hs) break;
+    end
+    axi_arvalid = 1'b0;
+    beat        = 0;
+    while (beat < count) begin
+      settle();
+      if (axi_rvalid) begin
+        if (axi_rlast != (beat == count - 1) || axi_rid != id) begin
+          $display("ERROR: RLAST %0b RID %0h on beat %0d of a %0d-beat read", axi_rlast,
+                   axi_rid, beat, count);
+          errors++;
+        end
+        beat++;
+      end
+      next_fall();
+    end
+    axi_rready = 1'b0;
+  endtask
+
   // ===========================================================================
   // Host script
   // ===========================================================================
@@ -715,6 +750,11 @@ module tb_top #(
   //                  an AXI4-Lite write of b = v after w cycles
   //   H r a w b d s  AXI4 single read of a after r cycles beside an AXI4 single write
   //                  of b (data d, strobe s) after w cycles
+  //   J r a n w b    AXI4 read of n beats from a after r cycles beside an AXI4-Lite
+  //                  read of b after w cycles, the register read logged as a Q line
+  //                  without a check
+  //   O d a v        AXI4-Lite write of a = v, offered so that the idle port accepts
+  //                  it d cycles (d >= 1) after the last beat of the next record
   task automatic flush_burst(input logic [19:0] base);
     logic [1:0] resp;
     if (burst_data.size() == 0) return;
@@ -875,6 +915,31 @@ module tb_top #(
               axi_write_burst(20'(b), 4'hC, 2'b01, 3'd3, pair_resp);
             end
           join
+        end
+        "J": begin
+          void'($fscanf(fd, "%d %h %d %d %h\n", pair_first, a, count, pair_second, b));
+          fork
+            begin
+              repeat (pair_first) next_fall();
+              axi_read_burst(20'(a), 4'hD, int'(count));
+            end
+            begin
+              repeat (pair_second) next_fall();
+              axil_read(12'(b), rd32, resp);
+              $fwrite(out_fd, "Q %0d %03h %08h %0d\n", last_ar_at, 12'(b), rd32, resp);
+            end
+          join
+        end
+        "O": begin
+          void'($fscanf(fd, "%d %h %h\n", count, a, v));
+          pair_first = records;
+          while (records == pair_first) next_fall();
+          repeat (int'(count) - 1) next_fall();
+          axil_write(12'(a), 32'(v), 4'hF, resp);
+          if (resp != RESP_OKAY) begin
+            $display("ERROR: register write %03h answered %0d", a, resp);
+            errors++;
+          end
         end
         "F": ;
         "W": begin
