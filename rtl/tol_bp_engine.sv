@@ -382,12 +382,14 @@ module tol_bp_engine #(
   // ===========================================================================
   // Iterations and decimation
   // ===========================================================================
+  // A new run flushes the candidate search too, because a restart can abort
+  // an iteration whose partial minimum would otherwise open the next run.
   tol_decimate #(
       .NCP(NCP)
   ) u_decimate (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_flush    (flush || i_start),
+      .i_flush    (flush || i_start || iter_flush),
       .i_row_valid(row_valid),
       .i_row_unsat(row_unsat),
       .i_row_cand (row_cand),
