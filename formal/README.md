@@ -89,6 +89,11 @@ change only between two windows, when no window is loaded, decoding or read
 out. The noise copy of a round is set in `tol_ingest` and has no proof yet
 (section 8).
 
+A table request of `tol_csr` that its owner has not taken stays on the
+table bus unchanged until it is taken, also when a swap is performed while
+it waits (`bus_hold`), so a read of the active copy keeps the copy of its
+first offer.
+
 ## 5 Cycle budget
 
 The iteration controller is proved against an abstract engine: a granted
@@ -295,6 +300,7 @@ and the cover tasks show what that depth reaches.
 | cover | `tol_commit` | small | the first record ends (step 14) and the second ends (28) | | cover, depth 30 | PASS |
 | swap | `tol_csr` | small | the active copy and the configuration change only with `o_swap_done`, which comes only while the grant is held | `a_swap_point` | unbounded | PASS |
 | cover | `tol_csr` | small | an accepted swap flips the active copy | | cover, depth 20 | PASS |
+| bus_hold | `tol_csr` | small | a table request that its owner has not taken stays on the bus unchanged, across swaps | `a_request_held` | unbounded | PASS |
 | settle | `tol_iterctl` | NCP 2 | with the engine quiet, an iteration begins or done comes within 24 cycles | `a_settle` | bounded, depth 40 | PASS |
 | settle_osd | `tol_iterctl` | NCP 2, OSD set | as settle, with post-processing | `a_settle` | bounded, depth 40 | PASS |
 | tail | `tol_iterctl` | NCP 2 | from the third cycle of a run, the tail input of the budget check equals TAIL + 2 ceil(N/64) (R - C), saturated to 16 bits | `a_tail` | unbounded, k-induction depth 4 | PASS |
@@ -341,6 +347,7 @@ shared machine with two tasks in parallel.
 | commit.cover | PASS | cover, smtbmc | 30 | 3 s |
 | csr.swap | PASS | unbounded, abc pdr | | 11 s |
 | csr.cover | PASS | cover, smtbmc | 20 | 9 s |
+| csr.bus_hold | PASS | unbounded, abc pdr | | 23 s |
 | iterctl.settle | PASS | bounded, abc bmc3 | 40 | 44 s |
 | ingest.rounds | PASS | bounded, abc bmc3 | 14 | 97 s |
 | ingest.noise | PASS | bounded, abc bmc3 | 16 | 147 s |
@@ -513,6 +520,7 @@ tail it is given.
 | win_tag | window.tag | the header tag is read at the next window's first slot | `a_tag` |
 | win_swap | window.swap | the grant is raised while a window runs | `a_grant_idle`, `a_no_start` |
 | csr_swap | csr.swap | a pending swap is checked without the grant | `a_done_granted` |
+| csr_bus_hold | csr.bus_hold | a waiting read takes its copy from the active copy of each cycle | `a_request_held` |
 | commit_order | commit.order | beat 0 carries the window length in place of C | `a_beat0` |
 | commit_record | commit.record | the last beat flag is set on the X logical frame beat | `a_last` |
 | iterctl_settle | iterctl.settle | the drain after a run waits for a restart | `a_settle` |
