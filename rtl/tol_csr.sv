@@ -586,26 +586,8 @@ module tol_csr #(
   // Assertions
   // ===========================================================================
 `ifndef SYNTHESIS
-  property p_swap_done_once;
-    @(posedge i_clk) disable iff (!i_rst_n) o_swap_done |=> !o_swap_done;
-  endproperty
-  property p_grant_needs_request;
-    @(posedge i_clk) disable iff (!i_rst_n) (swap_state_r == SWAP_CHECK) |-> $past(
-        i_swap_grant && o_swap_pending
-    );
-  endproperty
-  property p_noise_done_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_noise_swap_done |-> (swap_state_r == SWAP_NOISE);
-  endproperty
-  property p_copy_flips_on_accept;
-    @(posedge i_clk) disable iff (!i_rst_n) (active_copy_r != $past(
-        active_copy_r
-    )) |-> $past(
-        swap_accept
-    );
-  endproperty
-
-  // the active copy and the latched configuration change only at a swap done
+  // sva_live_r is low in the first cycle after a reset of any length, in
+  // which $past still returns a value from before the reset.
   logic     sva_live_r;
   logic     sva_copy_r;
   dec_cfg_t sva_cfg_r;
@@ -617,6 +599,26 @@ module tol_csr #(
     sva_cfg_r  <= cfg_r;
   end
 
+  property p_swap_done_once;
+    @(posedge i_clk) disable iff (!i_rst_n) o_swap_done |=> !o_swap_done;
+  endproperty
+  property p_grant_needs_request;
+    @(posedge i_clk) disable iff (!i_rst_n || !sva_live_r) (swap_state_r == SWAP_CHECK) |-> $past(
+        i_swap_grant && o_swap_pending
+    );
+  endproperty
+  property p_noise_done_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) i_noise_swap_done |-> (swap_state_r == SWAP_NOISE);
+  endproperty
+  property p_copy_flips_on_accept;
+    @(posedge i_clk) disable iff (!i_rst_n || !sva_live_r) (active_copy_r != $past(
+        active_copy_r
+    )) |-> $past(
+        swap_accept
+    );
+  endproperty
+
+  // the active copy and the latched configuration change only at a swap done
   assign sva_changed = sva_live_r && ((active_copy_r != sva_copy_r) || (cfg_r != sva_cfg_r));
 
   property p_swap_point;

@@ -224,13 +224,22 @@ module tol_gkp_llr_lane (
   // ===========================================================================
 `ifndef SYNTHESIS
   // The pair valid of the parent must meet the first two sums, and the delay
-  // line of the odd sum must meet the even sum.
+  // line of the odd sum must meet the even sum. The odd valid is delayed
+  // here with a reset, because $past would reach back before a short reset.
+  logic [LSE_LATENCY-1:0] sva_odd_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sva_odd_valid_r <= '0;
+    end else begin
+      sva_odd_valid_r <= LSE_LATENCY'({sva_odd_valid_r, lse_valid[1]});
+    end
+  end
+
   property p_lse_valid;
     @(posedge i_clk) disable iff (!i_rst_n)
       (lse_valid[0] == i_pair_valid) && (lse_valid[1] == i_pair_valid)
-      && (lse_valid[2] == $past(
-        lse_valid[1], LSE_LATENCY
-    ));
+      && (lse_valid[2] == sva_odd_valid_r[LSE_LATENCY-1]);
   endproperty
   a_lse_valid :
   assert property (p_lse_valid);
