@@ -651,6 +651,52 @@ module tb_top #(
     burst_strb.delete();
   endtask
 
+  // Burst of the queued beats, cut by a reset after the given cycles. The
+  // valids drop as the reset begins, as a host in the same reset does.
+  task automatic axi_write_cut(input logic [19:0] addr, input int cycles);
+    int count;
+    int beat;
+    bit aw_hs;
+    bit w_hs;
+    count       = burst_data.size();
+    axi_awid    = 4'h8;
+    axi_awaddr  = addr;
+    axi_awlen   = 8'(count - 1);
+    axi_awsize  = 3'd3;
+    axi_awburst = 2'b01;
+    axi_awvalid = 1'b1;
+    axi_bready  = 1'b1;
+    axi_wdata   = burst_data[0];
+    axi_wstrb   = burst_strb[0];
+    axi_wlast   = (count == 1);
+    axi_wvalid  = 1'b1;
+    beat        = 0;
+    repeat (cycles) begin
+      settle();
+      aw_hs = axi_awvalid && axi_awready;
+      w_hs  = axi_wvalid && axi_wready;
+      next_fall();
+      if (aw_hs) axi_awvalid = 1'b0;
+      if (w_hs) begin
+        beat++;
+        if (beat < count) begin
+          axi_wdata = burst_data[beat];
+          axi_wstrb = burst_strb[beat];
+          axi_wlast = (beat == count - 1);
+        end else begin
+          axi_wvalid = 1'b0;
+          axi_wlast  = 1'b0;
+        end
+      end
+    end
+    axi_awvalid = 1'b0;
+    axi_wvalid  = 1'b0;
+    axi_wlast   = 1'b0;
+    axi_bready  = 1'b0;
+    burst_data.delete();
+    burst_strb.delete();
+  endtask
+
   task automatic axi_read_single(input logic [19:0] addr, input logic [3:0] id,
                                  output logic [63:0] data, output logic [1:0] resp);
     bit ar_hs;
@@ -704,6 +750,8 @@ module tb_top #(
   //   E              wait until every beat has been sent
   //   N n            wait until n records have been received
   //   K n            reset for n cycles, then continue at once
+  //   J t n a l d s  AXI4 burst of l beats (data d, strobe s each) from a, cut
+  //                  after t cycles by a reset of n cycles, then continue at once
   //   A d u l        input beat in the first cycle after the next reset
   //   I v            o_irq must be v
   //   B p            output backpressure of p percent from now on
@@ -900,6 +948,23 @@ module tb_top #(
         end
         "K": begin
           void'($fscanf(fd, "%d\n", count));
+          rst_n = 1'b0;
+          repeat (int'(count) - 1) next_fall();
+          if (first_beat_armed) begin
+            first_beat_due++;
+            first_beat_armed = 1'b0;
+          end
+          next_fall();
+          rst_n = 1'b1;
+        end
+        "J": begin
+          void'($fscanf(fd, "%d %d %h %d", pair_first, count, a, pair_second));
+          repeat (pair_second) begin
+            void'($fscanf(fd, "%h %h", v, m));
+            burst_data.push_back(v);
+            burst_strb.push_back(8'(m));
+          end
+          axi_write_cut(20'(a), pair_first);
           rst_n = 1'b0;
           repeat (int'(count) - 1) next_fall();
           if (first_beat_armed) begin

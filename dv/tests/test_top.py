@@ -879,6 +879,67 @@ def test_reset_in_traffic(sims):
     check(outcome)
 
 
+def cut_burst(img):
+    """Shadow row words 0 to 15 of type X with the image's own data."""
+    base = image.table_address(0, image.TAB_ROW, 0)
+    beats = {addr: (data, strobe) for addr, data, strobe in img.writes
+             if base <= addr < base + 8 * 16}
+    return base, [beats[base + 8 * i] for i in range(16)]
+
+
+@functools.lru_cache(maxsize=None)
+def plan_short_reset(cycles):
+    img = te.make_image("gross", 12, 6, 0.30)
+    source = te.stream("gross", 40, stim.SEEDS["nominal"], 0.30)
+    beat = source.beats[0]
+    base, words = cut_burst(img)
+    script = te.Script().start(img)
+
+    # The reset falls among the beats of round 18, while window 1 decodes,
+    # and 6 cycles into a 16-beat table burst. A beat and a table read
+    # follow in its first cycle.
+    script.until(close_of(source, 18) - 40).peek(bx.REG_STATUS).first_beat(beat)
+    script.reset_in_burst(base, words, 6, cycles)
+    script.table_read(base)
+    script.load(img)
+    script.until(START + 24 * PERIOD + 400).reg(bx.REG_CTRL, CTRL_ENABLE)
+    script.finish()
+    return te.Plan(f"short_reset_{cycles}", script, source.beats)
+
+
+@pytest.mark.parametrize("cycles", [1, 2])
+def test_short_reset(sims, cycles):
+    outcome = sims.run(plan_short_reset(cycles))
+    log = outcome.log
+    if len(outcome.models) != 2 or len(log.resets) != 1:
+        outcome.fail(f"{len(outcome.models)} reset segments, expected 2")
+        check(outcome)
+    reset, run = log.resets[0], log.runs[1]
+    if run - reset != cycles:
+        outcome.fail(f"reset from cycle {reset} to {run}, expected {cycles} cycles")
+    if not outcome.models[-1].records:
+        outcome.fail("no record after the reset")
+
+    # a window in decode, beats arriving and the burst unanswered at the reset
+    status = [e for e in log.logged if e[1] == bx.REG_STATUS and e[0] < reset][-1]
+    if not status[2] & top_random.STATUS_BUSY or reset - status[0] > 40:
+        outcome.fail(f"STATUS read {status[2]:08x} in cycle {status[0]}, expected BUSY "
+                     f"shortly before the reset in cycle {reset}")
+    if not [b for b in log.beats if reset - 4 <= b[0] < reset]:
+        outcome.fail(f"no beat in the 4 cycles before the reset in cycle {reset}")
+    if [b for b in log.table_writes if reset - 24 <= b.cycle < reset]:
+        outcome.fail("the cut table burst was answered before the reset")
+
+    seen = first_cycle_transfers(log, run)
+    for port in ("stream beat", "AXI4 read"):
+        if len(seen[port]) != 1:
+            outcome.fail(f"{len(seen[port])} {port} transfers in cycle {run}, the first "
+                         f"after the reset, expected 1")
+    if not [e for e in outcome.models[1].events if e[0] == run and e[1] == "FLUSHED"]:
+        outcome.fail(f"the model counted no FLUSHED beat in cycle {run}")
+    check(outcome)
+
+
 # =============================================================================
 # Soak, TOL_LONG=1
 # =============================================================================

@@ -249,6 +249,12 @@ class Script:
     def reset(self, cycles):
         return self.add(f"K {int(cycles)}", int(cycles))
 
+    def reset_in_burst(self, addr, beats, after, cycles):
+        """AXI4 burst of (data, strobe) beats cut after some cycles by a reset."""
+        words = " ".join(f"{data:016x} {strobe:02x}" for data, strobe in beats)
+        return self.add(f"J {int(after)} {int(cycles)} {addr:05x} {len(beats)} {words}",
+                        int(after) + int(cycles))
+
     def first_beat(self, beat):
         """Input beat in the first cycle after the next reset."""
         return self.add(f"A {beat.tdata:032x} {beat.tuser:012x} {int(beat.tlast)}", 0)
