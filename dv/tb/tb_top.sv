@@ -785,7 +785,7 @@ module tb_top #(
   //   E              wait until every beat has been sent
   //   N n            wait until n records have been received
   //   K n            reset for n cycles, then continue at once
-  //   J t n a l d s  AXI4 burst of l beats (data d, strobe s each) from a, cut
+  //   KB t n a l d s AXI4 burst of l beats (data d, strobe s each) from a, cut
   //                  after t cycles by a reset of n cycles, then continue at once
   //   A d u l        input beat in the first cycle after the next reset
   //   I v            o_irq must be v
@@ -1022,7 +1022,7 @@ module tb_top #(
           next_fall();
           rst_n = 1'b1;
         end
-        "J": begin
+        "KB": begin
           void'($fscanf(fd, "%d %d %h %d", pair_first, count, a, pair_second));
           repeat (pair_second) begin
             void'($fscanf(fd, "%h %h", v, m));

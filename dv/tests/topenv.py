@@ -252,7 +252,7 @@ class Script:
     def reset_in_burst(self, addr, beats, after, cycles):
         """AXI4 burst of (data, strobe) beats cut after some cycles by a reset."""
         words = " ".join(f"{data:016x} {strobe:02x}" for data, strobe in beats)
-        return self.add(f"J {int(after)} {int(cycles)} {addr:05x} {len(beats)} {words}",
+        return self.add(f"KB {int(after)} {int(cycles)} {addr:05x} {len(beats)} {words}",
                         int(after) + int(cycles))
 
     def first_beat(self, beat):
