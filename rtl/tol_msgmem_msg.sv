@@ -74,13 +74,13 @@ module tol_msgmem_msg #(
   // the write of a pair. A word in the read-ahead is updated by every later
   // write of its slot, because an iteration can be shorter than the write
   // latency and the next iteration's first pair is then fetched before this
-  // iteration writes it. The last slot of an iteration with an odd slot
-  // count is written alone.
+  // iteration writes it. For the same reason a fetch takes the words of its
+  // pair that still wait in the write buffer. The last slot of an iteration
+  // with an odd slot count is written alone.
   logic  [         1:0]             rb_count_r;
   logic  [         1:0][ADDR_W-1:0] rb_addr_r;
   word_t [         1:0]             rb_data_r;
   logic  [         1:0]             rb_fill_r;
-  logic  [         1:0]             rb_half_r;
   logic  [  PAIR_W-1:0]             fetch_pair_r;
   logic  [         1:0]             wb_count_r;
   logic  [         1:0][ADDR_W-1:0] wb_addr_r;
@@ -93,7 +93,7 @@ module tol_msgmem_msg #(
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
-      rb_word[k] = rb_fill_r[k] ? ram_data[rb_half_r[k]*WORD_W+:WORD_W] : rb_data_r[k];
+      rb_word[k] = rb_fill_r[k] ? ram_data[k*WORD_W+:WORD_W] : rb_data_r[k];
     end
   end
 
@@ -102,7 +102,9 @@ module tol_msgmem_msg #(
   // ---------------------------------------------------------------------------
   // A pop of slot 0 that does not find it at the head realigns the
   // read-ahead, which happens at the first iteration of a run, when R_old is
-  // not used.
+  // not used. The realignment leaves slot 1 at the head without fetching
+  // it, so that the port stays free for the write buffer, and the next
+  // fetch is that of pair 1.
   logic                           realign;
   logic                           pop_hit;
   logic  [       1:0]             kept_count;
@@ -118,8 +120,11 @@ module tol_msgmem_msg #(
     kept_count = rb_count_r;
     kept_addr  = rb_addr_r;
     kept_word  = rb_word;
-    if (i_pop && (i_pop_end || realign)) begin
+    if (i_pop && i_pop_end) begin
       kept_count = '0;
+    end else if (realign) begin
+      kept_count   = 2'd1;
+      kept_addr[0] = ADDR_W'(1);
     end else if (i_pop) begin
       kept_count   = rb_count_r - 1'b1;
       kept_addr[0] = rb_addr_r[1];
@@ -128,7 +133,7 @@ module tol_msgmem_msg #(
   end
 
   assign fetch      = (kept_count == '0);
-  assign fetch_pair = (i_pop && (i_pop_end || realign)) ? '0 : fetch_pair_r;
+  assign fetch_pair = (i_pop && i_pop_end) ? '0 : fetch_pair_r;
 
   // ---------------------------------------------------------------------------
   // Write queue: buffered words, then this cycle's word
@@ -140,13 +145,19 @@ module tol_msgmem_msg #(
   logic  [1:0]             take;
   logic                    write;
 
-  // Words left by an iteration that was stopped early are dropped when the
-  // next run writes its slot 0, because that run does not read them.
+  // An iteration stopped early can leave the first word of a pair whose
+  // second word never comes. It is dropped when the next run writes its
+  // slot 0, because that run does not read it. Complete pairs and the lone
+  // last word of an iteration are always written.
+  logic                    tail_odd;
+  logic                    tail_end;
   logic                    drop;
   logic  [1:0]             held;
 
-  assign drop = incoming && (i_ws_addr == '0) && (wb_count_r != '0);
-  assign held = drop ? 2'd0 : wb_count_r;
+  assign tail_odd = (wb_count_r == 2'd2) ? wb_addr_r[1][0] : wb_addr_r[0][0];
+  assign tail_end = (wb_count_r == 2'd2) ? wb_end_r[1] : wb_end_r[0];
+  assign drop = incoming && (i_ws_addr == '0) && (wb_count_r != '0) && !tail_odd && !tail_end;
+  assign held = wb_count_r - 2'(drop);
 
   always_comb begin
     queue_addr = '0;
@@ -197,12 +208,10 @@ module tol_msgmem_msg #(
   // Buffer update
   // ---------------------------------------------------------------------------
   logic [1:0][ADDR_W-1:0] fetch_addr;
-  logic [1:0]             fetch_half;
 
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
-      fetch_half[k] = realign || (k == 1);
-      fetch_addr[k] = ADDR_W'({fetch_pair, fetch_half[k]});
+      fetch_addr[k] = ADDR_W'({fetch_pair, 1'(k)});
     end
   end
 
@@ -210,22 +219,27 @@ module tol_msgmem_msg #(
   logic  [1:0][ADDR_W-1:0] rb_addr_nxt;
   word_t [1:0]             rb_data_nxt;
   logic  [1:0]             rb_fill_nxt;
-  logic  [1:0]             rb_half_nxt;
 
   always_comb begin
     rb_count_nxt = kept_count;
     rb_addr_nxt  = kept_addr;
     rb_data_nxt  = kept_word;
     rb_fill_nxt  = '0;
-    rb_half_nxt  = '0;
     if (fetch) begin
-      // the popped slot 0 of a realignment is skipped
       for (int unsigned k = 0; k < 2; k++) begin
         rb_addr_nxt[k] = fetch_addr[k];
-        rb_half_nxt[k] = fetch_half[k];
         rb_fill_nxt[k] = 1'b1;
       end
-      rb_count_nxt = realign ? 2'd1 : 2'd2;
+      rb_count_nxt = 2'd2;
+      // words still in the write buffer are newer than the RAM
+      for (int unsigned k = 0; k < 2; k++) begin
+        for (int unsigned j = 0; j < 2; j++) begin
+          if (j < 32'(held) && wb_addr_r[j] == fetch_addr[k]) begin
+            rb_data_nxt[k] = wb_data_r[j];
+            rb_fill_nxt[k] = 1'b0;
+          end
+        end
+      end
     end
     if (incoming) begin
       for (int unsigned k = 0; k < 2; k++) begin
@@ -248,6 +262,8 @@ module tol_msgmem_msg #(
       rb_fill_r  <= rb_fill_nxt;
       if (fetch) begin
         fetch_pair_r <= (32'(fetch_pair) == PAIRS - 1) ? '0 : fetch_pair + 1'b1;
+      end else if (realign) begin
+        fetch_pair_r <= PAIR_W'(PAIRS > 1);
       end
       wb_count_r <= count - take;
     end
@@ -256,7 +272,6 @@ module tol_msgmem_msg #(
   always_ff @(posedge i_clk) begin
     rb_addr_r <= rb_addr_nxt;
     rb_data_r <= rb_data_nxt;
-    rb_half_r <= rb_half_nxt;
     for (int unsigned k = 0; k < 2; k++) begin
       wb_addr_r[k] <= queue_addr[32'(take)+k];
       wb_data_r[k] <= queue_data[32'(take)+k];
@@ -331,6 +346,11 @@ module tol_msgmem_msg #(
   property p_drop_unused;
     @(posedge i_clk) disable iff (!i_rst_n || i_flush) drop |-> i_ws_run_first;
   endproperty
+  // two buffered words are a pair, or a lone last word and the word after it
+  property p_buffer_pair;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      (wb_count_r == 2'd2) |-> (wb_end_r[0] || (wb_addr_r[1] == wb_addr_r[0] + 1'b1));
+  endproperty
   a_pop_hit :
   assert property (p_pop_hit);
   a_drop_unused :
@@ -339,6 +359,8 @@ module tol_msgmem_msg #(
   assert property (p_realign_unused);
   a_no_write_lost :
   assert property (p_no_write_lost);
+  a_buffer_pair :
+  assert property (p_buffer_pair);
   a_pair_even :
   assert property (p_pair_even);
   a_pair_order :
