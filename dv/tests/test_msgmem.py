@@ -264,6 +264,7 @@ class Builder:
         self.slot_counts = []
         self.group_checks = []
         self.window_iter = 0
+        self.cut = False             # the last iteration was stopped early
         self.last_writer = {}        # variable key -> layer index
         self._make_groups(rows)
 
@@ -404,6 +405,9 @@ class Builder:
         for _ in range(count):
             msg_addr = 0
             iteration = self.window_iter
+            run_first = int(iteration == 0 or iteration in run_first_at)
+            after_cut = bool(run_first and self.cut)
+            self.cut = partial
             for place, entry in enumerate(sequence):
                 g, t, special = entry
                 slots = special if special is not None else self.layer_slots(g, t)
@@ -423,7 +427,7 @@ class Builder:
                             "meas": int(s == len(slots) - 1), "round": t, "group": g,
                             "iter_last": int(place == len(sequence) - 1 and not partial),
                             "iter": iteration, "epoch": iteration % 4,
-                            "run_first": int(iteration == 0 or iteration in run_first_at),
+                            "run_first": run_first,
                             "copy_best": copy_best, "best_src": best_src}
                     gap = int(total % 2 == 1 and place == len(sequence) - 1
                               and s == len(slots) - 1 and not partial)
@@ -441,7 +445,8 @@ class Builder:
                         + " ".join(str(info[name]) for name, _ in INFO_FIELDS) + " "
                         + " ".join(str(v) for v in fields))
                     case.slots.append({"layer": layer.index, "info": info, "lanes": lanes,
-                                       "window_iter": iteration, "slot": len(case.slots)})
+                                       "window_iter": iteration, "slot": len(case.slots),
+                                       "after_cut": after_cut})
                     msg_addr += 1
                 case.ops.append(("layer", layer.index))
                 for key in keys:
@@ -476,6 +481,7 @@ class Builder:
 
     def new_window(self):
         self.window_iter = 0
+        self.cut = False
 
     def finish(self):
         self.case.lines.append(f"{OP_END}")
@@ -765,7 +771,8 @@ class Scoreboard:
                 elif word != mem[key]:
                     self.error(f"slot {slot['slot']} lane {l} {key}: word {word:09x} "
                                f"expected {mem[key]:09x}")
-                if previous is not None and l in previous:
+                # the first iteration of a run after a cut does not use R_old
+                if previous is not None and l in previous and not slot["after_cut"]:
                     self.counts["messages"] += 1
                     if msg != previous[l]:
                         self.error(f"slot {slot['slot']} lane {l}: message {msg} expected "
@@ -862,11 +869,13 @@ class Scoreboard:
 # =============================================================================
 def make_case(name, seed, rows, geo=FULL, n=1152, w=4, iterations=3, stall=0.0,
               hold_extra=(0, 0), heavy=False, odd=None, fixes=16, flooding=0, beta=2, vnp=0,
-              hold=1, data_slots=None, order=None, abort=False, meas_last=False, settle=True):
+              hold=1, data_slots=None, order=None, abort=False, meas_last=False, settle=True,
+              restart=False):
     """Two windows: load, decode, readout, fix, readout, then load and decode again.
 
     Without settle the first slot of a window follows its last load beat at
-    once.
+    once. With restart the first window's run is cut after the first layers
+    whose slot count is odd and a new run of two iterations follows at once.
     """
     builder = Builder(name, geo, n, w, rows, seed, hold=hold, data_slots=data_slots)
     case = builder.case
@@ -885,6 +894,12 @@ def make_case(name, seed, rows, geo=FULL, n=1152, w=4, iterations=3, stall=0.0,
         # an iteration stopped after two layers, so the next window's first
         # read finds the read-ahead on another slot
         builder.emit_iterations(1, sequence[:2], stall=stall, partial=True)
+    if restart:
+        layers = next(k for k in range(1, len(sequence))
+                      if sum(len(builder._slots_of(entry)) for entry in sequence[:k]) % 2)
+        builder.emit_iterations(1, sequence[:layers], stall=stall, partial=True)
+        builder.emit_iterations(2, sequence, stall=stall, hold_extra=hold_extra,
+                                run_first_at=(builder.window_iter,))
     builder.emit_wait()
     builder.emit_readout()
     builder.emit_fix(fixes)
@@ -942,6 +957,19 @@ FULL_CASES = {
     "loads_then_slots": dict(seed=20, rows=[2] * 32, n=256, w=4, data_slots=[1] * 32,
                              iterations=2, meas_last=True, settle=False,
                              order=[(g, t) for t in (3, 0, 1, 2) for g in range(32)]),
+    # iterations at full rate in the compiled order, where the last pair of
+    # an iteration (even slot count) or its lone last word (odd) can wait in
+    # the write buffer behind a read-ahead fetch while the next iteration
+    # writes its slot 0
+    "follow_even": dict(seed=107, rows=[2, 2, 2], n=64, w=12, data_slots=[1, 2, 3], odd=0,
+                        order=compiled_order(3, 12), fixes=2, stall=0.05),
+    "follow_odd": dict(seed=4, rows=[2, 2, 2], n=64, w=11, data_slots=[2, 1, 1], odd=1,
+                       order=compiled_order(3, 11), fixes=2, stall=0.05, hold=0),
+    # the same with a run cut in mid-iteration after the first word of a pair
+    # and a restart right behind it
+    "follow_restart": dict(seed=105, rows=[2] * 5, n=64, w=11, data_slots=[1, 2, 3, 3, 2],
+                           iterations=4, order=compiled_order(5, 11), fixes=2, hold=0,
+                           restart=True),
     # tol_vnp on the write side, layered and flooding
     "vnp_layered": dict(seed=16, rows=[32, 29, 31], vnp=1, beta=3, stall=0.1),
     "vnp_flooding": dict(seed=17, rows=[30, 32, 27], vnp=1, beta=5, flooding=1, odd=1),
