@@ -1357,19 +1357,22 @@ for the end of that window.
 The first window that a swap reaches is fixed at the ports. For an ordinary
 window k whose last round is closed by a beat (section 4.4), let C_k be the
 cycle in which that beat is accepted and O_(k-1) the first cycle in which
-``o_m_tvalid`` is high for the first beat of the record of window k-1. A
-SWAP write accepted in cycle Q, and not ignored as in section 8.2, is
-performed before window k when Q <= C_k + 20 or Q <= O_(k-1) - 7, and after
-it otherwise. For the first window of a stream only the first condition
-applies. The swap is performed before the first window in order that meets
-the condition, and that window is the first one decoded with the new
+``o_m_tvalid`` is high for the first beat of the record of window k-1. A SWAP
+write accepted in cycle Q, and not ignored as in section 8.2, is performed
+before window k when Q <= C_k + 20 or Q <= O_(k-1) - F, and after it
+otherwise. F = 5 + K ceil(N/64) cycles, with N and the larger of K_X and K_Z
+of the active configuration, or 3 cycles when both K are 0, because the
+logical flips of the record of window k-1 take one cycle per mask word before
+its first beat is offered. For the first window of a stream only the first
+condition applies. The swap is performed before the first window in order that
+meets the condition, and that window is the first one decoded with the new
 configuration. A read of the noise copy in use can start a window up to two
-cycles later (section 9.3), and a SWAP write accepted in cycle C_k + 21 or
-C_k + 22 can then be performed before window k or after it. When the last
-round of an ordinary window is closed other than by a beat, only the second
-condition is given, and a SWAP write accepted after that close that does not
-meet it can be performed before that window or after it. The final window of
-a drain starts as given in section 5.3.
+cycles later (section 9.3), and a SWAP write accepted in cycle C_k + 21 or C_k
++ 22 can then be performed before window k or after it. When the last round of
+an ordinary window is closed other than by a beat, only the second condition
+is given, and a SWAP write accepted after that close that does not meet it can
+be performed before that window or after it. The final window of a drain
+starts as given in section 5.3.
 
 9.6 Compiled tables
 -------------------
@@ -1514,7 +1517,7 @@ register write is accepted in the cycle of its later half.
      - performed after that window, the next window uses the new tables
    * - swap request between the close of a window's last round and the
        window's start
-     - performed before that window up to C_k + 20, or up to O_(k-1) - 7
+     - performed before that window up to C_k + 20, or up to O_(k-1) - F
        while the window waits for the window before it (section 9.5)
    * - swap request while a window runs OSD
      - performed after that window, like any swap during a window

@@ -769,7 +769,8 @@ START_SLOT = 4200
 START_OPEN = 1300
 START_CAP = 4
 START_LIMIT_CLOSE = 20
-START_LIMIT_OFFER = 7
+# 5 + K ceil(N/64) cycles before O_(k-1), with K the larger of the two types
+START_LIMIT_OFFER = 5 + te.code_of(CODE).k * -(-te.code_of(CODE).n // 64)
 
 # output backpressure of the stalled state from C_k
 START_STALLS = [(57, 0), (95, 100), (125, 0)]
@@ -783,10 +784,11 @@ START_LOADS = {
 }
 
 # requests from C_k: the idle window's limit is C_k + 20, the queued window's
-# O_(k-1) - 7, which is C_k + 56 here, and with the last round closed 20
-# cycles before the previous record C_k + 20 again. The stalled window waits
-# for the record before the previous one, and the previous record is held
-# offered for 30 cycles, so its limit from the offer is C_k + 97.
+# O_(k-1) - 7 (K 2, N 8), which is C_k + 56 here, and with the last round
+# closed 20 cycles before the previous record C_k + 20 again. The stalled
+# window waits for the record before the previous one, and the previous
+# record is held offered for 30 cycles, so its limit from the offer is
+# C_k + 97.
 START_PARTS = [
     [("idle", offset) for offset in (0, 10, 19, 20, 21, 22)],
     [("queued", offset) for offset in (30, 55, 56, 57)]

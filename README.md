@@ -374,7 +374,7 @@ CI runs both and reports them.
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,594 cycles at the ports and LATENCY_MAX 4,594 (`test_top_modes::test_worst_case[50]`, reported, not checked). The specification bounds the latency with the output ready only. |
 | Latency at W 2, C 1 | Up to 4,341 cycles in `test_top` (reported, not checked). The bound is specified for the default configuration. |
 | Latency with other tables | In a former draw of the random test (the weight-8 pairs, W 6, C 3, cap 4, 2 restarts, BETA 7) a drain's final window left 4,640 cycles after its deadline start with CFG_LATENCY.BOUND at 4,608 and the output ready (reported, not checked). The bound is specified for the default configuration only. The budget has since taken the write phase and a final window's readout of its rounds beyond C into its tail (row C-29 of `doc/design_review.rst`), the cause traced in a like case of the bounded configuration, but that former draw cannot be run again. |
-| Timing in `test_top_random` | The model of the random runs decides each SWAP and FLUSH outcome from the cycles seen at the ports: a window is held until 3 cycles before its record's first offer (section 11.2), and a pending swap goes before window k when its write meets C_k + 20 or O_(k-1) - 7 (section 9.5). The cases that section 9.5 leaves open fail the seed as a draw collision, a fault of the test: a write at C_k + 21 or C_k + 22, a last round closed other than by a beat (IDLE timeout, drain, erased round) until the record is offered, and a drain's final window within margins that are a reading of section 5.3, not figures of it. Bounded seed 2000 is such a case (known issue below). Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. Ring overflow is decided by the rule of section 4.6 at the ring-head cycles that `tb_top` logs, and a round decided within four cycles of a head change fails as an open outcome. That margin, and three cycles per waiting round, were read from `tol_ingest_ring`, not measured. |
+| Timing in `test_top_random` | The model of the random runs decides each SWAP and FLUSH outcome from the cycles seen at the ports: a window is held until 3 cycles before its record's first offer (section 11.2), and a pending swap goes before window k when its write meets C_k + 20 or O_(k-1) - F (section 9.5). The cases that section 9.5 leaves open fail the seed as a draw collision, a fault of the test: a write at C_k + 21 or C_k + 22, a last round closed other than by a beat (IDLE timeout, drain, erased round) until the record is offered, and a drain's final window within margins that are a reading of section 5.3, not figures of it. Bounded seed 2000 is such a case (known issue below). Mid-run reads of ROUNDS, LATENCY_MAX, ITER_LEN, OVERFLOW, TABLE_WRITE and the timing-dependent bits of STATUS and IRQ_STATUS are logged and compared at the end only. Ring overflow is decided by the rule of section 4.6 at the ring-head cycles that `tb_top` logs, and a round decided within four cycles of a head change fails as an open outcome. That margin, and three cycles per waiting round, were read from `tol_ingest_ring`, not measured. |
 | Ring under a burst while a window decodes | With the default configuration, one round per 384 cycles and a burst of 8 rounds right after window 0 starts (sigma 0.30, output ready), rounds 24 and 25 overflowed: the budget cut window 0 after 17 iterations, but its slots were freed only at cycle 9,175, after those rounds had started at 8,694 and 9,078 (a probe outside the suite, not a test, run before the budget took the write phase into its need). The requirement that the iteration budget shrinks instead of the input overflowing is therefore not met for bursts of that size. The budget takes the backlog as STEP cycles per waiting round (section 6.6), which does not follow the free slots of the ring. A loaded final window now keeps only its last round (row C-31 of `doc/design_review.rst`), so the overflow after a drain's final window is fixed. |
 | Runs of one plan in several workers | Without `--dist loadfile` every pytest worker simulates every seed or plan of a top-level file that it sees in the session. A lock on the run folder keeps such runs apart, so the log is intact, but each run is made twice. The Makefile and `.ci/run` use `--dist loadfile`. |
 | Length of `tol_window.sv` | The file is 805 lines, 589 of them logic outside the assertions, after its start rule, drain point and window in decode moved to `tol_window_start`. The store, load stages and FIFO of both types stay instantiated in it directly, so that the layout has one level of blocks. `tol_window_queue` keeps its own copy of `slot_add`, and `tol_graph`, `tol_graph_tables` and `tol_bp_engine` compute the check-map blocks again instead of calling `tol_pkg::load_beats`. |
@@ -382,4 +382,4 @@ CI runs both and reports them.
 | Random seeds not run | The aim of at least 100 further long seeds and 50 further bounded seeds on the design as committed is not met. Of the further seeds, long seeds 1064 to 1086 and bounded seeds 2028 to 2077 ran, on the three commits of the random-run row above, and none of them ran on the design as committed, which changed after them in the ring rule of a final window, the queue limit output and the draw. Long seeds 1087 to 1163 were not run. |
 | Draw collisions in the random runs | `test_top_random::test_random_long[1067]` (with `TOL_RANDOM_SEEDS` of 68 or more) draws a SWAP write at cycle 167,580 while window 2 of stream 2 (rounds 5 to 11) decodes, whose last round closed without a beat at cycle 157,367, so section 9.5 leaves the side of the window open and the seed fails in the test as a draw collision. The draw keeps SWAP writes clear of every beat and IDLE timeout, and off a window whose last round closes without a beat until its record can be offered, but that guard estimates the offer as within CFG_LATENCY + 1,000 cycles of the close, tracks the window alignment after a drain or flush to within one round, does not see rounds erased by ring overflow, and covers SWAP writes only, not the FLUSH and disable writes placed at the end of a readout. A case it lets through fails as a draw collision, never as a pass. |
 | Record match of the held-window models | The random runs' model matches a window to the record offers of its own stream only, since a window of a later stream that starts with a tag of an earlier one was once matched to the earlier record and not abandoned by a disable (seed 1067 on an earlier draw, `test_top_random::test_abandoned_window_with_an_earlier_tag`). A tag that repeats within one stream can still be matched to an earlier record of the same stream, and the shared `topenv.ObservedModel` of `test_top_osd` and the other top-level tests keeps the former rule. |
-| Outcomes where requests meet | Every outcome where requests meet is specified in section 11.3 of `doc/interface.rst` and checked exactly in `test_top_collide` and `test_osd`. Two rules leave a choice: a SWAP write accepted in cycle C_k + 21 or C_k + 22 while a read of the noise copy in use delays the window start by up to two cycles, and a SWAP write after the close of a window's last round that a beat did not close (IDLE timeout, the next round opening, an erased round) and that does not meet O_(k-1) - 7, can each be performed before window k or after it (section 9.5). The C_k + 20 limit was measured only for rounds closed by their last beat, and the two-cycle allowance of the noise read was taken from section 9.3, not measured. |
+| Outcomes where requests meet | Every outcome where requests meet is specified in section 11.3 of `doc/interface.rst` and checked exactly in `test_top_collide` and `test_osd`. Two rules leave a choice: a SWAP write accepted in cycle C_k + 21 or C_k + 22 while a read of the noise copy in use delays the window start by up to two cycles, and a SWAP write after the close of a window's last round that a beat did not close (IDLE timeout, the next round opening, an erased round) and that does not meet O_(k-1) - F, can each be performed before window k or after it (section 9.5). The C_k + 20 limit was measured only for rounds closed by their last beat, and the two-cycle allowance of the noise read was taken from section 9.3, not measured. |
