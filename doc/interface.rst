@@ -471,20 +471,25 @@ and both engines decode the same window.
 
 Writing 1 to CTRL.DRAIN closes the open round and marks the last round created
 before the request, including overflowed rounds still waiting for the ring, as
-the drain point. A held beat and the resynchronization candidate are kept. Ordinary windows continue while more
-than W rounds up to the drain point remain uncommitted. The remaining R <= W
-rounds are then decoded as one final window of length R that commits all of
-them (C = R in its record). If R = 0 no final window runs. Every round is
-committed exactly once either way. The final window's
-deadline is CFG_LATENCY.BOUND after the later of the drain request and the
-end of the readout of the window before it, which comes before that window's
-record offers its first beat. Beats accepted after the request
-belong to rounds after the drain point, and the window after the final window
-starts at the next round with the final window's carry-in. The drain completes
-when the final window's record has left (or at once when R = 0), which clears
-STATUS.DRAIN_PENDING and sets IRQ bit DRAIN. No other event sets IRQ bit
-DRAIN. A drain cancelled by a flush clears DRAIN_PENDING without setting it,
-and a DRAIN write without effect (section 8.2) changes neither.
+the drain point. A beat accepted in the cycle of the write comes before the
+request. A held beat and the resynchronization candidate are kept. Ordinary
+windows continue while more than W rounds up to the drain point remain
+uncommitted. The remaining R <= W rounds are then decoded as one final window
+of length R that commits all of them (C = R in its record). If R = 0 no final
+window runs. Every round is committed exactly once either way. The final
+window's deadline is CFG_LATENCY.BOUND after the later of the drain request
+and the end of the readout of the window before it, which comes before that
+window's record offers its first beat. Beats accepted after the request belong
+to rounds after the drain point, and the window after the final window starts
+at the next round with the final window's carry-in. The drain completes when
+the final window's record has left, which clears STATUS.DRAIN_PENDING and sets
+IRQ bit DRAIN. A drain with R = 0 completes once its request has passed the
+item queue. For its DRAIN write accepted in cycle Q, a read accepted in cycle
+Q + 21 or later returns DRAIN_PENDING 0 and IRQ bit DRAIN set, and a DRAIN
+accepted from cycle Q + 21 on is a new drain. While a swap is pending, such a
+drain completes only after the swap. No other event sets IRQ bit DRAIN. A
+drain cancelled by a flush clears DRAIN_PENDING without setting it, and a
+DRAIN write without effect (section 8.2) changes neither.
 
 The rule is applied when a window starts, so a window whose last round closed
 before the request but which had not started (because windows were queued
@@ -1101,9 +1106,18 @@ OSD_FAILED counts and LATENCY_MAX belong to the cycle in which the last beat of 
 accepted two cycles later or after returns them. For the final window of a
 drain the DRAIN interrupt bit belongs to that cycle as well. Records completed while FLUSH
 is 1 are included. The stream counts decided on an input beat, and their IRQ
-bits, are returned by a read accepted four cycles after the beat or later.
+bits, are returned by a read accepted four cycles after the beat or later,
+and a CORRUPT_TAG of an IDLE timeout (section 4.4) by a read accepted in
+cycle c + IDLE + 4 or later. TABLE_WRITE is returned by a read accepted one
+cycle after the table beat or later, and CLAMPED by a read accepted once
+BVALID of the beat's burst is high. The CRC and SWAP_REFUSE counts of a
+refused swap and the SWAP_DONE bit of an accepted one, with their IRQ bits,
+are returned by the first read that returns SWAP_PENDING 0 after the request
+and by every later read.
 ROUNDS counts every round that enters the ring, erased and overflowed rounds
-included. Only reset clears WINDOWS and ROUNDS.
+included. A round created by a beat accepted fewer than 32 cycles before the
+write that sets FLUSH or clears ENABLE may never enter the ring and is then
+not counted. Only reset clears WINDOWS and ROUNDS.
 
 ITER_LEN reads 0 in the first cycle after reset. From the next cycle it reads
 the larger of the latched CFG_COST.ITER (144 after reset) and the longest
@@ -1474,14 +1488,15 @@ from the cycle after the burst's address was accepted.
 
 While FLUSH is 1 (or ENABLE is 0) every beat is dropped and counted as
 FLUSHED, a window in decode is abandoned without a record, the ring empties, a
-pending drain is cancelled and the frame and window number are cleared. A
-record whose first beat is offered (``o_m_tvalid`` high) no later than two
-cycles after the cycle of the FLUSH write is sent whole, whatever the
+pending drain is cancelled and the frame and window number are cleared.
+STATUS.DRAIN_PENDING and CTRL.DRAIN of a cancelled drain read 0 in a read
+accepted two cycles after the write that sets FLUSH (or clears ENABLE) or
+later. A record whose first beat is offered (``o_m_tvalid`` high) no later
+than two cycles after the cycle of the FLUSH write is sent whole, whatever the
 backpressure. No record is offered later, so a window whose record had not
 been offered by then, finished or not, is abandoned. Tables, registers and
-counters are kept.
-A swap that changes N, M or K is accepted only while FLUSH is 1. Releasing
-FLUSH starts a new stream (section 4.2).
+counters are kept. A swap that changes N, M or K is accepted only while FLUSH
+is 1. Releasing FLUSH starts a new stream (section 4.2).
 
 11.3 Requests that meet
 -----------------------
