@@ -357,11 +357,11 @@ value. The position of a beat is (type, index) with X before Z.
    candidate keeps its new value.
 
 A single beat with a corrupted tag therefore costs at most its own samples and
-never moves samples into another round, a stream whose tag counter restarts
-or jumps by more than GAP is followed after CONFIRM rounds with its time base
-kept by erased rounds, and a tag that advances on every beat opens no round
-at all. A jump of at most GAP ahead is taken as missing rounds, and one of at
-most GAP behind as late rounds.
+those of a beat held before it, and never moves samples into another round, a
+stream whose tag counter restarts or jumps by more than GAP is followed after
+CONFIRM rounds with its time base kept by erased rounds, and a tag that
+advances on every beat opens no round at all. A jump of at most GAP ahead is
+taken as missing rounds, and one of at most GAP behind as late rounds.
 
 A resynchronization that the bucket refuses is tried again on the next
 confirmed candidate tag. Because the count keeps growing, the rounds after it
@@ -424,8 +424,8 @@ earlier overflowed rounds still wait, is overflowed. Its beats are dropped, one
 OVERFLOW is counted for the round, and the round enters the ring as an erased
 round when a slot frees, so the numbering stays contiguous.
 
-STATUS.BACKLOG is the number of closed rounds in the ring after the last round
-of the window in decode.
+STATUS.BACKLOG is the number of closed rounds after the last round of the
+window started last (every closed round before the first window starts).
 
 5 Windows
 =========
@@ -610,8 +610,8 @@ in no check (a data column of H with no 1) keeps its prior as L, so every
 state and every readout holds the sign of its prior. A run starts
 from the priors with every message 0 and ends at convergence, after
 CFG_ITER.CAP iterations, or on oscillation. Oscillation is declared when
-CFG_ITER.OSC is not 0 and the run's smallest count has not decreased for OSC
-consecutive iterations.
+CFG_ITER.OSC is not 0 and the smallest count of the run's iterations,
+credited or not, has not decreased for OSC consecutive iterations.
 
 The best state is the credited state with the smallest count, the earliest on
 a tie, over every run of the window. A converged state is always best.
@@ -767,11 +767,6 @@ The following table lists the parts of S, in cycles.
    * - done of ``tol_osd`` to the done of the window
      - 2
 
-With CFG_ITER.CAP = 0 the sweep begins 4 cycles after the decision, because
-its first slot is not yet staged. P then keeps its value before measurement
-(I + 44), because no iteration of that configuration writes, and it covers
-the 2 cycles.
-
 The steps are the following.
 
 1. Sweep. One iteration of the layer sequence (layers of rounds below L)
@@ -791,15 +786,14 @@ The steps are the following.
 3. Cluster variables. For every seed (j,t) the variables of the check are
    taken: e(q,t) for every column q of row j, f(j,t), and f(j,t-1) when
    t > 0. The decision of each is its best-decision bit after the sweep.
-4. Reliability. The reliability of a variable is the magnitude (0 to 511)
-   of the value that supplied its sign in the sweep, which is the posterior
-   copy or the prior that holds the committed state. When the committed
-   state is older than the window's last iteration (or a restart followed
-   it), the sign comes from the best-decision bit, and the reliability is
-   then the magnitude of the newest posterior if its sign agrees with that
-   bit and 0 if it does not. The newest posterior follows the epoch rule, so
-   it is the prior of the last run for a word that no iteration of that run
-   has written.
+4. Reliability. The reliability of a variable is the magnitude (0 to 511) of
+   the value that supplied its sign in the sweep, which is the posterior copy
+   or the prior that holds the committed state. When the committed state was
+   credited by an iteration before the window's last (or a restart followed
+   it), the sign comes from the best-decision bit, and the reliability is then
+   the magnitude of the newest posterior if its sign agrees with that bit and
+   0 if it does not. The newest posterior follows the epoch rule, so it is the
+   prior of the last run for a word that no iteration of that run has written.
 5. Order. The variables are sorted by ascending reliability. Ties go data
    before measurement, then ascending round, then ascending q or j.
 6. Cluster checks. The list starts with the seeds in seed order. Then, for
@@ -950,8 +944,9 @@ OSD_CORRECTED.
 The net correction of a type is the xor over the committed rounds t < C of the
 committed e(q,t). The logical flip k is the parity of the net correction and
 mask k of that type. The Pauli frame of a type is the xor of every net
-correction since the stream start, and the logical frame bit k is its parity
-with mask k. The boundary flips are the carry-in of the next window.
+correction since the stream start, this record's included, and the logical
+frame bit k is its parity with mask k. The boundary flips are the carry-in of
+the next window.
 
 The record honours ``i_m_tready``. Backpressure delays records and never loses
 one. While the output is stalled, windows wait, the ring fills and rounds
@@ -1083,12 +1078,13 @@ while RVALID is high. The following table lists the registers.
 
 Every field not listed reads 0. Registers marked S are staged: a write changes
 the value read back at once, but the engines use the value latched by the last
-accepted swap (section 9.5). CFG_INGEST and CFG_RATE apply at once. Reset
-values not given are 0. ALPHA outside 1 to 16 and CAP 0 are not supported, and
-the decoding that results from them is not specified. COLW is the largest
-column weight of the type's parity-check matrix (0 to 15), and OSD enables
-post-processing (section 6.7). COLW and the column table are used only
-with OSD set.
+accepted swap (section 9.5). CFG_INGEST and CFG_RATE apply at once. An IDLE
+count or refill interval already running ends with the old or the new value,
+and later ones use the new value. Reset values not given are 0. ALPHA outside
+1 to 16 and CAP 0 are not supported, and the decoding that results from them
+is not specified. COLW is the largest column weight of the type's parity-check
+matrix (0 to 15), and OSD enables post-processing (section 6.7). COLW and the
+column table are used only with OSD set.
 
 A write takes effect in the cycle in which the later of its address and data
 is accepted, and the units see the new value from the next cycle. A read
@@ -1097,9 +1093,10 @@ returns the value of the cycle in which its address is accepted.
 The STATUS fields not defined elsewhere are the following. BUSY is 1 from the
 start of a window until the readout of its record has ended (section 5.3).
 RING_LEVEL is the number of closed rounds in the ring from the first round of
-the window loaded last (from round 0 before the first window loads), and
-reads 0 while no stream runs. NOISE_PENDING is 1 from an accepted swap until
-the round that was open at the swap point has closed (section 9.5).
+the window loaded last, or from the last round of a drain's final window once
+it has loaded (from round 0 before the first window loads), and reads 0 while
+no stream runs. NOISE_PENDING is 1 from an accepted swap until the round that
+was open at the swap point has closed (section 9.5).
 
 WINDOWS, the WINDOW interrupt bit, the UNCONVERGED, OSD_CORRECTED and
 OSD_FAILED counts and LATENCY_MAX belong to the cycle in which the last beat of a record is accepted, and a read
@@ -1133,7 +1130,9 @@ while a drain is pending, while FLUSH is 1 or while no stream runs has no
 effect, and neither has a DRAIN in a write that also clears ENABLE or sets
 FLUSH. A SWAP written while a swap is pending has no effect. A write with
 SWAP and CRC_CLEAR both set clears the CRC first, so that swap is checked
-against the CRC of the beats accepted after the write.
+against the CRC of the beats accepted after the write. A table write beat
+accepted in the cycle of that write is written to the shadow but is not in
+that CRC.
 
 A beat accepted in the cycle of a CTRL write is handled with ENABLE and FLUSH
 as they were before the write. So when a write sets FLUSH, the first beat
@@ -1233,7 +1232,7 @@ The following table gives the content of each word.
    * - Table
      - Content
    * - row table, word 0
-     - [9:0] physical check of the row (0x3FF for an unused position),
+     - [9:0] physical check of the row, 0x3FF at an unused position,
        column i at [26+11i:16+11i] for i = 0 .. 3
    * - row table, word 1
      - column i at [26+11(i-4):16+11(i-4)] for i = 4 .. 7
@@ -1252,14 +1251,16 @@ The following table gives the content of each word.
    * - column table, word 1
      - check i at [10(i-6)+9:10(i-6)] for i = 6, 7
 
-A column value of 0x7FF marks an unused lane. Columns 2s and 2s+1 of a row
-are its edges on data slot s. The group of position k of row table group g is
-processed by check processor k, and every group has ``slots - 1`` data slots
-and one measurement slot. The layer sequence holds G W entries for the W of
-CFG_WINDOW. The column table holds, for data column q, the physical checks j
-of the rows of H with a 1 in column q, in ascending j, and checks i >= COUNT
-are ignored. It is read only by post-processing, which trusts it as it
-trusts the row table.
+Positions below a group's row count hold rows, and positions at or beyond it
+are unused and hold 0x3FF. A column value of 0x7FF marks an unused lane, and
+the lanes of a row beyond its 2 (slots - 1) data lanes hold 0x7FF. Columns 2s
+and 2s+1 of a row are its edges on data slot s. The group of position k of row
+table group g is processed by check processor k, and every group has ``slots -
+1`` data slots and one measurement slot. The layer sequence holds G W entries
+for the W of CFG_WINDOW. The column table holds, for data column q, the
+physical checks j of the rows of H with a 1 in column q, in ascending j, and
+checks i >= COUNT are ignored. It is read only by post-processing, which
+trusts it as it trusts the row table.
 
 9.3 Writes, reads and responses
 -------------------------------
@@ -1288,7 +1289,9 @@ an unmapped address. The check map, group table and layer sequence keep only
 the fields of section 9.2, and their other bits read 0. The row table,
 logical masks, noise table and column table return every bit as stored
 (bits [63:20] of column word 1 included). A read of the
-active copy of a graph table may wait until no window is in decode.
+active copy of a graph table may wait until no window is in decode. When a
+swap is performed while a read beat of the active copy waits, the beat
+returns the data of either copy.
 
 A read of the noise copy that beats are using waits while beats of its type
 read that copy back to back, but at most ceil((N_MAX + M_MAX)/8) cycles (216
@@ -1391,14 +1394,17 @@ starts as given in section 5.3.
 9.6 Compiled tables
 -------------------
 
-A group is a set of at most NCP rows whose data columns are disjoint. The
-table compiler orders each row's columns so that the lanes of every data slot
-hit distinct banks, and orders the layer sequence so that dependent layers
-(same round, or adjacent rounds of one group, including a layer and itself in
-the next iteration) are at least ceil((40 + 2S)/S) layers apart for S slots
-per layer (12 for the default table), so the engine never waits. A layer
-waits until the write phase of every dependent layer in flight has ended,
-which is 40 cycles plus its read length after that layer's read phase ends. A table that breaks these rules is decoded exactly the same, only more
+A group is a set of at most NCP rows whose data columns are disjoint. Data
+variable e(q,t) is held in bank (tN + q) mod 2 NCP, and measurement variable
+f(j,t) in bank 2k + (t mod 2), where k is the position of check j in its
+group. The table compiler orders each row's columns so that the lanes of every
+data slot hit distinct banks, and orders the layer sequence so that dependent
+layers (same round, or adjacent rounds of one group, including a layer and
+itself in the next iteration) are at least ceil((40 + 2S)/S) layers apart for
+S slots per layer (12 for the default table), so the engine never waits. A
+layer waits until the write phase of every dependent layer in flight has
+ended, which is 40 cycles plus its read length after that layer's read phase
+ends. A table that breaks these rules is decoded exactly the same, only more
 slowly. The iteration length of the default table is 144 cycles.
 
 10 Faults and counters
@@ -1521,7 +1527,8 @@ register write is accepted in the cycle of its later half.
      - the write takes effect in the cycle of the later one
    * - table write beat and SWAP write
      - beats accepted up to and in the cycle of the SWAP write are in the
-       shadow and the CRC, later beats get SLVERR until the swap completes
+       shadow, and in the CRC unless the write also sets CRC_CLEAR (section
+       8.2), later beats get SLVERR until the swap completes
    * - table write beat and CRC_CLEAR in one cycle
      - the beat is written but is not in the CRC
    * - staged register or CRC_EXPECT write while a swap is pending
@@ -1562,6 +1569,8 @@ register write is accepted in the cycle of its later half.
        order
    * - host read of the active copy of a graph table and a window in decode
      - the read may wait until no window is in decode
+   * - swap while a read beat of the active copy waits
+     - the beat returns the data of either copy (section 9.3)
    * - host read of the noise copy in use and input beats
      - section 9.3
    * - AXI4 read and write of one word

@@ -359,7 +359,7 @@ CI runs both and reports them.
 | Bank array use | The 64 banks of each `tol_msgmem_bank` hold 432 words of 34 bits on four `fakeregfile_128x64` each, 45 % of their bits. No platform macro fits a 34-bit word better, and a narrower word or a shared macro would change the bank design. |
 | Loads and slots in one cycle | `tol_msgmem` holds slots back while any load beat taken at its load port has not been written to its bank, so the first slots of a window wait for the last priors (`test_msgmem::test_msgmem[loads_then_slots]`). A slot taken in the very cycle a load beat is taken would still go ahead of that beat. `tol_window` starts the engines only after its last load beat, so this does not occur in the design, and the assertion `a_slot_after_loads` of `tol_msgmem` checks it in every simulation. |
 | Post-processing budget | With OSD set, every iteration and restart keeps L_osd (696 cycles at the default table: I 144, P 45, S 13 and C_osd 494) in reserve, so default windows run fewer iterations and are flagged budget-limited. In the worst-case run with OSD (`test_top_osd::test_worst_case`) the windows ran 21, 14, 5, 21, 24 and 24 iterations in both types, and the largest latency was 4,014 cycles. |
-| Post-processing length | L_osd keeps S = 13 cycles (`OSD_SETTLE`) for the sweep's start, the sequencer's idle margin and the hand-overs, as measured on `tb_engine` in both schedules, and `tol_iterctl` asserts the sweep's part (`a_sweep_length`) and the whole (`a_osd_length`) in every test. C_osd is the step bound of `tol_osd`, 5 OSD_VARS + OSD_CHECKS + 46 = 494 cycles after the sweep (section 6.7 of `doc/interface.rst`), with no wait at the bank arbiter because no other port of the message memory has work during OSD. `a_cost_bound` of `tol_osd` and `a_osd_no_wait` of `tol_bp_engine` check both in every simulation. The budget proof reads C_osd from `tol_pkg` but does not prove that `tol_osd` ends within it, because the unit at 64 x 128 is beyond the solvers; only the elimination's 2 VARS + 2 cycles is proved. With CFG_ITER.CAP = 0 the sweep begins 4 cycles after the decision instead of 2, because its first slot is not yet staged. Such a configuration never measures a write phase, so P keeps its default of I + 44 and covers the 2 cycles. |
+| Post-processing length | L_osd keeps S = 13 cycles (`OSD_SETTLE`) for the sweep's start, the sequencer's idle margin and the hand-overs, as measured on `tb_engine` in both schedules, and `tol_iterctl` asserts the sweep's part (`a_sweep_length`) and the whole (`a_osd_length`) in every test. C_osd is the step bound of `tol_osd`, 5 OSD_VARS + OSD_CHECKS + 46 = 494 cycles after the sweep (section 6.7 of `doc/interface.rst`), with no wait at the bank arbiter because no other port of the message memory has work during OSD. `a_cost_bound` of `tol_osd` and `a_osd_no_wait` of `tol_bp_engine` check both in every simulation. The budget proof reads C_osd from `tol_pkg` but does not prove that `tol_osd` ends within it, because the unit at 64 x 128 is beyond the solvers; only the elimination's 2 VARS + 2 cycles is proved. |
 | Check of the window's tail | The simulation assertion `a_iter_fits` of `tol_iterctl` compares an admitted iteration against the design's own tail register, so a wrong tail formula passes it. The formula T = TAIL + 2 ceil(N/64) (R - C) is proved in `iterctl.tail` with the commit count held for the whole trace, and checked in simulation only through the latency bound and `test_budget::test_iteration_at_budget_edge[final]`. |
 | Size of `tol_osd` | 235,235 cells per instance after repair (214,516 before), mostly the content-addressed variable and check lists and the 128 x 65 elimination array (`make synth`, taken before the list sizes became parameters). The lists and the array are sized by the parameters `VARS` and `CHECKS` of `tol_osd`, which default to `OSD_VARS` and `OSD_CHECKS`. The layout set builds the whole unit, with its own logic, `tol_osd_seeds` and `tol_osd_write`, at 16 variables and 16 checks, where the flow's synthesis step gives 34,715 cells (section 9.1.2 of `doc/verification.rst`), and that layout passes (figures above). The worst path of `tol_osd` before layout (+843.8 ps at SS) ends at the record array of `tol_osd_seeds`, which that layout contains. The unit testbench checks the reduced sizes at VARS 32 and CHECKS 64 (`test_osd`), and the layout size of VARS 16 and CHECKS 16 only through the layout. |
 | Decoding quality with OSD | The windows of the quality run decode without a cycle budget, so they run up to 24 iterations and OSD always fits. The figures do not include the iterations lost to the L_osd reserve at the top level (post-processing budget, above). At sigma 0.294, BP left 95 % of the sweep's windows unconverged, and the logical judge could not resolve the residual in 25 % (float64) and 28 % (bit-exact) of them, so the rates rest on the deferred judging of `floatmodel`. In the 1,000 RTL windows OSD ran in 813 of them and corrected 128, found no seed in a committed round in 572, found the cluster inconsistent in 100 and too large in 13. The ldpc package's BP+LSD, whose clusters have no size limit, failed 0.21 % of the same windows against 1.24 % for the float64 model with OSD. |
