@@ -607,3 +607,85 @@ The following table lists every finding.
        swap is pending.
      - ``test_frontend_unit.py::test_window_flush_points``,
        ``test_window_queue_limit``
+   * - C-34
+     - When iterations followed at full rate, the last pair of slot words of
+       an iteration could still wait in the write buffer of
+       ``tol_msgmem_msg`` behind a read-ahead fetch when slot 0 of the next
+       iteration was written. That write was taken as the start of a new
+       run and the buffer was cleared, so the pair was never written and the
+       next iteration read old messages (a code of 26 qubits with two data
+       slots per row, W 11, C 10, 66 slot words per iteration). A fetch
+       could also read a pair one of whose words still waited in the
+       buffer.
+     - high
+     - Only the first word of a pair whose second word never comes is
+       dropped at a new run, complete pairs and the lone last word of an
+       iteration are always written, a realignment no longer fetches, so a
+       full buffer writes first, and buffered words are forwarded into a
+       fetch.
+     - ``test_msgmem.py::test_msgmem[follow_even]``, ``[follow_odd]``,
+       ``[follow_restart]``, ``test_top_runs.py::test_message_words``,
+       formal ``msgmem_msg``
+   * - C-35
+     - A restart that aborted an iteration in flight left that iteration's
+       partial count of unsatisfied rows in ``tol_iterctl_measure``, and the
+       count was added to the first iteration of the next run. With N 4,
+       one check per type, W 3, C 1, CAP 6 and OSC 2, window 9 ran 5
+       iterations for X where 4 converge.
+     - high
+     - The count is cleared when a new run starts, and an assertion
+       requires a running count to hold rows of one iteration only.
+     - ``test_engine.py::test_engine[restart_abort]``,
+       ``test_top_runs.py::test_restart_counts``
+   * - C-36
+     - The running minimum of the candidate search in ``tol_decimate`` is
+       kept across a restart in the same way as the count of C-35. A run's
+       first candidate is used only when the run ends at its first decision,
+       which oscillation cannot cause and CAP 1 causes with no iteration in
+       flight, so the fault cannot be seen at the ports.
+     - low
+     - The candidate search is flushed at every new run.
+     - none, because no input reaches it
+   * - C-37
+     - Post-processing took the reliability of its cluster from the
+       posterior copy or the prior that still held the committed state,
+       also when that state was credited by an earlier iteration than the
+       window's last or a restart followed it. The cluster was then ordered
+       by older values and the wrong variable was flipped (layered, CAP 2,
+       counts tied in iterations 0 and 1).
+     - high
+     - After the sweep the reliability is read from the newest posterior
+       in those cases, and the copy or prior is kept only for a state
+       credited by the window's last iteration (interface section 6.7).
+     - ``test_engine.py::test_osd_reliability``,
+       ``test_top_runs.py::test_osd_older_state``
+   * - C-38
+     - A reset of one cycle in mid-traffic stopped the simulation on
+       ``a_lse_valid`` of every ``tol_gkp_llr_lane`` and
+       ``a_copy_flips_on_accept`` of ``tol_csr``, whose history reached back
+       before the reset. The design itself left reset correctly.
+     - low
+     - These properties take their history from registers reset with the
+       block, or are disabled until the first cycle after reset.
+     - ``test_top.py::test_short_reset``
+   * - C-39
+     - A table read of the active copy that waited at a graph table, the
+       noise table or the masks changed its request under its valid when a
+       swap was performed while it waited, which breaks the table bus
+       handshake.
+     - medium
+     - A waiting read keeps the copy of its first offer until it is taken,
+       and the beat returns the data of either copy (interface section 9.3).
+     - ``test_csr_unit.py::test_table_request_across_swap``,
+       ``test_top_control.py::test_active_read_during_swap``, formal
+       ``csr.bus_hold``
+   * - C-40
+     - A DRAIN accepted in the cycle after the last beat of a drain's final
+       record had no effect, because the drain still read as pending until
+       the record's done signal one cycle later. No final window ran and no
+       DRAIN interrupt came.
+     - high
+     - The pending drain ends in the cycle of that done signal, so a DRAIN
+       in the cycle after the last beat starts a new drain.
+     - ``test_csr_unit.py::test_drain_end``,
+       ``test_top_control.py::test_drain_after_final_record``
