@@ -162,6 +162,19 @@ that runs them.
        both types and copies read back through the table port, against the
        model and GF(2)
      - ``make test``
+   * - ``test_top_runs``
+     - iterations back to back at full rate on codes of two data slots per
+       row (even and odd slot counts, a final window shorter than W, both
+       sizes), restarts that abort the iteration in flight with OSC 1 to 4,
+       and post-processing of a state credited before the window's last
+       iteration in both schedules, each record against the model
+     - ``make test``
+   * - ``test_top_control``
+     - reads of the active copy of every table while a swap is pending and
+       rounds arrive, each beat equal to one of the two copies, and a DRAIN
+       accepted 1, 2 and 12 cycles after the last beat of a drain's final
+       record at W 2 to 4, each against the model
+     - ``make test``
    * - ``test_top_loads``
      - window starts behind measurement load beats that meet on one bank
        (a weight-8 column block beside the default code, one check per
