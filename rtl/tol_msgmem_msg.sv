@@ -351,6 +351,35 @@ module tol_msgmem_msg #(
     @(posedge i_clk) disable iff (!i_rst_n || i_flush)
       (wb_count_r == 2'd2) |-> (wb_end_r[0] || (wb_addr_r[1] == wb_addr_r[0] + 1'b1));
   endproperty
+  // R_old of a slot read outside the first iteration of its run is the word
+  // last written to the slot
+  localparam int unsigned SLOT_W = (MSG_WORDS > 1) ? $clog2(MSG_WORDS) : 1;
+
+  word_t                 model_word_r   [MSG_WORDS];
+  logic  [MSG_WORDS-1:0] model_set_r;
+  logic  [          3:0] model_check_r;
+  word_t [          3:0] model_expect_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      model_set_r   <= '0;
+      model_check_r <= '0;
+    end else begin
+      if (incoming) begin
+        model_set_r[SLOT_W'(i_ws_addr)]  <= 1'b1;
+        model_word_r[SLOT_W'(i_ws_addr)] <= merged;
+      end
+      model_check_r <= {
+        model_check_r[2:0], i_pop && !i_pop_run_first && model_set_r[SLOT_W'(i_pop_addr)]
+      };
+    end
+    model_expect_r <= {model_expect_r[2:0], model_word_r[SLOT_W'(i_pop_addr)]};
+  end
+
+  property p_read_latest;
+    @(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      model_check_r[3] |-> (WORD_W'(o_rd_msg) == model_expect_r[3]);
+  endproperty
   a_pop_hit :
   assert property (p_pop_hit);
   a_drop_unused :
@@ -367,6 +396,8 @@ module tol_msgmem_msg #(
   assert property (p_pair_order);
   a_pair_range :
   assert property (p_pair_range);
+  a_read_latest :
+  assert property (p_read_latest);
 `endif
 
 endmodule
