@@ -8,7 +8,8 @@
 
 The proofs cover what simulation finds least easily: the synchronous FIFO
 (`tol_fifo`), the round-robin arbiter (`tol_rr_arbiter`), the message memory
-bank arbiter (`tol_msgmem_arb`), the order in which rounds are committed
+bank arbiter (`tol_msgmem_arb`), the message word memory
+(`tol_msgmem_msg`), the order in which rounds are committed
 (`tol_window`, `tol_commit`), the table swap point (`tol_csr`, `tol_window`)
 and the iteration controller's end of window (`tol_iterctl`). Each block has
 a harness in `formal/<unit>/` that instantiates the unchanged RTL file,
@@ -21,6 +22,28 @@ assertions of the RTL are not part of these proofs.
 The small size is an 8-qubit code (N_MAX 8, M_MAX 8, K_MAX 4), W up to 3
 and two lanes (NLANE 2) for `tol_window`, which is the size the requirements
 name for the proofs.
+
+The message word memory is proved with one lane at MSG_WORDS 4 and 8 (task
+suffix `w4`, `w8`). The harness drives the read stream as the sequencer
+does. Slots are read in order from slot 0, and the first iteration of a run
+sets a slot count of 2 to MSG_WORDS that every later iteration of the run
+repeats. A read of slot 0 marked first of its run starts a new run, at the
+end of an iteration or cutting one at any slot. The write stream replays the
+slots read, in order, each over one or more subsets with free lane data. On
+both streams the lone last slot of an odd iteration comes after a cycle
+without a slot. A slot read outside the first iteration of its run must have
+been written by the previous iteration, and at most 2 MSG_WORDS - 2 slots
+are read and not yet written. Reads, writes, reset and flush are otherwise
+free in every cycle. The property `latest` is that R_old of such a read,
+at the read output four cycles after the pop, is the word last written to
+its slot (`a_latest`). It covers the pairing of the write buffer, the drop
+of the orphan first word of a cut iteration, the realignment at a new run
+and a fetch of a pair whose word still waits in the write buffer.
+`latest_w4` is unbounded (abc pdr). At MSG_WORDS 6, abc pdr had not decided
+a form of the harness with one subset per slot after 15 minutes, so
+`latest_w8` is bounded at depth 16 (abc bmc3), which reaches the check of
+the first three reads of the second iteration of an 8-slot run and of
+several iterations of shorter runs.
 
 Each property is written a second time as concurrent SVA in the assertion
 section at the end of its RTL module. Those assertions run in every
@@ -271,7 +294,7 @@ The following table lists the properties, their SVA counterparts and the
 result of `make formal`. Parameters are given by task suffix: `d4`, `d3`,
 `d1` are FIFO depths (WIDTH 2), `n4`, `n3` requester counts, `l4`, `l2` lane
 counts (NBANK equal to NLANE), `v4c6`, `v5c8` variables and checks of
-`tol_osd_elim`. A bounded proof states its depth in cycles,
+`tol_osd_elim`, `w4`, `w8` slot words of `tol_msgmem_msg` (one lane). A bounded proof states its depth in cycles,
 and the cover tasks show what that depth reaches.
 
 | Property | Unit | Parameters | Statement | SVA in RTL | Proof | Result |
@@ -290,6 +313,7 @@ and the cover tasks show what that depth reaches.
 | wait_bound | `tol_msgmem_arb` | l4, l2 | a lane is granted in a subset below the lane count of its bank, and an operation takes exactly the largest bank load in subsets (at most NLANE) | `a_lane_wait`, `a_slot_length`, `a_wait_bound` | unbounded, k-induction depth 8 | PASS |
 | held | `tol_msgmem_arb` | l4, l2 | every subset carries the accepted operation unchanged | `a_held` | unbounded | PASS |
 | log | `tol_msgmem_arb` | l4, l2 | the log entry of a slot counts its subsets and names the subset of every lane | `a_log` | unbounded | PASS |
+| latest | `tol_msgmem_msg` | w4, w8 | R_old of a slot read outside the first iteration of its run is the word last written to the slot | `a_read_latest` | unbounded at w4, bounded depth 16 at w8 | PASS |
 | order | `tol_window` | small | a header names the first uncommitted round and its own number | `a_window_order` | bounded, depth 36 | PASS |
 | range | `tol_window` | small | ordinary and final window lengths and commits, the drain point, windows start on closed rounds at the ring head, the drain completes with every round committed | `a_window_ordinary`, `a_window_final`, `a_drain_covered`, `a_start_ring` | bounded, depth 20 | PASS |
 | tag | `tol_window` | small | a header carries the tag of its first round | `a_window_order` | bounded, depth 16 | PASS |
@@ -420,6 +444,17 @@ all 36 of its tasks as expected. A run of `rr_arbiter` and `msgmem_arb` with
 the earlier table failed `rr_wait_bound`, `arb_exactly_once`,
 `arb_wait_bound` and `arb_log`, each on the assertions the table left out.
 
+The tasks of `formal/msgmem_msg/` ran in `FORMAL_UNITS=msgmem_msg bash
+formal/run.sh` with two tasks in parallel on a shared machine with a load
+average near 8, with the following results. Both of its faults in section 9
+ended in FAIL on `a_latest` within 3 s, and the run ended with 4 of 4 tasks
+as expected in 172 s of wall time.
+
+| Task | Result | Kind | Depth | Time |
+|---|---|---|---|---|
+| msgmem_msg.latest_w4 | PASS | unbounded, abc pdr | | 105 s |
+| msgmem_msg.latest_w8 | PASS | bounded, abc bmc3 | 16 | 168 s |
+
 ## 8 Known failures and gaps
 
 `tol_ingest` is checked against the guarantee of the first cut with bounded
@@ -538,3 +573,5 @@ tail it is given.
 | osd_pivot_reuse | osd.solve_v4c6 | a pivot row stays a candidate for later columns | `a_flips_solve` |
 | osd_flip_rhs | osd.solve_v4c6 | every pivot column is flipped, whatever its right-hand side | `a_flips_solve` |
 | osd_consistent | osd.unsolvable_v4c6 | consistency is checked on the pivot rows in place of the others | `a_inconsistent_unsolvable` |
+| msg_drop_pair | msgmem_msg.latest_w4 | a slot-0 write drops the last buffered word, also from a complete pair or a lone last word | `a_latest` |
+| msg_forward | msgmem_msg.latest_w4 | a fetch takes its pair from the RAM while a word of it waits in the write buffer | `a_latest` |
