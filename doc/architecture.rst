@@ -259,8 +259,12 @@ iteration, the posterior Murphi model finds a write buffer overflow.
 A window of one round (the final window of a short drain) has an iteration
 shorter than the write latency, so a slot pair can be fetched before its new
 messages are written. The read-ahead buffer therefore takes later writes of
-the slots it holds. After an iteration stopped early, the first slot of the
-next run realigns the read-ahead and drops leftover write-buffer words.
+the slots it holds, and a fetch takes the words of its pair that still wait
+in the write buffer. Complete pairs and the lone last word of an iteration
+are always written. After an iteration stopped early, the first slot of the
+next run realigns the read-ahead, which leaves slot 1 at its head without a
+RAM read, and the run's write of slot 0 drops an unpaired first word left by
+the cut iteration.
 
 3.4 Engine interfaces
 ---------------------

@@ -599,7 +599,10 @@ above.
 The posterior model uses one check processor, two lanes, six layers of two or
 three slots, latencies of one to four cycles and at most two subsets per slot.
 It leaves out data values, the flooding schedule, epochs, window starts and
-restarts. It found that the idle cycle of an odd iteration must come before
+restarts. Its iterations are never cut and are longer than the write latency,
+so the drop of an unpaired first word, the realignment at a new run and the
+forwarding of buffered words into a fetch are left to the message memory
+proof of section 6. It found that the idle cycle of an odd iteration must come before
 the iteration's last slot, and that a pair must be writable in the cycle its
 last word arrives. Its runs with ``CONFLICT=false`` put the two rows of a
 group on different banks, so the pipeline runs at full rate, and the last
@@ -743,6 +746,11 @@ pieces.
        reported consistent satisfy every loaded row, and at 4 by 6 a system
        reported inconsistent has no solution
      - complete for one run, k-induction depth 24 and 29
+   * - ``tol_msgmem_msg``
+     - at MSG_WORDS 4 and 8 with one lane, R_old of a slot read after the
+       first iteration of its run is the word last written to the slot,
+       across cut iterations, new runs and iterations at full rate
+     - unbounded at MSG_WORDS 4, bounded, depth 16 at MSG_WORDS 8
 
 The ``tol_ingest`` proofs found a fault that is now fixed. A resynchronization
 whose target was the tag of the open round, which rules 3 and 8 of section 4.3

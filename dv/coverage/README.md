@@ -211,7 +211,7 @@ missed points), `tol_csr_table.sv` (84.5 %, 11 of 13) and `tol_decimate.sv`
 | `tol_commit.sv` 122, 462 (both arms), 468                    | a flush while a record's words are collected, records with M_X or M_Z 0  | `test_cover_csr`             |
 | `tol_graph_tables.sv` 395, 398                               | a group table write with one byte strobe                                 | `test_cover_engine`          |
 | `tol_iterctl.sv` 489, 657, 660                               | a saturated iteration count, no credited state, the best state from the priors of an earlier run | `test_cover_engine` |
-| `tol_msgmem_msg.sv` 250                                      | an iteration whose message words fill the whole memory                   | `test_cover_msgmem`          |
+| `tol_msgmem_msg.sv` 264                                      | an iteration whose message words fill the whole memory                   | `test_cover_msgmem`          |
 | `tol_window_rounds.sv` 134                                   | a round opened across skipped slots that wrap past the end of the ring   | `test_cover_top`             |
 | `tol_commit.sv` 140, `tol_csr_table.sv` 229, `tol_graph_tables.sv` 186, `tol_iterctl.sv` 327, 432, `tol_ingest.sv` 470, `tol_vnp.sv` 304 | no input reaches them | excluded (section 3) |
 | `tol_csr_table.sv` 367                                       | `default` arm of the read state machine, seen only before reset          | left missed                  |
@@ -238,7 +238,7 @@ read from it. The following table gives them.
 | `test_cover_csr.py`                         | 4 passed                   | `tol_commit.sv` 122 (7), 462 if (8), 462 else (9), 468 `cond_else` (6)                  |
 | `test_cover_engine.py`, the three cases     | 2 passed, 1 failed         | `c_zero_iterations` (2), `tol_iterctl.sv` 489 else (255), 657 (2), 660 `cond_else` (3) |
 | `test_cover_engine.py::test_cover_group_strobes` | passed                | `tol_graph_tables.sv` 395 else (1), 398 else (1)                                       |
-| `test_cover_msgmem.py`                      | passed                     | `tol_msgmem_msg.sv` 250 `cond_then` (4)                                                |
+| `test_cover_msgmem.py`                      | passed                     | `tol_msgmem_msg.sv` 264 `cond_then` (4)                                                |
 | `test_cover_top.py` (plans run by hand, below) | 5 and 5 records equal to the model | `c_record_backpressure` (4), `tol_window_rounds.sv` 134 else (1)        |
 
 The two plans of `test_cover_top` were simulated on a copy of the `tb_top`
