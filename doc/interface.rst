@@ -482,14 +482,26 @@ and the end of the readout of the window before it, which comes before that
 window's record offers its first beat. Beats accepted after the request belong
 to rounds after the drain point, and the window after the final window starts
 at the next round with the final window's carry-in. The drain completes when
-the final window's record has left, which clears STATUS.DRAIN_PENDING and sets
-IRQ bit DRAIN. A drain with R = 0 completes once its request has passed the
-item queue. For its DRAIN write accepted in cycle Q, a read accepted in cycle
-Q + 21 or later returns DRAIN_PENDING 0 and IRQ bit DRAIN set, and a DRAIN
-accepted from cycle Q + 21 on is a new drain. While a swap is pending, such a
-drain completes only after the swap. No other event sets IRQ bit DRAIN. A
-drain cancelled by a flush clears DRAIN_PENDING without setting it, and a
-DRAIN write without effect (section 8.2) changes neither.
+the final window's record has left, which clears STATUS.DRAIN_PENDING and
+CTRL.DRAIN and sets IRQ bit DRAIN. With T the cycle in which the record's last
+beat is accepted, a read accepted in cycle T still returns DRAIN_PENDING and
+CTRL.DRAIN 1, and a DRAIN accepted in cycle T has no effect. A read accepted
+from cycle T + 1 on returns both 0, and a DRAIN accepted from the cycle after
+that record's last beat is a new drain. A read accepted in cycle T + 2 or later
+returns IRQ bit DRAIN set.
+
+A drain with R = 0 completes once its request has passed the item queue. For
+its DRAIN write accepted in cycle Q, a read accepted from cycle Q + 20 on
+returns DRAIN_PENDING and CTRL.DRAIN 0, a DRAIN accepted from cycle Q + 20 on
+is a new drain, and a read accepted from cycle Q + 21 on returns IRQ bit DRAIN
+set. A swap pending when the request has passed the queue delays the
+completion until the swap has been performed. For a SWAP write accepted in
+cycle S from Q + 15 to Q + 19, the cycles Q + 20 and Q + 21 above become S + 6
+and S + 7.
+
+No other event sets IRQ bit DRAIN. A drain cancelled by a flush clears
+DRAIN_PENDING without setting it, and a DRAIN write without effect (section
+8.2) changes neither.
 
 The rule is applied when a window starts, so a window whose last round closed
 before the request but which had not started (because windows were queued
@@ -1096,7 +1108,8 @@ RING_LEVEL is the number of closed rounds in the ring from the first round of
 the window loaded last, or from the last round of a drain's final window once
 it has loaded (from round 0 before the first window loads), and reads 0 while
 no stream runs. NOISE_PENDING is 1 from an accepted swap until the round that
-was open at the swap point has closed (section 9.5).
+was open at the swap point has closed (section 9.5). DRAIN_PENDING, like
+CTRL.DRAIN, reads 0 while no stream runs (section 4.2).
 
 WINDOWS, the WINDOW interrupt bit, the UNCONVERGED, OSD_CORRECTED and
 OSD_FAILED counts and LATENCY_MAX belong to the cycle in which the last beat of a record is accepted, and a read
@@ -1380,7 +1393,9 @@ before window k when Q <= C_k + 20 or Q <= O_(k-1) - F, and after it
 otherwise. F = 5 + K ceil(N/64) cycles, with N and the larger of K_X and K_Z
 of the active configuration, or 3 cycles when both K are 0, because the
 logical flips of the record of window k-1 take one cycle per mask word before
-its first beat is offered. For the first window of a stream only the first
+its first beat is offered. F is at most 5 + K_MAX ceil(N_MAX/64), which is
+1157 cycles at full size, so Q <= O_(k-1) - 1157 meets the second condition
+in every configuration. For the first window of a stream only the first
 condition applies. The swap is performed before the first window in order that
 meets the condition, and that window is the first one decoded with the new
 configuration. A read of the noise copy in use can start a window up to two
@@ -1494,15 +1509,16 @@ from the cycle after the burst's address was accepted.
 
 While FLUSH is 1 (or ENABLE is 0) every beat is dropped and counted as
 FLUSHED, a window in decode is abandoned without a record, the ring empties, a
-pending drain is cancelled and the frame and window number are cleared.
-STATUS.DRAIN_PENDING and CTRL.DRAIN of a cancelled drain read 0 in a read
-accepted two cycles after the write that sets FLUSH (or clears ENABLE) or
-later. A record whose first beat is offered (``o_m_tvalid`` high) no later
-than two cycles after the cycle of the FLUSH write is sent whole, whatever the
-backpressure. No record is offered later, so a window whose record had not
-been offered by then, finished or not, is abandoned. Tables, registers and
-counters are kept. A swap that changes N, M or K is accepted only while FLUSH
-is 1. Releasing FLUSH starts a new stream (section 4.2).
+pending drain is cancelled and the frame and window number are cleared. A read
+accepted in the cycle of the write that sets FLUSH (or clears ENABLE) still
+returns STATUS.DRAIN_PENDING and CTRL.DRAIN of a cancelled drain as 1, and a
+read accepted in the next cycle or later returns them 0. A record whose first
+beat is offered (``o_m_tvalid`` high) no later than two cycles after the cycle
+of the FLUSH write is sent whole, whatever the backpressure. No record is
+offered later, so a window whose record had not been offered by then, finished
+or not, is abandoned. Tables, registers and counters are kept. A swap that
+changes N, M or K is accepted only while FLUSH is 1. Releasing FLUSH starts a
+new stream (section 4.2).
 
 11.3 Requests that meet
 -----------------------
