@@ -487,8 +487,8 @@ CTRL.DRAIN and sets IRQ bit DRAIN. With T the cycle in which the record's last
 beat is accepted, a read accepted in cycle T still returns DRAIN_PENDING and
 CTRL.DRAIN 1, and a DRAIN accepted in cycle T has no effect. A read accepted
 from cycle T + 1 on returns both 0, and a DRAIN accepted from the cycle after
-that record's last beat is a new drain. A read accepted in cycle T + 2 or later
-returns IRQ bit DRAIN set.
+that record's last beat is a new drain. The DRAIN interrupt bit is read as
+given in section 8.1.
 
 A drain with R = 0 completes once its request has passed the item queue. For
 its DRAIN write accepted in cycle Q, a read accepted from cycle Q + 20 on
