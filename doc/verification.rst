@@ -1238,10 +1238,11 @@ The block is laid out unit by unit, because ``tol_top`` is far past the
 A unit under that count is laid out at the full size, and a larger one at a
 reduced size (section 9.1.2). At the size of the lint build (``N_MAX`` 8, ``M_MAX`` 8,
 ``W_MAX`` 3, ``G_MAX`` 4, ``K_MAX`` 4, ``NCP`` 1, ``MSG_WORDS`` 64) the flow
-synthesizes it to 748,192 cells and 16 RAM macros in ``make gate``, and
-99,917 of the cells are flops. The synthesis took 64 minutes of wall time, 23
-minutes of processor time and a peak of 11.0 GB on the shared machine.
-Counted by the names of their output nets, 16,599 of the flops are in the
+synthesizes it to 753,250 cells and 16 RAM macros in ``make gate``, and
+100,292 of the cells are flops. The synthesis took about 27 minutes of wall
+time, with the flow's ABC step at about 11 GB, on the shared machine. On an
+earlier design of 99,917 flops, counted by the names of their output nets,
+16,599 of the flops were in the
 ``tol_osd`` of each engine, 11,186 in ``tol_window``, 9,496 in
 ``tol_gkp_llr`` and 7,178 in the ``tol_cnp`` of each engine.
 
@@ -1275,11 +1276,12 @@ or fail), also when the flow or an earlier unit failed, and ``make pnr``
 fails after the last unit if any unit failed.
 
 The following table gives the figures of the units that passed, as printed
-by the check of ``make pnr``. ``tol_crc32``, ``tol_iterctl``, ``tol_csr`` and ``tol_ingest``
-were laid out on the design as committed with hold repaired to a 20 ps margin,
-``tol_gkp_llr_lane``, ``tol_decimate`` and ``tol_cnp_row`` on earlier commits
-whose RTL of these units is that of the design as committed, ``tol_cnp_row``
-routed on M2 to M7 before the blocks were limited to M5 (section 9.1.3).
+by the check of ``make pnr``. ``tol_crc32``, ``tol_iterctl``, ``tol_csr``,
+``tol_ingest`` and ``tol_cnp_row`` (a block on M2 to M5, section 9.1.3) were
+laid out on the design as committed with hold repaired to a 20 ps margin,
+and ``tol_gkp_llr_lane`` and ``tol_decimate`` on earlier commits whose RTL
+of these units is that of the design as committed (``tol_gkp_llr_lane``
+differs since in its assertions only, which synthesis does not read).
 ``tol_window_fifo`` was laid out on the RTL before the port widths moved into
 ``tol_pkg`` functions, which was proved equivalent to the committed module
 (section 9.1.3), and ``tol_osd`` on a design whose ``tol_osd`` has
@@ -1306,22 +1308,22 @@ are those of a loaded machine.
      - ``tol_osd`` (VARS 16, CHECKS 16)
    * - Cells after synthesis
      - 1,649
-     - 8,088
+     - 8,094
      - 9,607
      - 12,276
-     - 16,071
+     - 16,270
      - 11,848
      - 25,197
      - 19,686
      - 34,715
    * - Instances after layout (with buffers, tap and fill cells)
      - 4,577
-     - 21,279
+     - 21,375
      - 23,774
      - 30,535
-     - 42,992
+     - 43,520
      - 34,062
-     - 65,466
+     - 65,644
      - 55,225
      - 84,758
    * - Macros
@@ -1336,52 +1338,52 @@ are those of a loaded machine.
      - 0
    * - Design area, utilization
      - 248 um2, 42 %
-     - 1,148 um2, 43 %
+     - 1,149 um2, 43 %
      - 1,240 um2, 41 %
      - 1,464 um2, 43 %
-     - 2,268 um2, 42 %
+     - 2,281 um2, 42 %
      - 2,647 um2, 42 %
-     - 3,917 um2, 42 %
+     - 3,925 um2, 42 %
      - 3,065 um2, 42 %
      - 4,398 um2, 40 %
    * - Setup WNS and TNS at WC
      - +1,343.3 ps, 0
-     - +339.5 ps, 0
+     - +251.8 ps, 0
      - +836.8 ps, 0
      - +205.5 ps, 0
-     - +553.1 ps, 0
+     - +474.4 ps, 0
      - +689.3 ps, 0
-     - +1,105.0 ps, 0
+     - +1,019.0 ps, 0
      - +794.4 ps, 0
      - +913.0 ps, 0
    * - Hold WNS and TNS at WC
      - +115.0 ps, 0
-     - +27.5 ps, 0
+     - +30.8 ps, 0
      - +30.5 ps, 0
      - +31.0 ps, 0
-     - +63.5 ps, 0
+     - +62.2 ps, 0
      - +31.4 ps, 0
-     - +52.0 ps, 0
+     - +56.4 ps, 0
      - +80.4 ps, 0
      - +24.8 ps, 0
    * - Setup WNS and TNS at BC
      - +1,601.0 ps, 0
-     - +725.6 ps, 0
+     - +694.4 ps, 0
      - +1,374.8 ps, 0
      - +1,112.7 ps, 0
-     - +865.0 ps, 0
+     - +848.0 ps, 0
      - +990.7 ps, 0
-     - +1,482.1 ps, 0
+     - +1,439.9 ps, 0
      - +1,342.5 ps, 0
      - +1,449.9 ps, 0
    * - Hold WNS and TNS at BC
      - +55.1 ps, 0
-     - +26.8 ps, 0
+     - +27.2 ps, 0
      - +29.0 ps, 0
      - +31.8 ps, 0
-     - +43.0 ps, 0
+     - +42.8 ps, 0
      - +14.5 ps, 0
-     - +22.8 ps, 0
+     - +27.3 ps, 0
      - +51.5 ps, 0
      - +27.0 ps, 0
    * - Router DRC violations
@@ -1396,32 +1398,32 @@ are those of a loaded machine.
      - 0
    * - Unrouted signal nets
      - 0 of 1,821
-     - 0 of 8,594
+     - 0 of 8,614
      - 0 of 9,524
      - 0 of 14,455
-     - 0 of 16,941
+     - 0 of 17,133
      - 0 of 13,097
-     - 0 of 25,252
+     - 0 of 25,282
      - 0 of 21,115
      - 0 of 33,215
    * - Run time of the flow steps
      - 9.5 min
-     - 28.5 min
+     - 20.5 min
      - 21.0 min
      - 54.2 min
-     - 55.9 min
+     - 29.2 min
      - 73.8 min
-     - 83.1 min
+     - 71.4 min
      - 78.7 min
      - 72.2 min
    * - Peak memory of a step
      - 1.36 GB
-     - 3.13 GB
+     - 3.38 GB
      - 3.16 GB
      - 8.28 GB
-     - 5.64 GB
+     - 5.89 GB
      - 4.73 GB
-     - 8.12 GB
+     - 8.29 GB
      - 6.79 GB
      - 10.69 GB
    * - Check
@@ -1874,10 +1876,10 @@ then.
    * - Figure
      - Result
    * - Netlist
-     - 748,192 cells (99,917 flops), 8 ``fakeregfile_32x46`` and 8
+     - 753,250 cells (100,292 flops), 8 ``fakeregfile_32x46`` and 8
        ``fakeregfile_64x64`` macros
    * - Simulated cycles, compile and run time
-     - 330 cycles, 54 s and 92 s
+     - 330 cycles, 58 s and 102 s
    * - Comparison with the model
      - 81 register reads, 11 register writes, 9 table writes and 2 table
        reads, no mismatch

@@ -182,15 +182,15 @@ it and the make target that measured each.
 | Engine RTL with OSD clear against the bit-exact model, the 1,000 engine windows of the first 500 sweep windows at sigma 0.29, design before post-processing | every record equal | 1,000 of 1,000 equal, 688 to 3,520 cycles, no stall, 7,447 s | `quality` (`--osd 0 --part rtl`) |
 | Bit-exact vs float64 model failure rate with OSD clear, 20,000 windows at sigma 0.29, design before post-processing | 1.25 | 1.192 (236 and 198 failures), model against model only | `quality` (`--osd 0 --part sweep`) |
 | Layout of `tol_crc32` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 1,821 nets unrouted, 0 DRC, setup +1,343.3 ps WC and +1,601.0 ps BC, hold +115.0 ps WC and +55.1 ps BC, 1,649 cells, 248 um2 at 42 % | `pnr` |
-| Layout of `tol_iterctl` at 2,604 ps, with the write phase and the final window's tail in its budget | every net routed, 0 DRC, no negative slack | 0 of 8,594 nets unrouted, 0 DRC, setup +339.5 ps WC and +725.6 ps BC, hold +27.5 ps WC and +26.8 ps BC, 8,088 cells, 1,148 um2 at 43 % | `pnr` |
+| Layout of `tol_iterctl` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 8,614 nets unrouted, 0 DRC, setup +251.8 ps WC and +694.4 ps BC, hold +30.8 ps WC and +27.2 ps BC, 8,094 cells, 1,149 um2 at 43 % | `pnr` |
 | Layout of `tol_decimate` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 14,455 nets unrouted, 0 DRC, setup +205.5 ps WC and +1,112.7 ps BC, hold +31.0 ps WC and +31.8 ps BC, 12,276 cells, 1,464 um2 at 43 % | `pnr` |
-| Layout of `tol_csr` at 2,604 ps, with the staged configuration output | every net routed, 0 DRC, no negative slack | 0 of 16,941 nets unrouted, 0 DRC, setup +553.1 ps WC and +865.0 ps BC, hold +63.5 ps WC and +43.0 ps BC, 16,071 cells, 2,268 um2 at 42 % | `pnr` |
+| Layout of `tol_csr` at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 17,133 nets unrouted, 0 DRC, setup +474.4 ps WC and +848.0 ps BC, hold +62.2 ps WC and +42.8 ps BC, 16,270 cells, 2,281 um2 at 42 % | `pnr` |
 | Layout of `tol_ingest` at 2,604 ps, hold repaired to a 20 ps margin | every net routed, 0 DRC, no negative slack | 0 of 13,097 nets unrouted, 0 DRC, setup +689.3 ps WC and +990.7 ps BC, hold +31.4 ps WC and +14.5 ps BC, 11,848 cells, 2,647 um2 at 42 %, 8 macros | `pnr` |
-| Layout of `tol_cnp_row` at 2,604 ps, routed on M2 to M7 | every net routed, 0 DRC, no negative slack | 0 of 25,252 nets unrouted, 0 DRC, setup +1,105.0 ps WC and +1,482.1 ps BC, hold +52.0 ps WC and +22.8 ps BC, 25,197 cells, 3,917 um2 at 42 % | `pnr` |
+| Layout of `tol_cnp_row` at 2,604 ps, a block routed on M2 to M5 | every net routed, 0 DRC, no negative slack | 0 of 25,282 nets unrouted, 0 DRC, setup +1,019.0 ps WC and +1,439.9 ps BC, hold +56.4 ps WC and +27.3 ps BC, 25,197 cells, 3,925 um2 at 42 % | `pnr` |
 | Layout of `tol_gkp_llr_lane` at 2,604 ps, a block routed on M2 to M5 | every net routed, 0 DRC, no negative slack | 0 of 9,524 nets unrouted, 0 DRC, setup +836.8 ps WC and +1,374.8 ps BC, hold +30.5 ps WC and +29.0 ps BC, 9,607 cells, 1,240 um2 at 41 % | `pnr` |
 | Layout of `tol_window_fifo` at 2,604 ps, a block routed on M2 to M5, on the RTL before the width functions of `tol_pkg` (proved equivalent to the committed module) | every net routed, 0 DRC, no negative slack | 0 of 21,115 nets unrouted, 0 DRC, setup +794.4 ps WC and +1,342.5 ps BC, hold +80.4 ps WC and +51.5 ps BC, 19,686 cells, 3,065 um2 at 42 % | `pnr` |
 | Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
-| Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 748,192 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
+| Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 753,250 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
 `.ci/run` on a clean clone of commit 40d756a, with an empty `HOME`, ran for
 43 minutes on the eight-core machine while two layouts and other simulations
@@ -366,7 +366,7 @@ CI runs both and reports them.
 | Release 1.1 | Post-processing is built, specified and tested at the top level against the model. `make quality` with OSD enabled, the proof that an applied correction satisfies every loaded row, the OSD cover points with the coverage of `tol_osd` and the mutant rows on `tol_osd` and the changed units are in (figures above). `make synth` on an earlier design gives `tol_osd` +843.8 ps of setup slack at SS and +36.7 ps of hold slack at FF after repair, and the engines and `tol_top` with `tol_osd` in them meet timing over the unit models (Synthesis, above). `make pnr` lays out `tol_osd` at its reduced size (VARS 16, CHECKS 16) with every criterion met (figures above). Release 1.0 is not met, so 1.1 is not declared, and VERSION still reads 0x0001_0000. |
 | Timing before layout | `make synth` models no wires and ideal clocks. Its repair buffers nets by pin capacitance only, so the layout flow must still repair the placed design. The unit models are taken with a 10 ps edge at every input, so the timing of `tol_top` over them (+344.4 ps at SS, +67.0 ps at FF) holds for a layout with a balanced clock tree only. |
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
-| Layout | `tol_top` is 748,192 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). On the design as committed `tol_crc32`, `tol_iterctl`, `tol_csr`, `tol_ingest`, `tol_gkp_llr_lane`, `tol_decimate` and `tol_cnp_row` pass, and `tol_window_fifo` passes on the RTL before the width functions of `tol_pkg`, which were proved equivalent. `tol_osd` passed at its reduced size (VARS 16, CHECKS 16) on a design whose `tol_osd` has changed since in its assertions only. Hold is now repaired to a 20 ps margin, because `tol_ingest` left -1.1 ps of hold at BC at a register file's data pin with repair to zero (first run on the current design), and the second run passed. A block routes on M2 to M5 only, because `tol_cnp` stopped at its power grid (`PDN-0006`) over the abstract of a `tol_cnp_row` routed on M2 to M7. `tol_cnp_row` has not been laid out again on M2 to M5, so `tol_cnp` has no layout. `tol_window_store` has no layout after two attempts on M2 to M5. At 40 % core use and a 2 um macro halo it left 34 % of its placement tiles overflowed after 11 extra iterations of global routing. At 25 % core use and a 4 um halo (115,259 um2 of core) its global routing overflow rose from 47,945 at the fifth extra iteration to 51,393 at the tenth, and the run was stopped. The macro placer spreads the 96 `fakeregfile_128x64` over the core with 8 um channels, the macros block M1 to M4 and leave only M5, which runs vertically, so every horizontal route must use the channels. A third attempt would need a macro placement that keeps the macros in columns beside a standard cell region, or a grid that lets the block route on M6 and M7. Without the store's abstract the own logic of `tol_window` cannot be laid out. A run of `tol_gkp_llr`'s own logic over its eight lane blocks got through placement, clock tree and global routing, and its detailed routing, with 3,317 violations after the first pass, had not finished when it was stopped (one attempt). A first run of `tol_window_load` (35,248 cells, a block on M2 to M5) was in detailed routing with 6,171 violations after the first pass and 3,883 after the second when it was stopped. `tol_window_load` therefore has no layout, nor have the own logic of `tol_gkp_llr` and the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have no layout on the current design. |
+| Layout | `tol_top` is 753,250 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). On the design as committed `tol_crc32`, `tol_iterctl`, `tol_csr`, `tol_ingest`, `tol_gkp_llr_lane`, `tol_decimate` and `tol_cnp_row` (a block on M2 to M5) pass, and `tol_window_fifo` passes on the RTL before the width functions of `tol_pkg`, which were proved equivalent. `tol_osd` passed at its reduced size (VARS 16, CHECKS 16) on a design whose `tol_osd` has changed since in its assertions only. Hold is now repaired to a 20 ps margin, because `tol_ingest` left -1.1 ps of hold at BC at a register file's data pin with repair to zero (first run on the current design), and the second run passed. A block routes on M2 to M5 only, because `tol_cnp` stopped at its power grid (`PDN-0006`) over the abstract of a `tol_cnp_row` routed on M2 to M7. `tol_cnp_row` now passes on M2 to M5, but `tol_cnp` over its abstract has not been run, so `tol_cnp` has no layout. `tol_window_store` has no layout after two attempts on M2 to M5. At 40 % core use and a 2 um macro halo it left 34 % of its placement tiles overflowed after 11 extra iterations of global routing. At 25 % core use and a 4 um halo (115,259 um2 of core) its global routing overflow rose from 47,945 at the fifth extra iteration to 51,393 at the tenth, and the run was stopped. The macro placer spreads the 96 `fakeregfile_128x64` over the core with 8 um channels, the macros block M1 to M4 and leave only M5, which runs vertically, so every horizontal route must use the channels. A third attempt would need a macro placement that keeps the macros in columns beside a standard cell region, or a grid that lets the block route on M6 and M7. Without the store's abstract the own logic of `tol_window` cannot be laid out. A run of `tol_gkp_llr`'s own logic over its eight lane blocks got through placement, clock tree and global routing, and its detailed routing, with 3,317 violations after the first pass, had not finished when it was stopped (one attempt). A first run of `tol_window_load` (35,248 cells, a block on M2 to M5) was in detailed routing with 6,171 violations after the first pass and 3,883 after the second when it was stopped. `tol_window_load` therefore has no layout, and neither the own logic of `tol_gkp_llr` nor the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have a layout on the current design. `tol_msgmem`, whose write buffer and post-processing reliability changed (rows C-34 and C-37 of `doc/design_review.rst`), is therefore not laid out with those changes. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_ingest`, `tol_decimate`, `tol_csr`, `tol_gkp_llr_lane`, `tol_cnp_row` and `tol_window_fifo` in the table ran with this SDC. |
 | CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine and in 67.0 minutes on two cores on earlier commits (Use, above). The last run (commit 40d756a) took 43 minutes on eight cores beside two layouts and other simulations, and its processor seconds sum to about 10,390 s, or about 87 minutes on two cores if the cores stay busy. That is within the 120 minutes that CI is given, but above the aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. CI has not been run on two cores since. Most of the time is the top-level simulation of `test_top_osd`, `test_top`, `test_engine` and `test_top_collide` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
@@ -382,4 +382,8 @@ CI runs both and reports them.
 | Random seeds not run | The aim of at least 100 further long seeds and 50 further bounded seeds on the design as committed is not met. Of the further seeds, long seeds 1064 to 1086 and bounded seeds 2028 to 2077 ran, on the three commits of the random-run row above, and none of them ran on the design as committed, which changed after them in the ring rule of a final window, the queue limit output and the draw. Long seeds 1087 to 1163 were not run. |
 | Draw collisions in the random runs | `test_top_random::test_random_long[1067]` (with `TOL_RANDOM_SEEDS` of 68 or more) draws a SWAP write at cycle 167,580 while window 2 of stream 2 (rounds 5 to 11) decodes, whose last round closed without a beat at cycle 157,367, so section 9.5 leaves the side of the window open and the seed fails in the test as a draw collision. The draw keeps SWAP writes clear of every beat and IDLE timeout, and off a window whose last round closes without a beat until its record can be offered, but that guard estimates the offer as within CFG_LATENCY + 1,000 cycles of the close, tracks the window alignment after a drain or flush to within one round, does not see rounds erased by ring overflow, and covers SWAP writes only, not the FLUSH and disable writes placed at the end of a readout. A case it lets through fails as a draw collision, never as a pass. |
 | Record match of the held-window models | The random runs' model matches a window to the record offers of its own stream only, since a window of a later stream that starts with a tag of an earlier one was once matched to the earlier record and not abandoned by a disable (seed 1067 on an earlier draw, `test_top_random::test_abandoned_window_with_an_earlier_tag`). A tag that repeats within one stream can still be matched to an earlier record of the same stream, and the shared `topenv.ObservedModel` of `test_top_osd` and the other top-level tests keeps the former rule. |
+| Message words at the top level | The loss of the last slot words of an iteration (row C-34 of `doc/design_review.rst`) was shown in `test_msgmem` (`follow_even`, `follow_odd`, `follow_restart`), which fail on the former write buffer. The top-level runs of `test_top_runs::test_message_words`, with codes of two data slots per row at full rate, pass on the former design as well, so at the top level they guard the case without showing it. |
+| Forwarding of buffered message words | The forwarding of words that wait in the write buffer of `tol_msgmem_msg` into a read-ahead fetch is caught when removed only by the proof `msgmem_msg.latest_w4` and the assertion `a_read_latest`, which no unit or top-level case fires with it removed. `tb_msgmem` also holds `i_flush` low, so a flush in mid-iteration is checked by that proof alone. |
+| Post-processing reliability after a restart | The reliability source of a state credited before a restart whose copy is still intact, and of a new run that has begun no iteration (row C-37), is reached by no test, because the budget would have to fall while a restart drains. The assertions `a_post_kept` and `a_post_newest` of `tol_iterctl` check it in every simulation that reaches it. |
+| Candidate search across a restart | The flush of the candidate search of `tol_decimate` at a new run (row C-36) has no test, because no input makes a run's first candidate depend on an aborted iteration. |
 | Outcomes where requests meet | Every outcome where requests meet is specified in section 11.3 of `doc/interface.rst` and checked exactly in `test_top_collide` and `test_osd`. Two rules leave a choice: a SWAP write accepted in cycle C_k + 21 or C_k + 22 while a read of the noise copy in use delays the window start by up to two cycles, and a SWAP write after the close of a window's last round that a beat did not close (IDLE timeout, the next round opening, an erased round) and that does not meet O_(k-1) - F, can each be performed before window k or after it (section 9.5). The C_k + 20 limit was measured only for rounds closed by their last beat, and the two-cycle allowance of the noise read was taken from section 9.3, not measured. |
