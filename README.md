@@ -26,13 +26,11 @@ table and the verification plan are in `doc/`. The register header for
 software is `sw/tol_regs.h`.
 
 The VERSION register reads 0x0001_0000 (1.0), but the release criteria of
-1.0 are not yet all met. `make synth` times the whole design over the unit
-models with no negative slack (+344.4 ps at SS, +67.0 ps at FF), and `make
-gate` passes, both on an earlier commit. Neither has run since the lane
-module of `tol_gkp_llr`, the split of `tol_window` into blocks and the fixes
-of rows C-18 to C-28 of the design review. Several units have not been laid
-out on the current design, and one random seed of the bounded configuration
-misses the latency bound (known issues). Post-processing on small clusters,
+1.0 are not yet all met. On the design as committed `make synth` times the
+whole design over the unit models with no negative slack (+271.2 ps at SS,
++67.0 ps at FF) and `make gate` passes. Several units have not been laid out
+on the current design, and the further random seeds have not been run on it
+(known issues). Post-processing on small clusters,
 the first item of the later work, is built and tested at the top level
 against the model with its quality, proof, coverage, mutant, synthesis and
 layout figures, and its release (1.1) waits on release 1.0.
@@ -192,24 +190,17 @@ it and the make target that measured each.
 | Layout of `tol_osd` at VARS 16, CHECKS 16 (reduced size of `syn/pnr/config.mk`), at 2,604 ps | every net routed, 0 DRC, no negative slack | 0 of 33,215 nets unrouted, 0 DRC, setup +913.0 ps WC and +1,449.9 ps BC, hold +24.8 ps WC and +27.0 ps BC, 34,715 cells, 4,398 um2 at 40 %, no macro | `pnr` |
 | Gate-level `tol_top` at the lint size, from X in Icarus | every control output known, no mismatch | 753,250 cells, no mismatch over 81 register reads, 11 register writes, 9 table writes and 2 table reads, no control output unknown in the 321 cycles after reset | `gate` |
 
-`.ci/run` on a clean clone of commit 40d756a, with an empty `HOME`, ran for
-43 minutes on the eight-core machine while two layouts and other simulations
-ran beside it: `make lint` in 161 s, `make elab` in 40 s, `make test` in
-1,592 s on coverage builds (436 passed, 115 skipped), `make coverage` in 6 s
-(98.7 % of lines, 96.9 % of branches, 70 of 70 points, `tol_osd` at 100 % of
-both) and `make mutants` in 912 s (49 killed, 2 proved equivalent, M38
-waived, of 52). `make formal` gave 97 of 98 as expected in 1,448 s, because
-`iterctl.settle_osd` passed the time-out of 900 s per task under that load,
-so CI failed on formal. The time-out is now 1,800 s, and `make formal` of
-`tol_iterctl` alone (`FORMAL_UNITS=iterctl`) then passed with 7 of 7 as
-expected, `iterctl.settle_osd` in 485 s. The processor seconds of that run
-sum to about 10,390 s. The skipped tests are the soak, the long top-level
-variants and the long random seeds, which need `TOL_LONG=1`. The commits
-after 40d756a change the documents, the formal time-out, the random runs'
-match of a window to its own stream's records with its check, one known
-issue and a shared function of the held-window models, and `test_top_random`,
-`test_top_collide`, `test_top_budget`, `test_top_osd_edges` and parts of
-`test_top_osd` and `test_top_modes` passed again on them. On the idle eight-core machine `.ci/run` of an
+`.ci/run` on a clean clone of commit c407dab, with an empty `HOME`, passed
+in 29 minutes on the eight-core machine while a layout, a gate-level
+synthesis and `make synth` ran beside it: `make lint` in 66 s, `make elab`
+in 21 s, `make formal` in 1,052 s beside the suite (104 of 104 as
+expected), `make test` in 1,148 s on coverage builds (465 passed, 115
+skipped), `make coverage` in 4 s (98.7 % of lines, 97.0 % of branches, 70
+of 70 points) and `make mutants` in 597 s (49 killed, 2 proved equivalent,
+M38 waived, of 52). The processor seconds of that run sum to about 10,970
+s. The skipped tests are the soak, the long top-level variants and the long
+random seeds, which need `TOL_LONG=1`. The commits after c407dab change
+the documents only. On the idle eight-core machine `.ci/run` of an
 earlier commit passed in 19.0 minutes. The latency figures of release 1.0
 above come from earlier runs of the same tests, and every run checks every
 window against the same bound.
@@ -221,9 +212,9 @@ an earlier design, before C_osd became the step bound and before the load
 set the best-decision bit from the prior. Its windows decode without a cycle
 budget and its codes have no empty column, so neither change reaches them,
 but the part was not run again. The model parts, which do not read the RTL,
-ran on an earlier commit. `make synth` and `make gate` ran on earlier
-designs (Synthesis, below), and `make soak` and `make model` on designs
-before post-processing. The layouts of `make pnr` are those of the table,
+ran on an earlier commit. `make gate` ran on the design as committed and
+`make synth` on it and an earlier commit (Synthesis, below), and `make soak`
+and `make model` on designs before post-processing. The layouts of `make pnr` are those of the table,
 each on the design it names.
 
 ## Synthesis
@@ -241,110 +232,83 @@ that the row was measured on.
 
 | Unit | Instances | Cells | Flops | Macros | Macro bits | Setup slack, slow | Hold slack, fast | RTL |
 |---|---|---|---|---|---|---|---|---|
-| `tol_cnp_row` | 64 | 28,423 | 5,194 | 0 | 0 | +1,115.8 ps (+1,169.4) | +36.7 ps (+26.9) | 8d37c82 |
-| `tol_cnp`, own logic | 2 | 19,156 | 2,810 | 56 | 82,432 | +1,383.1 ps (-499.3) | +29.2 ps (+26.9) | 8d37c82 |
-| `tol_cnp`, over its units | 2 | | | | | +1,010.3 ps | +29.2 ps | 8d37c82 |
-| `tol_vnp` | 2 | 137,524 | 17,807 | 41 | 167,936 | +318.4 ps (+8.2) | +25.5 ps (+19.4) | 8d37c82 |
-| `tol_msgmem_arb` | 2 | 128,041 | 7,242 | 0 | 0 | +796.0 ps (+920.5) | +40.6 ps (+26.9) | 9b5d47a |
-| `tol_msgmem_read_mux` | 128 | 2,045 | 9 | 0 | 0 | +1,496.9 ps (+1,542.9) | +40.6 ps (+26.9) | 8d37c82 |
-| `tol_msgmem_write_mux` | 128 | 5,934 | 44 | 0 | 0 | +1,592.9 ps (+1,608.7) | +40.6 ps (+26.9) | 8d37c82 |
-| `tol_msgmem_return_mux` | 128 | 6,900 | 34 | 0 | 0 | +1,463.1 ps (+1,522.2) | +40.6 ps (+26.9) | 8d37c82 |
-| `tol_msgmem_bank`, own logic | 2 | 69,349 | 6,400 | 256 | 2,097,152 | +1,490.4 ps (+1,421.6) | +25.2 ps (+7.3) | 8d37c82 |
-| `tol_msgmem_bank`, over its units | 2 | | | | | +1,409.0 ps | +25.2 ps | 8d37c82 |
-| `tol_msgmem`, own logic | 2 | 134,730 | 26,739 | 35 | 880,640 | +550.7 ps (+589.5) | +23.9 ps (+26.9) | 9b5d47a |
-| `tol_msgmem`, over its units | 2 | | | | | +406.9 ps | +23.9 ps | 9b5d47a |
-| `tol_graph` | 2 | 115,241 | 13,271 | 118 | 859,136 | +586.7 ps (-1,112.2) | +27.6 ps (+23.2) | 8d37c82 |
-| `tol_iterctl` | 2 | 8,024 | 1,084 | 0 | 0 | +380.1 ps (+414.8) | +36.7 ps (+26.9) | 423d119 |
-| `tol_decimate` | 2 | 13,810 | 497 | 0 | 0 | +607.0 ps (+716.8) | +36.7 ps (+26.9) | 8d37c82 |
-| `tol_osd` | 2 | 235,235 | 19,383 | 0 | 0 | +843.8 ps (+1,106.7) | +36.7 ps (+26.9) | 423d119 |
-| `tol_bp_engine`, own logic | 2 | 1,468 | 9 | 0 | 0 | +1,671.1 ps (+1,682.9) | +41.2 ps (+27.2) | 423d119 |
-| `tol_bp_engine`, over its units | 2 | | | | | +349.3 ps | +41.2 ps | 423d119 |
-| `tol_csr` | 1 | 18,426 | 1,966 | 0 | 0 | +660.0 ps (+739.0) | +40.6 ps (+26.9) | 9b5d47a |
-| `tol_ingest` | 1 | 13,996 | 2,191 | 8 | 11,776 | +907.2 ps (+989.4) | +11.4 ps (-2.3) | 8d37c82 |
-| `tol_gkp_llr` | 1 | 79,847 | 8,725 | 16 | 131,072 | +481.2 ps (+537.1) | +36.7 ps (+26.9) | 8d37c82 |
-| `tol_window` | 1 | 165,236 | 18,949 | 202 | 1,587,584 | +556.2 ps (+604.9) | +11.0 ps (+10.5) | 8d37c82 |
-| `tol_commit` | 1 | 58,082 | 7,248 | 36 | 294,912 | +709.4 ps (+773.9) | +28.9 ps (+18.9) | 8d37c82 |
-| `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608.3 ps (+1,601.1) | +69.4 ps (+52.1) | 423d119 |
-| `tol_top`, all units over unit models | 1 | 5,785,244 | 573,147 | 1,274 | 10,199,936 | +344.4 ps | +67.0 ps | 423d119 |
+| `tol_cnp_row` | 64 | 28,423 | 5,194 | 0 | 0 | +1,115.8 ps (+1,169.4) | +36.7 ps (+26.9) | fedbdb6 |
+| `tol_cnp`, own logic | 2 | 19,156 | 2,810 | 56 | 82,432 | +1,383.1 ps (-499.3) | +29.2 ps (+26.9) | fedbdb6 |
+| `tol_cnp`, over its units | 2 | | | | | +1,010.3 ps | +29.2 ps | fedbdb6 |
+| `tol_vnp` | 2 | 137,524 | 17,807 | 41 | 167,936 | +318.4 ps (+8.2) | +25.5 ps (+19.4) | fedbdb6 |
+| `tol_msgmem_arb` | 2 | 128,041 | 7,242 | 0 | 0 | +796.0 ps (+920.5) | +40.6 ps (+26.9) | fedbdb6 |
+| `tol_msgmem_read_mux` | 128 | 2,045 | 9 | 0 | 0 | +1,496.9 ps (+1,542.9) | +40.6 ps (+26.9) | fedbdb6 |
+| `tol_msgmem_write_mux` | 128 | 5,934 | 44 | 0 | 0 | +1,592.9 ps (+1,608.7) | +40.6 ps (+26.9) | fedbdb6 |
+| `tol_msgmem_return_mux` | 128 | 6,900 | 34 | 0 | 0 | +1,463.1 ps (+1,522.2) | +40.6 ps (+26.9) | fedbdb6 |
+| `tol_msgmem_bank`, own logic | 2 | 69,349 | 6,400 | 256 | 2,097,152 | +1,490.4 ps (+1,421.6) | +25.2 ps (+7.3) | fedbdb6 |
+| `tol_msgmem_bank`, over its units | 2 | | | | | +1,409.0 ps | +25.2 ps | fedbdb6 |
+| `tol_msgmem`, own logic | 2 | 139,430 | 26,739 | 35 | 880,640 | +554.2 ps (+598.1) | +28.1 ps (+26.9) | c407dab |
+| `tol_msgmem`, over its units | 2 | | | | | +406.9 ps | +28.1 ps | c407dab |
+| `tol_graph` | 2 | 115,493 | 13,271 | 118 | 859,136 | +619.5 ps (-1,094.8) | +27.6 ps (+23.2) | fedbdb6 |
+| `tol_iterctl` | 2 | 8,936 | 1,110 | 0 | 0 | +375.2 ps (+394.1) | +36.7 ps (+26.9) | c407dab |
+| `tol_decimate` | 2 | 13,810 | 497 | 0 | 0 | +607.0 ps (+716.8) | +36.7 ps (+26.9) | fedbdb6 |
+| `tol_osd` | 2 | 235,235 | 19,383 | 0 | 0 | +843.8 ps (+1,106.7) | +36.7 ps (+26.9) | fedbdb6 |
+| `tol_bp_engine`, own logic | 2 | 1,468 | 9 | 0 | 0 | +1,670.4 ps (+1,685.5) | +41.2 ps (+27.2) | c407dab |
+| `tol_bp_engine`, over its units | 2 | | | | | +280.9 ps | +41.2 ps | c407dab |
+| `tol_csr` | 1 | 18,594 | 1,967 | 0 | 0 | +663.5 ps (+745.2) | +40.6 ps (+26.9) | c407dab |
+| `tol_ingest` | 1 | 14,186 | 2,191 | 8 | 11,776 | +940.7 ps (+993.0) | +11.4 ps (-2.3) | fedbdb6 |
+| `tol_gkp_llr_lane` | 8 | 10,238 | 830 | 0 | 0 | +812.7 ps (+929.7) | +36.7 ps (+26.9) | fedbdb6 |
+| `tol_gkp_llr`, own logic | 1 | 10,947 | 2,085 | 16 | 131,072 | +539.3 ps (+585.4) | +36.7 ps (+26.9) | fedbdb6 |
+| `tol_gkp_llr`, over its units | 1 | | | | | +539.3 ps | +36.7 ps | fedbdb6 |
+| `tol_window_store` | 2 | 16,432 | 1,257 | 101 | 793,792 | +705.0 ps (+730.7) | +10.8 ps (+10.2) | fedbdb6 |
+| `tol_window_load` | 2 | 38,137 | 3,247 | 0 | 0 | +1,243.0 ps (+1,348.2) | +41.2 ps (+27.2) | fedbdb6 |
+| `tol_window_fifo` | 2 | 21,980 | 3,932 | 0 | 0 | +1,355.9 ps (+1,466.5) | +42.2 ps (+28.0) | fedbdb6 |
+| `tol_window`, own logic | 1 | 27,610 | 2,509 | 0 | 0 | +581.4 ps (+593.2) | +37.1 ps (+26.9) | fedbdb6 |
+| `tol_window`, over its units | 1 | | | | | +581.4 ps | +37.1 ps | fedbdb6 |
+| `tol_commit` | 1 | 58,082 | 7,248 | 36 | 294,912 | +709.4 ps (+773.9) | +28.9 ps (+18.9) | fedbdb6 |
+| `tol_top`, own logic | 1 | 917 | 32 | 0 | 0 | +1,608.3 ps (+1,601.1) | +69.4 ps (+52.1) | c407dab |
+| `tol_top`, all units over unit models | 1 | 5,825,806 | 573,632 | 1,274 | 10,199,936 | +271.2 ps | +67.0 ps | c407dab |
 
-The rows on 8d37c82 come from the full run of `make synth` on that commit,
-the design with post-processing and with the register on the table port's
-ready. The units of those rows have the same RTL in every later commit. The
-rows on 9b5d47a come from a run that synthesized `tol_msgmem_arb`,
-`tol_msgmem`, `tol_csr` (with its submodule `tol_csr_regs`) and
-`tol_iterctl` (with `tol_iterctl_measure`) again and took the netlists and
-models of every other unit from the full run. The rows on 423d119 come from
-a third run that synthesized `tol_osd` (sizes as parameters), `tol_iterctl`
-(the settle S in L_osd), both `tol_bp_engine` copies and `tol_top` again
-(`syn/synth.sh build/synth tol_osd tol_iterctl tol_bp_engine tol_top`) and
-modelled them and the units above them. `rtl/` of 423d119 is that of the
-design as committed. The `tol_graph`, `tol_msgmem` and `tol_bp_engine` rows
-stand for both engines, whose copies (`TYPE` 0 and 1) gave the same figures.
-Cells include the buffers of the repair step. In the full run the slowest
-steps were the synthesis of `tol_msgmem_arb` (38 minutes), that of `tol_osd`
-(16 minutes) and the timing model of `tol_msgmem_arb` (57 minutes), and no
-step took more than 3.5 GB. In the second run they were the timing model of
-`tol_msgmem_arb` (42 minutes) and its synthesis (10 minutes), and in the
-third the synthesis of `tol_osd` (5 minutes), with no step above 3.5 GB.
+The rows on fedbdb6 come from a full run of `make synth` on that commit.
+The units of those rows have the same RTL in the design as committed
+(`tol_gkp_llr_lane` differs in its assertions only, which synthesis does not
+read). The rows on c407dab come from a second run that synthesized
+`tol_msgmem`, `tol_iterctl`, `tol_csr`, both `tol_bp_engine` copies and
+`tol_top` again on the design as committed (`syn/synth.sh build/synth
+tol_msgmem tol_iterctl tol_csr tol_bp_engine`), took the netlists and models
+of every other unit from the full run, and modelled the units above them.
+The `tol_graph`, `tol_msgmem` and `tol_bp_engine` rows stand for both
+engines, whose copies (`TYPE` 0 and 1) gave the same figures. Cells include
+the buffers of the repair step. In the full run the slowest steps were the
+timing model of `tol_msgmem_arb` (44 minutes) and the synthesis of
+`tol_graph` (18 minutes) and `tol_msgmem_arb` (16 minutes), the whole run
+took two hours, and no step took more than 3.5 GB. The second run took 10
+minutes. Both ran beside layouts and simulations.
 
-A unit with units below it is also timed over their timing models (the rows
-"over its units", section 10.3 of `doc/verification.rst`), so every path
-between two units is timed at the level of their common parent. `tol_top`
-over the models of all its units is the timing of the whole design at full
-size: 5,785,244 cells with 573,147 flops and 1,274 macros, +344.4 ps of
-setup slack at SS and +67.0 ps of hold slack at FF. Its worst setup path
+`tol_top` over the models of all its units is the timing of the whole design
+at full size: 5,825,806 cells with 573,632 flops and 1,274 macros, +271.2 ps
+of setup slack at SS and +67.0 ps of hold slack at FF. Its worst setup path
 between units runs from the backlog register of `tol_window` into both
 engines (`backlog[3]`), and its worst hold path from the cycle counter of
 `tol_top` into `tol_ingest`. In each engine the worst path between units is
-`i_backlog` through `tol_iterctl` into `tol_graph` (+349.3 ps), and in
+`i_backlog` through `tol_iterctl` into `tol_graph` (+280.9 ps), and in
 `tol_msgmem` the path from `i_slot_valid` through its own logic into the
-lane operands of `tol_msgmem_arb` (`op_lane`, +406.9 ps). Over the models
-45 endpoints of `tol_top` and 1 of each engine are unconstrained. Every
-unit timed alone and every unit over its units has no negative slack.
+lane operands of `tol_msgmem_arb` (`op_lane`, +406.9 ps). Over the models 33
+endpoints of `tol_top` are unconstrained. Every unit timed alone and every
+unit over its units has no negative slack.
 
-The models written list the combinational port-to-port paths of each unit.
-`tol_decimate`, `tol_osd`, `tol_cnp`, `tol_cnp_row`, `tol_msgmem_arb`,
-`tol_msgmem_bank` and the crossbar muxes have none. In `tol_graph`, `i_tab`,
-`i_col_rd_en` and `i_rst_n` reach `o_tab_ready`, and `i_iter_go`,
-`i_iter_cancel` and `i_slot_ready` reach `o_iter_begin`. `tol_iterctl`
-passes `i_backlog`, `i_cfg`, `i_deadline` and `i_queue_limit` to its grant
-outputs (`o_iter_go`, `o_iter_start`, `o_iter_abort`, `o_iter_cancel`). In
-`tol_msgmem` the slot, load, read-request and posterior valids reach its
-ready outputs (`o_ld_ready`, `o_rd_req_ready`, `o_post_rd_ready`,
-`o_post_wr_ready`) and its column map read (`o_cmap_rd_en`,
-`o_cmap_rd_word`), and the bases, variables and measurement flags of those
-requests reach the column map read too, all through its own logic. In
-`tol_vnp` `i_wr_info` and `i_wr_subset_last` reach `o_res_pop`. Of the units
-of `tol_top`, `tol_gkp_llr` passes `i_tab` and `i_tab_valid` to
-`o_clamp_inc` and `o_tab_ready`, `tol_window` passes `i_cfg`, `i_item`,
-`i_item_valid`, `i_record_done`, `i_run` and `i_swap_pending` to
-`o_drain_done`, `tol_commit` passes `i_tab` and `i_run` to its ready
-outputs, and `i_rst_n` reaches outputs of `tol_commit`, `tol_csr`,
-`tol_gkp_llr` and `tol_ingest`. Through one unit
-each, `i_tab` and `i_rst_n` reach `o_tab_ready` of each engine through
-`tol_graph` and `i_rd_valid` reaches `o_ld_ready` through `tol_msgmem`, and
-in `tol_top` `i_rst_n` reaches the ready and valid outputs of the register
-and table ports and `o_irq` through `tol_csr`, `o_m_tvalid` through
-`tol_commit` and `o_s_tready` through `tol_ingest`. No combinational path
-from an input to an output passes two units or more at any level.
+The summary (`build/synth/summary.txt`) lists the combinational
+port-to-port paths of each unit. `tol_decimate`, `tol_osd`, `tol_cnp`,
+`tol_cnp_row`, `tol_msgmem_arb`, `tol_msgmem_bank` and the crossbar muxes
+have none. The others pass handshakes and reset to ready outputs and
+`tol_iterctl` passes its budget inputs to its grant outputs, as before.
+Through one unit each, `i_tab` and `i_rst_n` reach `o_tab_ready` of each
+engine through `tol_graph` and `i_rd_valid` reaches `o_ld_ready` through
+`tol_msgmem`, and in `tol_top` `i_rst_n` reaches the ready and valid outputs
+of the register and table ports and `o_irq` through `tol_csr`, `o_m_tvalid`
+through `tol_commit` and `o_s_tready` through `tol_ingest`. No combinational
+path from an input to an output passes two units or more at any level.
 
 The summary also gives the bits of every array beside the bits of its macros.
 One array uses less than half of its macro bits: the 64 banks of each
 `tol_msgmem_bank`, 432 words of 34 bits on four `fakeregfile_128x64` each
-(45 %, known issues). The row arrays of `tol_window` and the column map of
-`tol_graph` are at 70 % and 54 %, and every other array is at 53 % or more.
-
-The rows above are of the RTL named in their last column. Since then
-`tol_gkp_llr` has its lanes in `tol_gkp_llr_lane`, `tol_window_ring` is
-split into `tol_window_store`, `tol_window_load` and `tol_window_fifo`, and
-`tol_graph`, `tol_msgmem`, `tol_iterctl_measure`, `tol_ingest_ring`,
-`tol_bp_engine` and `tol_pkg` (`OSD_COST`, `OSD_SETTLE`) have changed. The
-new modules are units of `syn/synth.py`, and the flow's synthesis step
-sized each of them under 40,000 cells (section 9.1.2 of
-`doc/verification.rst`), but `make synth` has not been run on the current
-design. A full run started on an intermediate commit was stopped after 75
-minutes in the synthesis of `tol_osd`, its first unit, on a machine loaded
-with layouts and simulations.
+(45 %, known issues). The column map of `tol_graph` is at 54 %, and every
+other array is at 53 % or more.
 
 ## Known issues
 
@@ -368,7 +332,7 @@ CI runs both and reports them.
 | Mask macros | `tol_commit` stores its masks as 64-bit words on 36 register-file macros. Partial-strobe mask writes take three cycles each and wait while the commit fold reads the masks. |
 | Layout | `tol_top` is 753,250 cells even at the lint size, so the block is laid out unit by unit (`make pnr`), at the full size below about 40,000 cells, at the reduced sizes of `syn/pnr/config.mk` above it, and over blocks (sections 9.1.2 and 9.1.3 of `doc/verification.rst`). On the design as committed `tol_crc32`, `tol_iterctl`, `tol_csr`, `tol_ingest`, `tol_gkp_llr_lane`, `tol_decimate` and `tol_cnp_row` (a block on M2 to M5) pass, and `tol_window_fifo` passes on the RTL before the width functions of `tol_pkg`, which were proved equivalent. `tol_osd` passed at its reduced size (VARS 16, CHECKS 16) on a design whose `tol_osd` has changed since in its assertions only. Hold is now repaired to a 20 ps margin, because `tol_ingest` left -1.1 ps of hold at BC at a register file's data pin with repair to zero (first run on the current design), and the second run passed. A block routes on M2 to M5 only, because `tol_cnp` stopped at its power grid (`PDN-0006`) over the abstract of a `tol_cnp_row` routed on M2 to M7. `tol_cnp_row` now passes on M2 to M5, but `tol_cnp` over its abstract has not been run, so `tol_cnp` has no layout. `tol_window_store` has no layout after two attempts on M2 to M5. At 40 % core use and a 2 um macro halo it left 34 % of its placement tiles overflowed after 11 extra iterations of global routing. At 25 % core use and a 4 um halo (115,259 um2 of core) its global routing overflow rose from 47,945 at the fifth extra iteration to 51,393 at the tenth, and the run was stopped. The macro placer spreads the 96 `fakeregfile_128x64` over the core with 8 um channels, the macros block M1 to M4 and leave only M5, which runs vertically, so every horizontal route must use the channels. A third attempt would need a macro placement that keeps the macros in columns beside a standard cell region, or a grid that lets the block route on M6 and M7. Without the store's abstract the own logic of `tol_window` cannot be laid out. A run of `tol_gkp_llr`'s own logic over its eight lane blocks got through placement, clock tree and global routing, and its detailed routing, with 3,317 violations after the first pass, had not finished when it was stopped (one attempt). A first run of `tol_window_load` (35,248 cells, a block on M2 to M5) was in detailed routing with 6,171 violations after the first pass and 3,883 after the second when it was stopped. `tol_window_load` therefore has no layout, and neither the own logic of `tol_gkp_llr` nor the reduced units `tol_vnp`, `tol_graph`, `tol_msgmem` and `tol_commit` have a layout on the current design. `tol_msgmem`, whose write buffer and post-processing reliability changed (rows C-34 and C-37 of `doc/design_review.rst`), is therefore not laid out with those changes. |
 | Hold buffers on registered ports | The SDC now takes every port delay from the clock pin of a flop of the design (section 9.1.1 of `doc/verification.rst`), so after clock tree synthesis the ports follow the insertion delay instead of padding every registered port with delay buffers (973 in `tol_iterctl`, 1,010 in `tol_decimate` with the former SDC). The layouts of `tol_crc32`, `tol_iterctl`, `tol_ingest`, `tol_decimate`, `tol_csr`, `tol_gkp_llr_lane`, `tol_cnp_row` and `tol_window_fifo` in the table ran with this SDC. |
-| CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine and in 67.0 minutes on two cores on earlier commits (Use, above). The last run (commit 40d756a) took 43 minutes on eight cores beside two layouts and other simulations, and its processor seconds sum to about 10,390 s, or about 87 minutes on two cores if the cores stay busy. That is within the 120 minutes that CI is given, but above the aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. CI has not been run on two cores since. Most of the time is the top-level simulation of `test_top_osd`, `test_top`, `test_engine` and `test_top_collide` and the mutant rows that run top-level tests. |
+| CI time | The requirements aim at half an hour for CI once every unit runs at the top level. `.ci/run` passed in 19.0 minutes on the idle eight-core machine and in 67.0 minutes on two cores on earlier commits (Use, above). The last run (commit c407dab) took 29 minutes on eight cores beside a layout and two syntheses, and its processor seconds sum to about 10,970 s, or about 91 minutes on two cores if the cores stay busy. That is within the 120 minutes that CI is given, but above the aim and above the 60 minutes on two cores that section 8.5 of `doc/verification.rst` sets for new tests. CI has not been run on two cores since. Most of the time is the top-level simulation of `test_top_osd`, `test_top`, `test_engine` and `test_top_collide` and the mutant rows that run top-level tests. |
 | Coverage | Lines and branches are above 90 % over the whole suite (figures above). `c_llr_sat_high`, `c_llr_sat_low` (Cq is clamped, `test_llr_largest_magnitude`), `c_tag_every_beat` (rule 6 of section 4.3) and `c_flooding_writes_dropped` (a flooding iteration is granted only with nothing outstanding) cannot be reached and were taken out of the plan with their reasons (`doc/verification.rst`, section 3). Verilator 5.052 counts no point on an arm whose only statement is `return`, so 45 such arms are not measured, and they alone keep the branch figures of `tol_csr`, `tol_csr_table` and `tol_decimate` below 90 % each. |
 | Numbering after refused advances | Advances refused by the round-token bucket until the tags drift past GAP are followed by a resynchronization that fills only the candidate rounds, so the rounds between are missing from the numbering (section 4.3). |
 | Latency under output backpressure | With 50 % output backpressure the worst-case run reached 4,594 cycles at the ports and LATENCY_MAX 4,594 (`test_top_modes::test_worst_case[50]`, reported, not checked). The specification bounds the latency with the output ready only. |
