@@ -2032,9 +2032,9 @@ The figures of every unit are given in the Synthesis section of the README,
 each with the commit of ``rtl/`` it was measured on. Every unit timed alone
 and every unit over the models of its units has no negative slack.
 ``tol_top`` over the models of all its units, the timing of the whole design
-at full size, has +344.4 ps of setup slack at SS and +67.0 ps of hold slack
-at FF, each engine over its units +349.3 ps and +41.2 ps, and ``tol_msgmem``
-over its units +406.9 ps and +23.9 ps. No combinational path from an input
+at full size, has +271.2 ps of setup slack at SS and +67.0 ps of hold slack
+at FF, each engine over its units +280.9 ps and +41.2 ps, and ``tol_msgmem``
+over its units +406.9 ps and +28.1 ps. No combinational path from an input
 to an output passes two units or more. A per-unit run that kept the
 netlists of ``tol_bp_engine`` and ``tol_top`` from an earlier commit stopped
 on the check of black-box parameters (section 10.1), so the parents of the
