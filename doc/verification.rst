@@ -1185,6 +1185,16 @@ run failed. With the time-out at 1,800 s ``iterctl.settle_osd`` passed in
 about 10,390 s, or about 87 minutes on two cores, above the 60 minutes of
 section 8.5.
 
+``.ci/run`` of commit c407dab, with the repairs of rows C-34 to C-40 of the
+design review, their tests and the ``msgmem_msg`` and ``csr.bus_hold``
+proofs, passed in 29 minutes on the eight-core machine beside a layout and
+two syntheses: ``make test`` 1,148 s (6,379 s of processor time, 465
+passed, 115 skipped), ``make formal`` 1,052 s beside the suite (1,328 s, 104
+of 104 as expected) and ``make mutants`` 597 s (3,182 s, 49 killed, 2 proved
+equivalent, 1 waived, of 52). The processor seconds sum to about 10,970 s,
+or about 91 minutes on two cores, above the 60 minutes of section 8.5. It
+has not been run on two cores.
+
 8.5 Rules for new tests
 -----------------------
 
