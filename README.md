@@ -350,5 +350,5 @@ CI runs both and reports them.
 | Forwarding of buffered message words | The forwarding of words that wait in the write buffer of `tol_msgmem_msg` into a read-ahead fetch is caught when removed only by the proof `msgmem_msg.latest_w4` and the assertion `a_read_latest`, which no unit or top-level case fires with it removed. `tb_msgmem` also holds `i_flush` low, so a flush in mid-iteration is checked by that proof alone. |
 | Post-processing reliability after a restart | The reliability source of a state credited before a restart whose copy is still intact, and of a new run that has begun no iteration (row C-37), is reached by no test, because the budget would have to fall while a restart drains. The assertions `a_post_kept` and `a_post_newest` of `tol_iterctl` check it in every simulation that reaches it. |
 | Candidate search across a restart | The flush of the candidate search of `tol_decimate` at a new run (row C-36) has no test, because no input makes a run's first candidate depend on an aborted iteration. |
-| Stream counts read soon after a beat | The top-level model returns the stream counts of every beat accepted before a read, but section 8.1 gives them only to a read accepted four cycles after the beat or later. A read of FLUSHED five cycles after a reset, with beats still arriving, returned 2 where the model gave 5, so the tests read those counts only after the input has been quiet for four cycles. |
+| Stream counts read soon after a beat | The top-level model returns the stream counts of every beat accepted before a read, but section 8.1 gives them only to a read accepted four cycles after the beat or later. A read of FLUSHED five cycles after a reset, with beats still arriving, returned 2 where the model gave 5, so a test that reads those counts sooner can fail on a correct design, and `test_top::test_short_reset` does not read them there. |
 | Outcomes where requests meet | Every outcome where requests meet is specified in section 11.3 of `doc/interface.rst` and checked exactly in `test_top_collide` and `test_osd`. Two rules leave a choice: a SWAP write accepted in cycle C_k + 21 or C_k + 22 while a read of the noise copy in use delays the window start by up to two cycles, and a SWAP write after the close of a window's last round that a beat did not close (IDLE timeout, the next round opening, an erased round) and that does not meet O_(k-1) - F, can each be performed before window k or after it (section 9.5). The C_k + 20 limit was measured only for rounds closed by their last beat, and the two-cycle allowance of the noise read was taken from section 9.3, not measured. |
