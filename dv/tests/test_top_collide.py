@@ -769,8 +769,7 @@ START_SLOT = 4200
 START_OPEN = 1300
 START_CAP = 4
 START_LIMIT_CLOSE = 20
-# 5 + K ceil(N/64) cycles before O_(k-1), with K the larger of the two types
-START_LIMIT_OFFER = 5 + te.code_of(CODE).k * -(-te.code_of(CODE).n // 64)
+START_LIMIT_OFFER = te.swap_before_offer(te.code_of(CODE).n, te.code_of(CODE).k)
 
 # output backpressure of the stalled state from C_k
 START_STALLS = [(57, 0), (95, 100), (125, 0)]

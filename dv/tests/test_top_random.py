@@ -97,7 +97,7 @@ TABLE_WORDS = {image.TAB_ROW: 2304, image.TAB_CMAP: 144, image.TAB_GROUP: 36,
                image.TAB_COL: 2304}
 
 # Swap rules of section 9.5: a SWAP write up to SWAP_AFTER_CLOSE cycles after
-# the closing beat of a window's last round, or up to swap_before_offer()
+# the closing beat of a window's last round, or up to te.swap_before_offer()
 # cycles before the first offer of the previous window's record, comes before
 # the window. The two cycles after SWAP_AFTER_CLOSE are open.
 SWAP_AFTER_CLOSE = 20
@@ -159,13 +159,6 @@ RESIZE_SHORT_W = 4
 # Cycles from the estimated release of the code-change flush to the first
 # beat of the next code's stream
 RESIZE_PAUSE = 1500
-
-
-def swap_before_offer(n, masks):
-    """Cycles before the previous record's first offer by which a SWAP write
-    still reaches the window, for N qubits and the larger K of the two types
-    (section 9.5)."""
-    return 5 + masks * -(-n // 64) if masks else 3
 
 
 # =============================================================================
@@ -1163,7 +1156,7 @@ class RandomModel(top_osd.ObservedModel):
             return "after", None
         if any(self.now <= stop <= request for stop in self.stops):
             return "after", None
-        reach = swap_before_offer(self.config.n, max(self.config.k))
+        reach = te.swap_before_offer(self.config.n, max(self.config.k))
         if previous is not None and request <= previous[1] - reach:
             return "before", None
         if final:
@@ -1730,7 +1723,7 @@ def test_checker_catches_each_fault():
 
     # Records 6,000 cycles after their deadline start, so window 2 waits for
     # window 1 and the first offer of record 1 decides
-    reach = swap_before_offer(te.code_of("gross").n, te.code_of("gross").k)
+    reach = te.swap_before_offer(te.code_of("gross").n, te.code_of("gross").k)
 
     def before_offer(records):
         return records[1].first - reach

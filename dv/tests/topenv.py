@@ -1392,6 +1392,13 @@ def check_budget_stops(outcome):
                              f"{backlog}, {later} queued)")
 
 
+def swap_before_offer(n, masks):
+    """Cycles before the previous record's first offer by which a SWAP write
+    still reaches the window, for N qubits and the larger K of the two types
+    (section 9.5)."""
+    return 5 + masks * -(-n // 64) if masks else 3
+
+
 def swap_written(log, since, until):
     """A CTRL write with SWAP set accepted in the cycles since..until."""
     return any(since <= cycle <= until and addr == bx.REG_CTRL and data & CTRL_SWAP
