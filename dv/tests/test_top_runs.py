@@ -61,39 +61,11 @@ def build(small):
     return vsim.build("tb_top", sources, "top_runs_full", extra=["-j", jobs])
 
 
-def sized_replay(sizes):
-    """te.replay_with_design_budget on a model of the given instance size."""
-
-    def replay(log, span, timed=False, budget=None, **hooks):
-        model = te.TopModel(params=sizes, budget=budget, timed=timed, **hooks)
-        model.run(te.transactions(log, span))
-        end = span[1] if span[1] is not None else log.done["cycle"]
-        model.finish(max(model.now, end - 1))
-        return model
-
-    def with_budget(log, span, timed=False, passes=6, **hooks):
-        wanted_last, fits = {}, {}
-        model = None
-        dut = [r for r in te.records_in(log, span) if r.complete]
-        for _ in range(passes):
-            budget = {key: tuple(None if value is None else te.design_budget(*value)
-                                 for value in pair)
-                      for key, pair in wanted_last.items()}
-            model = replay(log, span, timed, budget or None, osd_fits=fits or None, **hooks)
-            wanted, starts = te.budget_from_design(dut, model.windows)
-            if wanted == wanted_last and starts == fits:
-                break
-            wanted_last, fits = wanted, starts
-        return model, wanted_last
-
-    return with_budget
-
-
 class SizedBatch(te.SeededBatch):
     """Runs of one build, compared with a model of that build's size."""
 
     def __init__(self, binary, plans, sizes, jobs=None):
-        self.replay = sized_replay(sizes)
+        self.replay = functools.partial(te.replay_with_design_budget, params=sizes)
         super().__init__(binary, plans, jobs)
 
     def run(self, plan, timed=False, latency_limit=None, overflow=None):
